@@ -1,0 +1,893 @@
+Cenote-NPU interface specification
+==================================
+
+This document specifies what software and the SoC see of one Cenote-NPU
+instance: its ports, registers, ring entries, layer descriptors, the
+arithmetic of every stage, tensor layouts, faults and ordering. A layer
+described here gives the same result in DRAM on every conforming
+implementation, so the reference model and the tests are written from this
+document alone. Where two requests can meet on one address or resource, the
+outcome is stated, or the order is stated to be free.
+
+Ports
+-----
+
+There is one clock and one synchronous active-low reset. Every signal is
+sampled on the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - protocol
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 480 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low. Also ARESETn of both AXI links and the
+       reset of the semaphore link
+   * - ``instance_id``
+     - in
+     - 2
+     - strap, stable from reset onwards
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - slave
+     - 12-bit address, 32-bit data
+     - AXI4-Lite. ``awaddr``, ``awvalid``, ``awready``, ``wdata``,
+       ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``,
+       ``araddr``, ``arvalid``, ``arready``, ``rdata``, ``rresp``,
+       ``rvalid``, ``rready``. No ``prot`` signals
+   * - ``m_axi_*``
+     - master
+     - 40-bit address, 256-bit data, 6-bit ID
+     - AXI4. AR: ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``,
+       ``arvalid``, ``arready``. R: ``rid``, ``rdata``, ``rresp``,
+       ``rlast``, ``rvalid``, ``rready``. AW: ``awid``, ``awaddr``,
+       ``awlen``, ``awsize``, ``awburst``, ``awvalid``, ``awready``. W:
+       ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``. B: ``bid``,
+       ``bresp``, ``bvalid``, ``bready``
+   * - ``irq``
+     - out
+     - 1
+     - level, high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero
+   * - ``sem_tx_valid``, ``sem_tx_ready``, ``sem_tx_dest``, ``sem_tx_index``
+     - out, in, out, out
+     - 1, 1, 2, 4
+     - valid/ready. One increment of semaphore ``index`` of instance ``dest``
+   * - ``sem_rx_valid``, ``sem_rx_ready``, ``sem_rx_src``, ``sem_rx_index``
+     - in, out, in, in
+     - 1, 1, 2, 4
+     - valid/ready. One increment of local semaphore ``index``, sent by
+       instance ``src``
+
+AXI4 master rules
+~~~~~~~~~~~~~~~~~
+
+* Every burst is INCR (``arburst`` = ``awburst`` = 1) with 32-byte beats
+  (``arsize`` = ``awsize`` = 5), at most 8 beats, starting on a 32-byte
+  boundary and never crossing a 4 KiB boundary.
+* ARID 0 to 61 carry tile loads, ARID 62 and 63 carry ring-entry and
+  descriptor fetches. At most 64 reads are outstanding. Read data of
+  different IDs may return in any order and interleaved. Beats of one ID
+  return in order.
+* Every write uses AWID 0. At most 64 write bursts await their B response.
+  ``wstrb`` marks the bytes written; bytes outside a tensor are never
+  written. AW may lead or follow its W beats.
+* ``rresp`` or ``bresp`` of SLVERR (2) or DECERR (3) is an error, handled as
+  described under Faults. EXOKAY is never requested.
+* Every channel accepts back-pressure at any time. A valid signal, once
+  raised, stays high with stable payload until its handshake.
+
+Reset
+-----
+
+``rst_n`` low for at least one cycle resets the instance. While it is low:
+
+* ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and
+  ``sem_rx_ready`` are low;
+* ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+  ``s_axil_bvalid``, ``s_axil_rvalid``, ``sem_tx_valid`` and ``irq`` are
+  low; ``m_axi_rready`` and ``m_axi_bready`` may take any value.
+
+Because ``rst_n`` is also ARESETn of both AXI links and the reset of the
+semaphore link, the SoC resets the far end of every link in the same
+cycles. A transaction outstanding when reset is asserted is abandoned by
+both ends, and no response to it arrives afterwards.
+
+Reset clears all control state, every register to its reset value below,
+all rings to IDLE with head and tail 0, and every semaphore to 0. The global
+buffer contents are not preserved. After reset the global buffer runs an
+ECC initialization sweep of 2,048 cycles that writes zero with valid check
+bits to every row; ``STATUS.GLB_READY`` rises when it ends.
+
+Registers are accessible from the first cycle after ``rst_n`` is released.
+A doorbell written during the sweep is recorded, and the ring is served
+once ``STATUS.GLB_READY`` is set and ``CTRL.ENABLE`` is 1.
+
+A clean stop before a reset is: set ``CTRL.HALT``, wait for
+``STATUS.IDLE``, then assert ``rst_n``. With HALT set, the command processor
+finishes the entry in progress, starts no new entry and then reports IDLE.
+
+Registers
+---------
+
+All registers are 32 bits at 4-byte aligned offsets. Reserved bits read 0
+and ignore writes. A read or write of an offset not listed returns SLVERR
+(reads return 0) and has no effect. ``wstrb`` must be ``4'b1111``; other
+strobes write the bytes they select. A read and a write accepted in the
+same cycle are handled write first. When hardware sets a W1C bit in the
+cycle software clears it, the bit stays set.
+
+Shadowed registers (TILE_LIMIT, WATCHDOG) are written to a shadow copy. The
+shadow becomes the active copy when the next layer's compute configuration
+commits, so a layer always runs under one setting. Both copies can be read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x434E5055
+     - ASCII "CNPU"
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE, rings are served. [1] HALT, start no new entry
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [0] IDLE: no entry in progress, no read or write outstanding on any
+       port. [1] GLB_READY: initialization sweep finished. [2] HALTED: HALT
+       and IDLE
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [3:0] RING_DONE per ring, an entry with its interrupt flag completed.
+       [7:4] RING_FAULT per ring. [8] TILE_OVERRUN. [9] ECC_UNCORRECTABLE.
+       [10] SEM_FAULT
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x018
+     - INSTANCE
+     - RO
+     - strap
+     - [1:0] ``instance_id``
+   * - 0x020
+     - TILE_LIMIT
+     - RW, shadow
+     - 0
+     - cycles; a compute tile longer than this raises TILE_OVERRUN. 0
+       disables the check
+   * - 0x024
+     - TILE_LIMIT_ACTIVE
+     - RO
+     - 0
+     - active copy
+   * - 0x028
+     - WATCHDOG
+     - RW, shadow
+     - 0x00010000
+     - cycles without progress after which a tile faults. 0 disables
+   * - 0x02C
+     - WATCHDOG_ACTIVE
+     - RO
+     - 0x00010000
+     - active copy
+   * - 0x040
+     - FAULT_INFO
+     - RO, write clears
+     - 0
+     - [7:0] fault code, [9:8] ring, [31] VALID. A write of any value
+       clears VALID. A new fault overwrites the record
+   * - 0x044
+     - FAULT_DESC_LO
+     - RO
+     - 0
+     - descriptor or entry address [31:0]
+   * - 0x048
+     - FAULT_DESC_HI
+     - RO
+     - 0
+     - [7:0] address [39:32]
+   * - 0x04C
+     - FAULT_ADDR_LO
+     - RO
+     - 0
+     - failing DRAM address [31:0] (AXI faults), else 0
+   * - 0x050
+     - FAULT_ADDR_HI
+     - RO
+     - 0
+     - [7:0] address [39:32]
+   * - 0x060
+     - ECC_CORRECTED
+     - RO
+     - 0
+     - count of corrected 32-bit lanes, saturating
+   * - 0x064
+     - ECC_UNCORRECTABLE
+     - RO
+     - 0
+     - count of uncorrectable reads, saturating
+   * - 0x068
+     - ECC_LAST_ROW
+     - RO
+     - 0
+     - [14:0] global row of the last uncorrectable read
+   * - 0x080
+     - CYCLE_LO
+     - RO
+     - 0
+     - cycle counter [31:0]. A read also copies [63:32] to the snapshot
+   * - 0x084
+     - CYCLE_HI
+     - RO
+     - 0
+     - snapshot of [63:32] taken by the last CYCLE_LO read
+   * - 0x088
+     - LAYERS_DONE
+     - RO
+     - 0
+     - layers completed without fault
+   * - 0x08C
+     - TILES_DONE
+     - RO
+     - 0
+     - compute tiles ended
+   * - 0x090
+     - TILE_OVERRUNS
+     - RO
+     - 0
+     - compute tiles longer than TILE_LIMIT_ACTIVE
+   * - 0x094
+     - BUSY_CYCLES
+     - RO
+     - 0
+     - cycles in which any compute tile ran
+   * - 0x100 + 0x20 r
+     - RING_BASE_LO
+     - RW
+     - 0
+     - ring r base [31:5], bits [4:0] read 0
+   * - 0x104 + 0x20 r
+     - RING_BASE_HI
+     - RW
+     - 0
+     - [7:0] base [39:32]
+   * - 0x108 + 0x20 r
+     - RING_SIZE
+     - RW
+     - 0
+     - [3:0] log2 of the entry count, 0 to 12. Values above 12 read as 12
+   * - 0x10C + 0x20 r
+     - RING_HEAD
+     - RW
+     - 0
+     - [11:0] index of the next entry software will write. A write is the
+       doorbell. The index is taken modulo the ring size
+   * - 0x110 + 0x20 r
+     - RING_TAIL
+     - RO
+     - 0
+     - [11:0] index of the next entry hardware will execute
+   * - 0x114 + 0x20 r
+     - RING_STATE
+     - RO, W
+     - 0
+     - [2:0] state: 0 IDLE, 1 RUNNING, 2 WAITING, 3 PREEMPTED, 4 FAULTED.
+       Writing 1 to bit [31] clears FAULTED to IDLE
+   * - 0x118 + 0x20 r
+     - RING_SAVE_LO
+     - RW
+     - 0
+     - context save area [31:5]
+   * - 0x11C + 0x20 r
+     - RING_SAVE_HI
+     - RW
+     - 0
+     - [7:0] save area [39:32]
+   * - 0x200 + 4 i
+     - SEM_COUNT
+     - RO
+     - 0
+     - semaphore i: [7:0] count, [8] FAULTED (an increment overflowed)
+   * - 0x240
+     - SEM_SIGNAL
+     - WO
+     - 0
+     - [1:0] destination instance, [7:4] semaphore index. Sends one
+       increment on the semaphore port
+   * - 0x244
+     - SEM_CLEAR
+     - WO
+     - 0
+     - [15:0] mask; each set bit clears that semaphore's count and FAULTED
+
+Software writes RING_BASE, RING_SIZE and RING_SAVE only while the ring is
+IDLE and empty (head equal to tail). Other writes to them take effect at an
+unspecified entry boundary.
+
+The register header ``sw/include/cn_regs.h`` gives these offsets and fields
+as C macros.
+
+Rings and entries
+-----------------
+
+Each of the four rings is an array of 2^SIZE entries of 32 bytes at its
+base address in DRAM. Ring 0 has the highest priority. The ring has work
+when HEAD differs from TAIL. Software writes entries at HEAD, then writes
+the new HEAD. At most 2^SIZE - 1 entries are pending.
+
+When no entry is in progress, the command processor picks the
+lowest-numbered ring that has work and is not FAULTED, provided
+``CTRL.ENABLE`` is 1, ``CTRL.HALT`` is 0 and ``STATUS.GLB_READY`` is 1. It
+reads the entry at TAIL with one 32-byte read (ARID 62 or 63) and executes
+it. The priority choice is made again at every entry boundary. When an
+entry completes, TAIL advances by one modulo the ring size, and the ring
+returns to IDLE if it has no more work.
+
+Entry format (little-endian 32-bit words):
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [3:0]
+     - type: 0 NOP, 1 LAYER, 2 SIGNAL, 3 WAIT, 4 FENCE
+   * - 0
+     - [8]
+     - IRQ: set RING_DONE of this ring when the entry completes
+   * - 1
+     - [31:0]
+     - LAYER: descriptor address [31:0], 512-byte aligned
+   * - 2
+     - [7:0]
+     - LAYER: descriptor address [39:32]
+   * - 3
+     - [1:0], [7:4], [15:8]
+     - SIGNAL: destination instance, semaphore index. WAIT: semaphore index
+       in [7:4], count in [15:8]
+   * - 4 to 7
+     -
+     - reserved, zero
+
+A NOP completes at once. A LAYER entry fetches its 512-byte descriptor with
+two 256-byte reads, checks and executes it (next sections) and completes
+when every output write of the layer has its B response. SIGNAL, WAIT and
+FENCE are not built in this release: such an entry, or any other type
+value, faults its ring with DESC_INVALID.
+
+The semantics that SIGNAL, WAIT and FENCE will have:
+
+* SIGNAL sends one increment to semaphore ``index`` of instance ``dest``
+  (its own instance included) once every earlier write of its ring has its
+  B response.
+* WAIT completes when the local semaphore reaches ``count``, subtracting
+  ``count``. A ring blocked in WAIT is WAITING and does not count as having
+  work for priority or preemption. A WAIT on a FAULTED semaphore faults the
+  ring with SEMAPHORE.
+* FENCE completes when every earlier write of its own ring has its B
+  response. It orders nothing across rings, so it never waits for another
+  ring; rings are ordered with each other only through semaphores.
+
+Layer descriptor
+----------------
+
+A descriptor is 128 little-endian 32-bit words. Word w is at byte offset 4w.
+Signed fields are two's complement. Reserved bits must be zero.
+
+Header
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [7:0]
+     - format version, 1
+   * - 0
+     - [31:16]
+     - PE enable mask, bit p enables PE p of every cluster
+   * - 1
+     - [1:0]
+     - MAC mode: 0 INT8, 1 INT4 weights, 2 FP8 E4M3, 3 FP8 E5M2. Only INT8
+       is built in this release
+   * - 1
+     - [2]
+     - lane mode: 0 broadcast, 1 elementwise
+   * - 1
+     - [3]
+     - pooling enable. Not built in this release, must be 0
+   * - 1
+     - [15:8]
+     - node mask, bit n enables node n
+   * - 1
+     - [19:16]
+     - tile reduction mask, bit l marks tile level l as a reduction
+   * - 1
+     - [22:20]
+     - reduction group size, log2, 0 to 4
+   * - 1
+     - [25:24]
+     - final destination of drained psums: 0 PPU, 2 GLB psum region
+   * - 1
+     - [27]
+     - add the GLB psum region in every tile's drain
+   * - 2
+     - [31:0]
+     - tile counts minus one, level l in bits [8l+7:8l]. Level 0 is the
+       innermost
+   * - 3 to 7
+     - [31:0]
+     - routing tables for planes weight 0, weight 1, iact 0, iact 1, psum.
+       Bits [4d+3:4d] describe destination node d: [3] valid, [2:0] source
+       node
+
+Load and store streams
+~~~~~~~~~~~~~~~~~~~~~~
+
+Words 8, 24 and 40 start the three load streams (weights, input
+activations, PPU parameters), and word 56 starts the store stream. Each
+stream is 16 words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [0], [1], [2]
+     - enable, static, streaming
+   * - 0
+     - [15:8]
+     - pad value
+   * - 0
+     - [31:16]
+     - element bytes E, 1 or more
+   * - 1
+     - [31:0]
+     - DRAM base [31:0]
+   * - 2
+     - [7:0]
+     - DRAM base [39:32]
+   * - 2
+     - [22:8]
+     - GLB base row, global (node, bank, row)
+   * - 3
+     - [15:0], [31:16]
+     - count1, count2 (1 or more)
+   * - 4
+     - [15:0], [31:16]
+     - count3 (1 or more), GLB row stride 2 (signed)
+   * - 5
+     - [15:0]
+     - GLB row stride 3 (signed)
+   * - 5
+     - [31:16]
+     - DRAM tile stride of level 3 in 256-byte units (signed)
+   * - 6, 7, 8
+     - [31:0]
+     - DRAM byte strides 1, 2, 3 (signed)
+   * - 9
+     - [15:0], [31:16]
+     - origin1 (signed), extent1
+   * - 10
+     - [15:0], [31:16]
+     - origin2 (signed), extent2
+   * - 11
+     - [8l+7:8l]
+     - coordinate 1 step of tile level l (signed)
+   * - 12
+     - [8l+7:8l]
+     - coordinate 2 step of tile level l (signed)
+   * - 13, 14, 15
+     - [31:0]
+     - DRAM byte tile strides of levels 0, 1, 2 (signed)
+
+A load of a stream for tile indices (t0, t1, t2, t3) and half h walks:
+
+.. code-block:: text
+
+   for i3 in 0 .. count3-1:
+     for i2 in 0 .. count2-1:                       # one run
+       row = glb_base + i2*gstride2 + i3*gstride3   # 15-bit wrap
+       if streaming and h == 1: row ^= 1 << 11      # other bank, same node
+       for i1 in 0 .. count1-1:                     # one element of E bytes
+         c1 = origin1 + i1 + sum(t[l]*coord1[l])
+         c2 = origin2 + i2 + sum(t[l]*coord2[l])
+         pad = (extent1 != 0 and not 0 <= c1 < extent1) or
+               (extent2 != 0 and not 0 <= c2 < extent2)
+         a = dram_base + i1*stride1 + i2*stride2 + i3*stride3
+             + sum(t[l]*tile_stride[l])
+         element = E bytes of pad value if pad else DRAM[a .. a+E-1]
+       run = the count1 elements in order, count1*E bytes
+       GLB bytes from byte 0 of row onwards = run, then pad value up to the
+       end of its last row; row + k is the row after row + k - 1 (15-bit)
+
+A padded element is never read from DRAM. A store of the same stream
+format walks the same loops with padding off (``pad`` is always false) and
+writes each element's E bytes from the GLB run to ``DRAM[a .. a+E-1]``,
+where the run is read starting at byte 0 of ``row``. Elements of one store
+that overlap in DRAM are written in an unspecified order.
+
+A static load stream (static = 1) is loaded once, in the layer prologue,
+with all tile indices zero. A streaming or plain load stream (static = 0)
+is loaded for every tile. The store stream runs for every tile that is the
+last of its reduction (below).
+
+The DMA reads only the 32-byte blocks that hold non-padded element bytes.
+Blocks are requested in walk order; a block equal to the previously
+requested block is not requested again, and consecutive blocks are merged
+into bursts of up to 8 beats that do not cross 4 KiB.
+
+Cluster
+~~~~~~~
+
+Words 72 to 93 configure every cluster:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 72
+     - [15:0]
+     - iact plane of PE p (bit p): 0 plane 0, 1 plane 1
+   * - 72
+     - [31:16]
+     - weight plane of PE p (bit 16+p)
+   * - 73
+     -
+     - reserved
+   * - 74 + p/2
+     - [16(p%2)+15 : 16(p%2)]
+     - PE p IDs: [3:0] iact row, [7:4] iact column, [11:8] weight row,
+       [15:12] weight column. 15 matches every tag
+   * - 82 + 2k
+     - [7:0], [15:8], [23:16], [31:24]
+     - sequencer level k: count minus one, iact byte stride, weight entry
+       stride, psum entry stride (strides signed)
+   * - 83 + 2k
+     - [5:0], [13:8], [16]
+     - sequencer level k: iact release, weight release, reduction level
+
+Network sources
+~~~~~~~~~~~~~~~
+
+Words 94, 99, 104 and 109 start the sources of planes weight 0, weight 1,
+iact 0 and iact 1 (five words each):
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [11:0], [12], [15]
+     - base local row (bank, row), streaming, enable
+   * - 0
+     - [19:16], [23:20]
+     - base tag row, base tag column
+   * - 0
+     - [27:24], [31:28]
+     - row and column added to the tag of entry 1
+   * - 1
+     - [8l+7:8l]
+     - count minus one of level l (level 0 outermost)
+   * - 2, 3
+     - [16(l%2)+15 : 16(l%2)]
+     - row stride of level l (signed), levels 0 and 1 in word 2
+   * - 4
+     - [4l+3:4l], [16+4l+3:16+4l]
+     - tag row step and tag column step of level l
+
+Psum region
+~~~~~~~~~~~
+
+Words 114 (reader) and 118 (writer), four words each: word 0 [10:0] base row,
+[15] enable; word 1 counts minus one; words 2 and 3 row strides, laid out as
+for a source. A psum word at row r of the region is lanes 0 to 3 at row r of
+bank 0 and lanes 4 to 7 at row r of bank 1 of the node.
+
+Post-processor
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 122
+     - [12:0], [13], [15]
+     - output base in 8-byte units (bank, row, half), streaming, enable
+   * - 122
+     - [23:16], [31:24]
+     - output zero point, clamp minimum (signed)
+   * - 123
+     - [8l+7:8l]
+     - count minus one of level l
+   * - 124, 125
+     -
+     - output stride of level l in 8-byte units (signed), as for a source
+   * - 126
+     - [5:0], [6l+11:6l+6]
+     - channel base, channel step of level l (signed 6-bit)
+   * - 127
+     - [11:0], [12]
+     - parameter base local row, streaming
+   * - 127
+     - [22:16], [31:24]
+     - parameter channels (0 to 64), clamp maximum (signed)
+
+Checks at decode
+~~~~~~~~~~~~~~~~
+
+A descriptor fails with DESC_INVALID, before any of its work starts, when:
+the version is not 1; the MAC mode is not INT8; pooling is enabled; the
+group size exceeds 16; the drain destination is 1 or 3; a routing-table
+entry names a destination or source node outside the node mask; a psum
+table names one source node twice or a node as its own source; clamp
+minimum exceeds clamp maximum; parameter channels exceed 64; an enabled
+stream has a zero count or element size; the store stream is static; or a
+sequencer release exceeds the register-file depth. It fails with
+ROUTE_CONFLICT when two different source nodes of one plane need the same
+router output.
+
+Tile loop
+---------
+
+The tile loop has four levels with counts from word 2, level 0 innermost,
+so tile n has indices t0 = n mod count0, and so on. A tile is *first* when
+every level marked in the tile reduction mask has index 0 and *last* when
+every such level has its highest index. With a zero mask every tile is both.
+Tile n uses half n mod 2 of every streaming region.
+
+For each tile the command processor runs a load (all enabled non-static
+load streams), a compute tile in every node of the node mask, and, for a
+last tile only, a store. The order rules are:
+
+* the prologue (all enabled static load streams) completes before the first
+  compute tile starts;
+* the load of tile n starts after compute tile n-2 has ended;
+* compute tile n starts after the load of tile n has completed, compute tile
+  n-1 has ended, and the store of tile n-2, if any, has read every GLB row;
+* the layer completes when every compute tile has ended and every store has
+  its B responses.
+
+The first load of a layer waits until every earlier write of the same ring
+has its B response. The loads of the next layer may start as soon as the
+previous layer's stores have read every GLB row they need.
+
+Compute tile
+------------
+
+At the start of a compute tile every node of the mask clears its PE register
+files and starts its sources, psum reader and writer, cluster sequencer and
+post-processor. The tile ends when every source has sent its last word,
+every cluster has drained its last psum and every post-processor and psum
+writer output is in the GLB.
+
+Networks
+~~~~~~~~
+
+Node n sits at mesh row n / 4 and column n mod 4; row 0 is north and column
+0 is west. A route from source node s to destination d goes first along s's
+row to d's column, then along that column to d. Every router output is
+registered, so a word moves one hop per cycle. A source with several
+destinations sends each word once, and the routes form a tree. Iact and
+weight words are 128 bits, entry 0 in bits [63:0] and entry 1 in bits
+[127:64], each with a tag of a 4-bit row and a 4-bit column. Psum words are
+256 bits.
+
+A source whose node is named in its plane's table walks its four-level nest
+once per tile. Step (j0, j1, j2, j3) reads local row ``base + sum(j[l] *
+stride[l])`` (12-bit wrap, bank bit flipped for half 1 when streaming) and
+sends it with tag ``base_tag + sum(j[l] * step[l])`` on entry 0 and that
+tag plus the entry-1 offset on entry 1, each field modulo 16. Words of one
+source arrive at every destination in the order sent.
+
+Every destination port has a 16-word buffer. A source sends a word only when
+it holds a credit for every destination in its table row, and gets a credit
+back when a destination pops a word. Credits are full at every configuration
+commit and after every tile.
+
+Cluster fill
+~~~~~~~~~~~~
+
+An iact or weight word at the head of a plane buffer is offered to every
+enabled PE bound to that plane. Entry e goes to a PE when the PE's row ID is
+15 or equals the tag row, and its column ID is 15 or equals the tag column.
+A PE appends the entries it takes to its register file in order (entry 0
+first). The word leaves the buffer in the first cycle in which every PE that
+takes an entry has room for it. A word that no PE takes leaves at once.
+
+Sequencer
+~~~~~~~~~
+
+The 16 PEs run in lockstep under a six-level loop nest, level 0 outermost,
+level k running count_k times. At step (k0 .. k5):
+
+* iact byte address ``a = sum(k[i] * iact_stride[i])``: entry ``a >> 3``
+  counted from the iact register-file head, byte ``a & 7``;
+* weight entry ``sum(k[i] * weight_stride[i])`` from the weight head;
+* psum entry ``sum(k[i] * psum_stride[i])``, 0 to 15;
+* *init* when every reduction level is at index 0, *drain* when every
+  reduction level is at its last index.
+
+The step executes when every enabled PE holds the entries it reads. After
+it, for every level k whose inner levels are all at their last index, the
+iact head of every PE advances by ``iact_release[k]`` entries and the weight
+head by ``weight_release[k]``. Releases of several levels at one step add.
+A register-file entry is 64 bits; the iact and weight files hold 32 entries
+each and the psum file 16 words of eight 32-bit lanes.
+
+MAC arithmetic
+~~~~~~~~~~~~~~
+
+In INT8 broadcast mode lane i computes ``x * w_i``, with x the signed iact
+byte selected by ``a & 7`` and ``w_i`` signed weight byte i. In elementwise
+mode lane i computes ``x_i * w_i`` with iact byte i. With *init* the lane
+writes the product to the psum entry, otherwise it adds the product to it.
+Sums are 32-bit two's complement and wrap.
+
+Drain
+~~~~~
+
+At a *drain* step each enabled PE hands the lane sums of its psum entry to
+the drain. PEs form groups of 2^g consecutive PEs; a group's word is the
+lane-wise sum of its enabled PEs in PE order, and the words of one step
+leave in group order, skipping groups with no enabled PE. Then, in order:
+
+* if the psum table names a source for this node, the next word arriving on
+  the psum network is added;
+* if the tile is not first, or descriptor bit 27 is set, the next word of
+  the psum reader's nest is added.
+
+The result goes, in order of preference: onto the psum network if this node
+is a source in the psum table; to the psum writer's next address if the tile
+is not last or the final destination is the GLB; otherwise to the
+post-processor.
+
+Post-processor
+~~~~~~~~~~~~~~
+
+At tile start the post-processor reads the parameters of ``param_channels``
+channels. Channel k is the 8 bytes at half k mod 2 of local row
+``param_base + k/2``: bytes 0 to 3 bias (int32), bytes 4 and 5 multiplier
+(uint16), byte 6 bits [5:0] shift. Word j of the tile's final psums takes
+step j of the output nest, which gives output address ``out_base +
+sum(j[l] * out_stride[l])`` (13-bit wrap, the bank bit, bit 12, flipped for
+half 1 when streaming) and channel base ``c = chan_base + sum(j[l] *
+chan_step[l])`` modulo 64. Lane i uses channel ``(c + i) mod 64`` and
+produces:
+
+.. code-block:: text
+
+   s = (psum_i + bias) mod 2^32, as int32
+   p = s * multiplier                      # exact
+   q = p / 2^shift, rounded half to even   # exact
+   y = min(max(q + zero_point, clamp_min), clamp_max)
+
+Byte i of the 8-byte output is y. ReLU is clamp_min equal to the zero point.
+
+Global buffer
+-------------
+
+The global buffer holds 16 banks of 2,048 rows of 16 bytes, two banks per
+node. A global byte address is node [18:16], bank [15], row [14:4] and byte
+[3:0]; a global row address drops the byte field and a local row address
+also drops the node. Every lane of 32 bits has its own SECDED code. A
+single-bit error is corrected and counted; a double-bit error on a read
+used by a layer faults the layer (ECC).
+
+Tensor layouts
+--------------
+
+The layouts below are the ones the project's mapper writes. Any layout that
+a descriptor can walk is legal.
+
+* Activations are NHWC int8 in DRAM. A tile of input rows is loaded with one
+  element per pixel (E = C) and one run per row.
+* Convolution weights for weight streaming are blocked by eight output
+  channels. Entry (c, r, s) of block m holds ``W[8m+i][c][r][s]`` in byte i.
+* INT4 weights are packed two per byte, low nibble first. A row with an odd
+  count leaves the last high nibble zero.
+
+Faults
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - cause
+   * - 1
+     - FETCH
+     - ring entry or descriptor read returned an error
+   * - 2
+     - DESC_INVALID
+     - descriptor check failed, or an unsupported entry type
+   * - 3
+     - ROUTE_CONFLICT
+     - routing tables need one router output twice
+   * - 4
+     - LOAD_ERROR
+     - a tile load read returned an error
+   * - 5
+     - STORE_ERROR
+     - an output write returned an error
+   * - 6
+     - ECC
+     - uncorrectable error on a GLB read used by the layer
+   * - 7
+     - WATCHDOG
+     - a cluster made no progress for WATCHDOG_ACTIVE cycles
+   * - 8
+     - INPUT_TIMEOUT
+     - a compute tile waited for its load longer than WATCHDOG_ACTIVE
+   * - 9
+     - SEMAPHORE
+     - WAIT on a faulted semaphore
+   * - 10
+     - DISCARD_ERROR
+     - a read of a preempted context returned an error
+
+A fault of a layer stops new loads and tiles of that layer. A running
+compute tile is flushed: sources stop, words in links, buffers and register
+files are discarded, sequencers, drains and post-processors reset and all
+credits return, after which the tile counts as ended. Outstanding reads of
+the layer return and are dropped; outstanding writes complete. Then the
+ring becomes FAULTED, its TAIL moves past the faulting entry, the fault
+record is written and RING_FAULT is set. Other rings keep running. A
+FAULTED ring is served again once software writes RING_STATE bit 31.
+
+Ordering and concurrent requests
+--------------------------------
+
+* Two rings with work: the lower-numbered ring's entry starts first. Entries
+  of different rings are otherwise unordered.
+* A doorbell and an entry completion in the same cycle: the doorbell is
+  kept, and the ring is seen as having work at the next choice.
+* Compute requesters and the DMA on one GLB bank: compute wins, in the
+  order weight source 0, weight source 1, iact source 0, iact source 1, psum
+  reader, psum writer, parameter reader, output writer, then the DMA. A DMA
+  access can be delayed without bound by compute but never delays it.
+* Two DMA writes to one row in flight: they reach the bank in the order the
+  DMA issued them. Compute reads of rows loaded for a tile happen only after
+  the load completed.
+* A host register write and a layer commit in the same cycle: the commit
+  takes the shadow value before the write.
+* Two semaphore increments in one cycle (port and host): both are counted.

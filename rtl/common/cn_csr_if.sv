@@ -1,0 +1,46 @@
+// Register state shared by the control and status unit and the command processor.
+interface cn_csr_if;
+  import cn_pkg::*;
+
+  // ---- registers to the command processor -----------------------------------
+  logic                                  enable;
+  logic                                  halt;
+  logic                                  glb_ready;  // ECC initialization sweep finished
+  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0]  ring_base;
+  logic [NUM_RINGS-1:0][           3:0]  ring_size_log2;
+  logic [NUM_RINGS-1:0][RING_IDX_W-1:0]  ring_head;
+  logic [NUM_RINGS-1:0]                  doorbell;  // pulse, head written
+  logic [NUM_RINGS-1:0]                  ring_clear;  // pulse, host cleared a fault
+  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0]  ring_save;
+  logic [          31:0]                 tile_limit;  // active copies
+  logic [          31:0]                 watchdog_limit;
+
+  // ---- command processor state to the registers ------------------------------
+  logic [NUM_RINGS-1:0][RING_IDX_W-1:0]  ring_tail;
+  cn_ring_state_e [NUM_RINGS-1:0]        ring_state;
+  logic                                  commit;  // pulse, shadows become active
+  logic                                  idle;
+  logic                                  fault_valid;  // pulse
+  cn_fault_e                             fault_code;
+  logic [RING_ID_W-1:0]                  fault_ring;
+  logic [AXI_ADDR_W-1:0]                 fault_desc;
+  logic [AXI_ADDR_W-1:0]                 fault_addr;
+  logic [NUM_RINGS-1:0]                  ring_done;  // pulse, entry with its interrupt flag completed
+  logic                                  tile_overrun;  // pulse
+  logic                                  layer_done;  // pulse
+  logic                                  tile_done;  // pulse
+  logic [MAX_NODES-1:0]                  cluster_busy;  // per cycle, a compute tile runs there
+
+  modport csr(
+      output enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
+      tile_limit, watchdog_limit,
+      input ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
+      ring_done, tile_overrun, layer_done, tile_done, cluster_busy
+  );
+  modport cmd(
+      input enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
+      tile_limit, watchdog_limit,
+      output ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
+      ring_done, tile_overrun, layer_done, tile_done, cluster_busy
+  );
+endinterface

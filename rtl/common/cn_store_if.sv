@@ -1,0 +1,18 @@
+// Tile-store jobs from the command processor to the DMA store engine.
+interface cn_store_if;
+  import cn_pkg::*;
+
+  logic                                 job_valid;
+  logic                                 job_ready;
+  logic [TILE_LEVELS-1:0][         7:0] job_tile;
+  logic                                 job_half;
+  logic [RING_ID_W-1:0]                 job_ctx;
+  logic                                 read_done;  // pulse, oldest job has read its last GLB row
+  logic                                 ack_done;  // pulse, oldest job has every B response
+  logic                                 ack_error;  // that job saw SLVERR or DECERR
+  logic [AXI_ADDR_W-1:0]                error_addr;
+  logic                                 idle;  // nothing queued, no B outstanding
+
+  modport cmd(output job_valid, job_tile, job_half, job_ctx, input job_ready, read_done, ack_done, ack_error, error_addr, idle);
+  modport dma(input job_valid, job_tile, job_half, job_ctx, output job_ready, read_done, ack_done, ack_error, error_addr, idle);
+endinterface
