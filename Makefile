@@ -4,7 +4,7 @@ BUILD ?= build
 PYTHON ?= python3
 SEED ?= 1
 VERILATOR ?= verilator
-VFLAGS := --timing --assert -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM --x-assign unique --x-initial unique -O2 -j 4
+VFLAGS := -CFLAGS -I$(CURDIR)/sw/include --timing --assert -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM --x-assign unique --x-initial unique -O2 -j 4
 UNITS := $(notdir $(wildcard dv/unit/*))
 
 .PHONY: all lint elab test unit model synth pnr clean
