@@ -687,8 +687,10 @@ last tile only, a store. The order rules are:
   its B responses.
 
 The first load of a layer waits until every earlier write of the same ring
-has its B response. The loads of the next layer may start as soon as the
-previous layer's stores have read every GLB row they need.
+has its B response. In this release a layer's configuration commits only
+after the previous entry has completed, so layers never overlap. The next
+entry and descriptor are fetched, checked and written to the shadow
+registers while the current layer runs.
 
 Compute tile
 ------------
