@@ -4,21 +4,50 @@ BUILD ?= build
 PYTHON ?= python3
 SEED ?= 1
 VERILATOR ?= verilator
-VFLAGS := -CFLAGS -I$(CURDIR)/sw/include --timing --assert -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM --x-assign unique --x-initial unique -O2 -j 4
+JOBS ?= 4
+VFLAGS := -CFLAGS -I$(CURDIR)/sw/include --timing --assert -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM \
+	--x-assign unique --x-initial unique -O2 -j $(JOBS)
 UNITS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test unit model synth pnr clean
+# shipped builds: file list and top
+BUILDS := full layout_1x2 formal_2x2
+full_F := rtl/cn_top.f
+full_TOP := cn_top
+layout_1x2_F := rtl/cn_top_1x2.f
+layout_1x2_TOP := cn_top
+formal_2x2_F := rtl/cn_top_2x2.f
+formal_2x2_TOP := cn_top
+
+.PHONY: all lint elab test unit clean FORCE $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -f $($*_F) --top-module $($*_TOP) 2>&1 | tee $(BUILD)/lint/$*.verilator.log
+	slang -q --top $($*_TOP) -f $($*_F) 2>&1 | tee $(BUILD)/lint/$*.slang.log
+	@! grep -qE '%(Warning|Error)|error:|warning:' $(BUILD)/lint/$*.verilator.log $(BUILD)/lint/$*.slang.log
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	syn/elab.sh $($*_F) $($*_TOP) $(BUILD)/elab/$*
 
 # UNIT TESTBENCHES
 # dv/unit/NAME/files.f lists the RTL and testbench of unit NAME, top tb_NAME
 $(BUILD)/unit/%/Vtb: FORCE
 	@mkdir -p $(@D)
-	$(VERILATOR) --binary $(VFLAGS) --Mdir $(@D)/obj -o ../Vtb --top tb_$* -f dv/unit/$*/files.f > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(VERILATOR) --binary $(VFLAGS) --Mdir $(@D)/obj -o ../Vtb --top tb_$* -f dv/unit/$*/files.f \
+		> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 unit-%: $(BUILD)/unit/%/Vtb
-	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) | tee run.log | tail -5
+	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) > run.log 2>&1; \
+		tail -3 run.log
 	@scripts/check_result.sh $(BUILD)/unit/$*/run.log
 
 unit: $(addprefix unit-,$(UNITS))

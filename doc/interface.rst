@@ -866,6 +866,9 @@ Faults
    * - 10
      - DISCARD_ERROR
      - a read of a preempted context returned an error
+   * - 11
+     - TILE_ABORTED
+     - a tile reached TILE_LIMIT while a higher-priority ring waited
 
 A fault of a layer stops new loads and tiles of that layer. A running
 compute tile is flushed: sources stop, words in links, buffers and register
@@ -875,6 +878,26 @@ the layer return and are dropped; outstanding writes complete. Then the
 ring becomes FAULTED, its TAIL moves past the faulting entry, the fault
 record is written and RING_FAULT is set. Other rings keep running. A
 FAULTED ring is served again once software writes RING_STATE bit 31.
+
+Preemption
+----------
+
+Preemption is not built in this release. The rules below fix its behaviour
+so that software and the tests can be written against them.
+
+* Preemption happens only at tile boundaries, when a ring with higher
+  priority than the running layer has work and is not blocked in WAIT.
+* A tile that reaches TILE_LIMIT cycles while a higher-priority ring waits
+  is flushed, and its layer faults with TILE_ABORTED (code 11). This bounds
+  how long the waiting job is kept out of the GLB.
+* A descriptor whose psum save (the psum writer's word count times 32 bytes
+  in every node of the mask) plus one output half exceeds 65,536 bytes, or
+  2,048 cycles at 32 bytes per cycle, fails with DESC_INVALID.
+* The context record holds the descriptor address, the ring entry index and
+  the next tile index. A context preempted again is saved unless its entry
+  index and next tile index both equal the record already stored.
+* Resume reruns the layer prologue, restores the psum region and continues
+  from the saved tile index, so the result equals an uninterrupted run.
 
 Ordering and concurrent requests
 --------------------------------

@@ -164,7 +164,8 @@ package cn_pkg;
     FAULT_WATCHDOG = 8'd7,
     FAULT_INPUT_TIMEOUT = 8'd8,
     FAULT_SEMAPHORE = 8'd9,
-    FAULT_DISCARD_ERROR = 8'd10
+    FAULT_DISCARD_ERROR = 8'd10,
+    FAULT_TILE_ABORTED = 8'd11
   } cn_fault_e;
 
   localparam int unsigned ENTRY_BYTES = 32;

@@ -1,0 +1,316 @@
+Cenote-NPU architecture
+=======================
+
+Cenote-NPU is one accelerator instance with 1,024 INT8 multipliers, placed
+four times on the SoC. It runs in one clock domain at 480 MHz (2.08 ns) and
+connects to the SoC through a 256-bit AXI4 master, an AXI4-Lite register
+slave, a level interrupt and a semaphore link to the other instances. The
+interface seen by software and the SoC is specified in ``interface.rst``.
+
+We organise the array as the hierarchical mesh network of Efficient
+Processing of Deep Neural Networks, Section 5.9.1, and express every mapping
+as a loop nest in the sense of Sections 5.6 and 5.7. Eight identical nodes
+form a 2 x 4 mesh. A node holds a slice of the global buffer (the source
+cluster), one router per network plane (the router cluster), a PE cluster of
+16 PEs and a post-processor. The command processor, the DMA and the control
+and status unit sit beside the mesh.
+
+.. code-block:: text
+
+              AXI4-Lite      irq    semaphores          AXI4 256-bit
+                  |           |         |                    |
+              +---+-----------+---+  +--+-------+      +-----+-----+
+              |  cn_csr           |--|  cn_cmd  |------|  cn_dma   |
+              +-------------------+  +----+-----+      +-----+-----+
+                   configuration bus, tile control           |
+                                  |                    cn_glb_fabric
+   +-----------+-----------+------+----+-----------+         |
+   | node 0    | node 1    | node 2    | node 3    |<--------+
+   | cn_glb    |           |           |           |
+   | cn_wnoc   |  mesh links: weight x2, iact x2, psum x1     |
+   | cn_inoc   |           |           |           |
+   | cn_pnoc   |           |           |           |
+   | cn_cluster|           |           |           |
+   | cn_ppu    |           |           |           |
+   +-----------+-----------+-----------+-----------+
+   | node 4    | node 5    | node 6    | node 7    |
+   +-----------+-----------+-----------+-----------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - modules
+     - function
+   * - command processor
+     - ``cn_cmd``
+     - rings, entry and descriptor fetch, decode and checks, route
+       derivation, configuration bus, tile loop, faults
+   * - DMA
+     - ``cn_dma``
+     - AXI4 master, command fetch, load engine with a 62-slot reorder
+       buffer and realigner, store engine
+   * - global buffer
+     - ``cn_glb``, ``cn_glb_fabric``
+     - two banks per node with SECDED, bank arbitration, ECC initialization,
+       the DMA access fabric
+   * - weight network
+     - ``cn_wnoc``
+     - per-node sources and routers of the two weight planes
+   * - iact network
+     - ``cn_inoc``
+     - per-node sources and routers of the two iact planes
+   * - psum network
+     - ``cn_pnoc``
+     - the 256-bit psum plane, psum reader and writer of the GLB psum region
+   * - PE cluster
+     - ``cn_cluster``
+     - plane buffers, multicast fill, register files, six-level sequencer,
+       drain with group sums
+   * - MAC datapath
+     - ``cn_mac``
+     - eight lanes per PE, multiply and accumulate in separate stages
+   * - post-processor
+     - ``cn_ppu``
+     - bias, requantization, clamp, output writes
+   * - control and status
+     - ``cn_csr``
+     - AXI4-Lite registers, shadow copies, interrupts, fault record,
+       counters, semaphores
+
+Shared code lives in ``rtl/common``: the package ``cn_pkg`` (widths,
+encodings and the descriptor decoders), one interface with modports per unit
+boundary, ``cn_fifo``, the loop-nest walker ``cn_loop_nest`` used by the DMA,
+the network sources, the sequencer and the post-processor, and the RAM
+wrappers ``cn_ram_sp`` and ``cn_ram_1r1w``. The mesh size, PEs per cluster
+and register-file depths are parameters, so the formal build runs at 2 x 2
+and the layout build at 1 x 2 with reduced sizes from the same RTL.
+
+Data path budgets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - per cycle
+     - note
+   * - AXI read
+     - 32 B
+     - up to 62 tile-load reads plus 2 command fetches in flight; 62 x 8
+       beats cover 400 cycles of latency at full rate
+   * - AXI write
+     - 32 B
+     - up to 64 bursts awaiting B
+   * - DMA to GLB
+     - 32 B
+     - two rows per cycle when they fall in different banks
+   * - GLB bank
+     - one 128-bit row
+     - one-port macros, 32-bit lane write enables
+   * - iact or weight link
+     - 128 bits and two tags per plane
+     - two planes per network
+   * - psum link
+     - 256 bits
+     - one plane
+   * - cluster fill
+     - one word per plane
+     - multicast to the 16 PEs by tag
+   * - PE
+     - 8 INT8 MACs
+     - 16 INT4 x INT8 and 4 FP8 MACs in later releases
+   * - cluster drain
+     - two psum words
+     - half a word per cycle through the GLB psum region
+   * - post-processor
+     - 16 values
+     - per node
+
+Global buffer
+-------------
+
+Each node owns two banks of 2,048 rows by 128 bits. A bank is four
+``fakeram7_2048x39`` macros, one per 32-bit lane with its own (39,32) SECDED
+code, so 32-bit lane writes never need a read-modify-write. The instance has
+64 macros. Each bank has a fixed-priority arbiter: compute requesters in a
+fixed order, then the DMA, then scrub. A DMA access can therefore never
+delay compute, and the length of a compute tile does not depend on memory
+latency.
+
+A descriptor carves each node's 64 KiB into regions. A static region is
+loaded once per layer in the prologue. A streaming region has two halves in
+the two banks of the node, selected by the tile's parity, so the DMA fills
+one half while the cluster reads the other.
+
+Networks
+--------
+
+Weights, iacts and psums travel on separate networks. A router is a set of
+multiplexers: each output (north, south, east, west, local cluster) takes
+one input (north, south, east, west, local source) or none, and every
+output is registered, so a word moves one hop per cycle and words of one
+source stay in order. Routers hold no buffers and no flow control.
+
+The descriptor gives, for every plane, the source node that feeds each
+destination cluster. The command processor derives the router selects by
+dimension-ordered routing, row first, so each source's routes form a tree,
+and it rejects a table in which two sources need the same router output.
+The modes of Section 5.9.1 are patterns of this table: high bandwidth (each
+source feeds its own cluster), broadcast (one source feeds all clusters),
+grouped multicast (one source per group of clusters) and interleaved
+multicast (the two planes carry different streams and the tags steer them
+to different PEs).
+
+Flow control is by credits at the cluster ports only. Every destination
+port has a 16-word buffer, every source holds one counter per destination
+it feeds and sends only when all of them are non-zero, and each destination
+returns a registered credit pulse per popped word. The round trip is below
+16 cycles, so a source streams at one word per cycle.
+
+PE cluster and MAC datapath
+---------------------------
+
+The 16 PEs of a cluster run in lockstep under one six-level loop-nest
+sequencer. Every address it produces is affine in the loop indices, so
+weight stationary, row stationary, replication, folding, depthwise and
+fully connected mappings are all loop bounds, strides, PE tags, reduction
+groups and routing tables. There are no layer-type special cases.
+
+Each PE has an iact and a weight register file of 32 entries of 64 bits,
+both circular and filled in arrival order, and a psum file of 16 words of
+eight 32-bit lanes, all in flops. The sequencer reads at offsets from the
+heads and releases entries when a loop level completes. A read of an entry
+that has not arrived stalls the cluster, which serves sliding windows and
+streamed weights alike. Fill follows the multicast controller of Section
+5.7.4: each 64-bit entry carries a row and column tag, and goes to every PE
+whose IDs match.
+
+A PE has eight lanes. In broadcast mode one iact byte meets a weight word of
+eight output channels; in elementwise mode lane i multiplies byte i of both
+words, for depthwise layers. The MAC pipeline is register-file read,
+multiply, 32-bit accumulate and write back, each in its own stage. The
+accumulate is a read-modify-write of the psum file, so a scoreboard stalls a
+step that would read an entry still in flight.
+
+When a reduction ends, the drain sums the words of each reduction group in
+PE order, then adds the psum-network input and the GLB psum-region input
+where the layer routes them, and sends the result to the psum network, the
+GLB psum region or the post-processor, at up to two words per cycle.
+
+Post-processor
+--------------
+
+The post-processor adds the per-channel bias, multiplies by a 16-bit
+multiplier, shifts right with round half to even, adds the output zero point
+and clamps to the activation range, which also saturates to INT8. The
+parameters of up to 64 channels are read from the GLB at tile start.
+Pooling and FP8 output conversion are later features.
+
+DMA
+---
+
+The DMA runs 4-D strided load and store streams with per-tile offsets. A
+load may start and end at any byte. Every run starts on a GLB row and its
+tail is filled with the pad value, and padding outside the tensor is
+inserted without a DRAM read. Reads are split into bursts of up to 256
+bytes that never cross 4 KiB; each takes one of 62 reorder-buffer slots,
+whose number is its ARID and which is tagged with its context. Beats are
+written to the slot in any order and drained to the realigner in issue
+order. The reorder buffer is banked one-port RAM with a skid buffer per
+bank. Command fetches use ARID 62 and 63 and a buffer of their own.
+
+Load and store are separate engines with their own configuration. An error
+response marks its slot and context: the DMA stops issuing for that context,
+drops its returning data and reports the fault, leaving other contexts
+alone.
+
+Command processor
+-----------------
+
+Four rings in DRAM, one per priority, hold LAYER, SIGNAL, WAIT and FENCE
+entries. A layer is a tile loop of up to four levels. Three tile pointers
+run it: load (the DMA fills the next halves), compute (every cluster and
+post-processor) and store (the DMA drains finished output halves). A compute
+tile starts only when its inputs are resident and its output space is free,
+and once started it never waits for memory, so its duration is fixed by the
+descriptor. The command processor measures each tile against TILE_LIMIT.
+
+Configuration travels on a pipelined bus into shadow registers in every
+unit and commits in three groups, load, compute and store, each when its
+engine is idle. The next entry and descriptor are fetched and checked while
+a layer runs.
+
+Preemption at tile boundaries with psum save and restore, semaphores and
+FENCE are specified in ``interface.rst`` and belong to a later release.
+
+Faults
+------
+
+A fault of a layer flushes its running tile, drops its outstanding reads,
+lets its writes finish, marks the ring FAULTED, moves the tail past the
+entry and writes the fault record. Other rings keep running. The cluster
+watchdog and the input watchdog turn a bad descriptor into a fault, never a
+hang.
+
+Preemption latency budget
+-------------------------
+
+The target is TILE_LIMIT + 2,048 cycles from the priority-0 doorbell to the
+new job's first weight read. Because the load engine commits on its own,
+the first load does not wait for the tile boundary, and the path is the
+fetch chain alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - doorbell seen by the scheduler
+     - 8
+   * - ring entry read behind up to 62 x 8 beats of old loads, at up to
+       400 cycles of latency
+     - 920
+   * - descriptor, two reads, old loads stopped
+     - 420
+   * - decode, route check, first load issued
+     - 64
+   * - total
+     - about 1,410
+
+Performance targets
+-------------------
+
+Utilization is useful MACs (C x R x S x M x P x Q per group and batch,
+padded taps included) divided by 1,024 times the cycles of the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - figure
+     - window
+   * - INT8 3x3 stride-1 conv, C = M = 64, 56 x 56 output
+     - at least 85%
+     - layer start to last output write acknowledged
+   * - 3x3 depthwise, 128 channels
+     - at least 60%
+     - first to last compute tile, input and output resident
+   * - batch-1 fully connected
+     - at least 90% of the read bound
+     - layer start to end, against bytes read / 32
+   * - priority-0 preemption
+     - at most TILE_LIMIT + 2,048 cycles
+     - doorbell to first weight read, TILE_LIMIT = 4,096
+
+Implementation
+--------------
+
+The flow is the OpenROAD reference flow on ASAP7 at 2.08 ns with the
+fakeram macros behind the RAM wrappers (``CN_ASAP7_MACROS``). ``make synth``
+synthesizes the full instance with the hierarchy kept. ``make pnr`` runs the
+two-cluster build at reduced sizes and then the units one by one, from one
+configuration and one SDC.

@@ -1,0 +1,175 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported only faults they could show. A second reading of the plan added
+cases S1 to S4. Each row gives the failing case, its severity, the fix now
+in the design, and the test or run that covers it. Where that test does not
+exist yet, the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 26 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A preempted conv keeps its weights in a static region that the
+       preempting layer overwrites. Resuming with only the psum region
+       restored computes the remaining tiles with the wrong weights.
+     - serious
+     - Resume reruns the layer prologue (static and parameter regions)
+       before the psum restore.
+     - Not built yet: preemption is a later feature. Planned top-level test:
+       preempt and resume over an overwritten static region, bit-exact.
+   * - R2
+     - One commit pulse for all units made the early first load of a
+       preempting job impossible, so the latency path grew past
+       TILE_LIMIT + 2,048.
+     - serious
+     - Configuration commits in three groups (load, compute, store) and the
+       DMA has separate load and store engines.
+     - The three commit groups are built and exercised by every layer test.
+       The preemption-latency test does not exist yet.
+   * - R3
+     - Held reorder-buffer data of a new layer drains into a region that
+       overlaps an output half still being stored, and the old layer's
+       output in DRAM is overwritten.
+     - serious
+     - A context's first GLB write and first compute tile wait until the
+       previous context's stores and save have read every row.
+     - In this release layers never overlap (the next layer commits after
+       the previous entry completes). Preemption test not built yet.
+   * - R4
+     - A ring preempted again during its psum restore saves a half-restored
+       region over the only good copy.
+     - serious
+     - A context preempted before it finishes a tile since its resume is not
+       saved again, subject to S2.
+     - Not built yet.
+   * - R5
+     - An error on an old read dropped the new layer's reads too, and its
+       first tile waited for ever.
+     - serious
+     - Reorder-buffer slots carry their context, errors and discards apply
+       to that context only, and a tile that waits for inputs past the
+       watchdog faults.
+     - DMA unit test (error on one context with another in flight,
+       discard). The top-level test with 64 reads in flight is not built
+       yet.
+   * - R6
+     - After a reset in mid-traffic, stale beats and responses of the
+       interconnect corrupt new transactions.
+     - serious
+     - ``rst_n`` is ARESETn of both AXI links and the semaphore link.
+       CTRL.HALT and STATUS.IDLE give software a clean stop.
+     - Top-level reset test: reset in mid-traffic, a register access in
+       the first cycle after reset, then a full layer.
+   * - R7
+     - With bank above row in the GLB address, a DMA run sits in one bank
+       and fills at 16 B per cycle, capping a batch-1 fully connected layer
+       at half the read bound.
+     - serious
+     - DMA GLB strides can step the node and bank fields, streaming halves
+       sit in different banks and the fabric writes two rows per cycle.
+     - GLB unit test (two rows per cycle). Fully connected bound test:
+       see the README results.
+   * - R8
+     - Full-size register files make a two-cluster layout about a million
+       cells.
+     - serious
+     - RF depths and PEs per cluster are parameters; the layout build runs
+       at reduced sizes.
+     - ``make pnr`` (not run in this release, see the README).
+   * - R9
+     - Scrub writes back stale corrected data over a newer write.
+     - serious
+     - The write-back is cancelled when any write reached the row in
+       between.
+     - Not built yet: scrub is a later feature.
+   * - R10
+     - 16 writes awaiting B cover only 10 B per cycle at 400 cycles.
+     - minor
+     - Up to 64 write bursts await B.
+     - DMA unit test (store rate with 100 to 400 cycles of latency).
+   * - R11
+     - GLB psum accumulation needs four row accesses per word.
+     - minor
+     - Specified at half a word per cycle.
+     - Mapper budget check.
+   * - R12
+     - The depthwise target cannot be met end to end from DRAM.
+     - minor
+     - Measured over the compute window with data resident; the end-to-end
+       figure is reported beside it.
+     - Depthwise target test not built yet.
+   * - R13
+     - Two one-port reorder-buffer banks cannot take a write and a read
+       every cycle with interleaved IDs.
+     - minor
+     - Banked with a skid buffer per bank.
+     - DMA unit test with interleaved R beats at full rate.
+   * - R14
+     - 64 tile loads plus two fetches exceed 64 reads in flight.
+     - minor
+     - Tile loads use ARID 0 to 61, fetches 62 and 63.
+     - DRAM model assertion on outstanding reads in every top-level test.
+   * - R15
+     - A PE fed from both planes can see its entries reordered.
+     - minor
+     - Each PE register file is bound to one plane per layer.
+     - The plane binding is a single bit per PE in the descriptor, so a
+       PE cannot name two planes. Cluster unit test.
+   * - R16
+     - The last cluster of a psum chain could not add a GLB partial sum.
+     - minor
+     - Drain order: group sum, network psum-in, GLB psum-in.
+     - Cluster unit test. Top-level chained test not built yet.
+   * - R17
+     - A semaphore at 255 drops an increment and a WAIT blocks for ever.
+     - minor
+     - Overflow marks the semaphore faulted, and a WAIT on it faults.
+     - CSR unit test (saturation and fault). WAIT not built yet.
+   * - R18
+     - The plan's conv tile exceeded the 4,096-cycle TILE_LIMIT with fill
+       and drain.
+     - minor
+     - The mapper keeps tiles within TILE_LIMIT and splits C in the
+       preemption test.
+     - Not built yet.
+   * - S1
+     - With 256 KiB of live psums, a priority-0 job meets the first-read
+       target but cannot write the GLB for over 12,000 cycles, and a
+       million-cycle tile delays it without bound.
+     - serious
+     - Specified for the preemption release: a tile that reaches TILE_LIMIT
+       while a higher ring waits is flushed and its layer faults, and a
+       descriptor whose psum save plus pending stores exceed 2,048 cycles is
+       rejected at decode.
+     - Not built yet. Planned test: doorbell to first GLB write.
+   * - S2
+     - Skipping the second save after a resume loses a whole layer when the
+       ring has moved to the next entry.
+     - serious
+     - The save is skipped only when the ring's current entry and next tile
+       index equal the stored record.
+     - Not built yet.
+   * - S3
+     - After a watchdog fault the tile never ends and the networks never
+       empty, so no other ring can run.
+     - serious
+     - A fault flushes the running tile: sources stop, buffers and register
+       files are cleared, credits return, and the tile counts as ended.
+     - Top-level test with a cyclic psum route, followed by a layer on
+       another ring.
+   * - S4
+     - FENCE had no defined meaning, and a cross-ring reading deadlocks with
+       preemption.
+     - serious
+     - FENCE waits only for its own ring's earlier writes. Rings are ordered
+       with each other only through semaphores.
+     - Specified. FENCE is not built yet.
