@@ -18,7 +18,7 @@ layout_1x2_TOP := cn_top
 formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 
-.PHONY: all lint elab test unit clean FORCE $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test unit cases model-check onnx-check clean FORCE $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -51,6 +51,23 @@ unit-%: $(BUILD)/unit/%/Vtb
 	@scripts/check_result.sh $(BUILD)/unit/$*/run.log
 
 unit: $(addprefix unit-,$(UNITS))
+
+# REFERENCE MODEL
+$(BUILD)/cases/.done: $(wildcard dv/model/*.py dv/tests/cases/*.json)
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/model/gen_cases.py --out $(BUILD)/cases > $(BUILD)/cases.log 2>&1 || (tail -20 $(BUILD)/cases.log; exit 1)
+	@scripts/check_result.sh $(BUILD)/cases.log
+	@touch $@
+
+cases: $(BUILD)/cases/.done
+
+model-check: cases
+	$(PYTHON) dv/model/test_model.py --cases $(BUILD)/cases > $(BUILD)/model_check.log 2>&1 || true
+	@scripts/check_result.sh $(BUILD)/model_check.log
+
+onnx-check: cases
+	$(PYTHON) dv/model/check_onnx.py --cases $(BUILD)/cases > $(BUILD)/onnx_check.log 2>&1 || true
+	@scripts/check_result.sh $(BUILD)/onnx_check.log
 
 FORCE:
 

@@ -399,7 +399,9 @@ Layer descriptor
 ----------------
 
 A descriptor is 128 little-endian 32-bit words. Word w is at byte offset 4w.
-Signed fields are two's complement. Reserved bits must be zero.
+Signed fields are two's complement. Reserved bits should be written as zero;
+they are not checked and have no effect. A LAYER entry whose descriptor
+address is not 512-byte aligned fails with DESC_INVALID.
 
 Header
 ~~~~~~
@@ -617,7 +619,7 @@ Psum region
 
 Words 114 (reader) and 118 (writer), four words each: word 0 [10:0] base row,
 [15] enable; word 1 counts minus one; words 2 and 3 row strides, laid out as
-for a source. A psum word at row r of the region is lanes 0 to 3 at row r of
+for a source. Row addresses wrap at 11 bits. A psum word at row r of the region is lanes 0 to 3 at row r of
 bank 0 and lanes 4 to 7 at row r of bank 1 of the node.
 
 Post-processor
@@ -680,7 +682,9 @@ last tile only, a store. The order rules are:
 
 * the prologue (all enabled static load streams) completes before the first
   compute tile starts;
-* the load of tile n starts after compute tile n-2 has ended;
+* the load of tile n starts after compute tile n-2 has ended, or after
+  compute tile n-1 has ended when an enabled per-tile load stream is not
+  streaming (it has only one copy);
 * compute tile n starts after the load of tile n has completed, compute tile
   n-1 has ended, and the store of tile n-2, if any, has read every GLB row;
 * the layer completes when every compute tile has ended and every store has
@@ -748,7 +752,11 @@ level k running count_k times. At step (k0 .. k5):
 * *init* when every reduction level is at index 0, *drain* when every
   reduction level is at its last index.
 
-The step executes when every enabled PE holds the entries it reads. After
+The step executes when every enabled PE holds the entries it reads. A
+release never passes entries that have not arrived, so a descriptor that
+releases more than its sources send stalls and ends in WATCHDOG. Every word
+a source sends in a tile must be taken by the PEs of that tile, or the tile
+never ends. After
 it, for every level k whose inner levels are all at their last index, the
 iact head of every PE advances by ``iact_release[k]`` entries and the weight
 head by ``weight_release[k]``. Releases of several levels at one step add.
@@ -788,7 +796,9 @@ Post-processor
 At tile start the post-processor reads the parameters of ``param_channels``
 channels. Channel k is the 8 bytes at half k mod 2 of local row
 ``param_base + k/2``: bytes 0 to 3 bias (int32), bytes 4 and 5 multiplier
-(uint16), byte 6 bits [5:0] shift. Word j of the tile's final psums takes
+(uint16), byte 6 bits [5:0] shift. The bank bit of the row is flipped for
+half 1 when the parameter region is streaming. Lanes must use only channels
+below ``param_channels``; the parameters of other channels are undefined. Word j of the tile's final psums takes
 step j of the output nest, which gives output address ``out_base +
 sum(j[l] * out_stride[l])`` (13-bit wrap, the bank bit, bit 12, flipped for
 half 1 when streaming) and channel base ``c = chan_base + sum(j[l] *
@@ -821,9 +831,13 @@ The layouts below are the ones the project's mapper writes. Any layout that
 a descriptor can walk is legal.
 
 * Activations are NHWC int8 in DRAM. A tile of input rows is loaded with one
-  element per pixel (E = C) and one run per row.
-* Convolution weights for weight streaming are blocked by eight output
-  channels. Entry (c, r, s) of block m holds ``W[8m+i][c][r][s]`` in byte i.
+  element per pixel (E = C, or the node's channel slice) and one run per
+  row.
+* Convolution weights are blocked by eight output channels. Block m holds
+  R x S x C entries in (r, s, c) order with c innermost, and entry (r, s, c)
+  holds ``W[8m+i][c][r][s]`` in byte i.
+* Fully connected weights are entries of eight output channels for one
+  input, placed so that consecutive rows go to consecutive nodes.
 * INT4 weights are packed two per byte, low nibble first. A row with an odd
   count leaves the last high nibble zero.
 
@@ -874,9 +888,11 @@ A fault of a layer stops new loads and tiles of that layer. A running
 compute tile is flushed: sources stop, words in links, buffers and register
 files are discarded, sequencers, drains and post-processors reset and all
 credits return, after which the tile counts as ended. Outstanding reads of
-the layer return and are dropped; outstanding writes complete. Then the
-ring becomes FAULTED, its TAIL moves past the faulting entry, the fault
-record is written and RING_FAULT is set. Other rings keep running. A
+the layer return and are dropped; outstanding writes complete. A store
+not yet started when the layer faults is not started. Then the ring becomes
+FAULTED, its TAIL moves past the faulting entry, the fault record is written
+and RING_FAULT is set. A faulted entry never sets RING_DONE. The record's
+DRAM address is the ARADDR or AWADDR of the failing burst. Other rings keep running. A
 FAULTED ring is served again once software writes RING_STATE bit 31.
 
 Preemption

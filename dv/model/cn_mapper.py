@@ -1,0 +1,672 @@
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import cn_desc
+import cn_hw
+from cn_desc import Descriptor, SeqLevel, PeIds
+
+BANK_ROWS = 2048
+NODE_ROW_STEP = 1 << 12           # node field of a global row address
+BEAT_BYTES = 32
+MACS_PER_CYCLE = 1024
+
+
+class MappingError(Exception):
+    pass
+
+
+# MEMORY ALLOCATION
+
+class DramAllocator:
+    def __init__(self, base):
+        self.next = base
+
+    def take(self, size, align=4096):
+        self.next = (self.next + align - 1) // align * align
+        address = self.next
+        self.next += size
+        return address
+
+
+class GlbAllocator:
+    """Local rows of one node, the same layout in every node. Streaming regions take both banks."""
+
+    def __init__(self):
+        self.used = [0, 0]
+        self.regions = []
+
+    def take(self, name, rows, streaming):
+        if streaming:
+            base = max(self.used)
+            self.used = [base + rows, base + rows]
+        else:
+            bank = 0 if self.used[0] <= self.used[1] else 1
+            base = self.used[bank]
+            self.used[bank] += rows
+            base |= bank << 11
+        if max(self.used) > BANK_ROWS:
+            raise MappingError(f"GLB budget exceeded by region {name}: {max(self.used)} rows of {BANK_ROWS}")
+        self.regions.append((name, base, rows, streaming))
+        return base
+
+
+# TENSOR PACKING
+
+def pack_weights_blocked(w):
+    """(M, C, R, S) int8 to blocks of eight output channels.
+
+    Entry (c, r, s) of block m holds W[8m+i][c][r][s] in byte i. Entries run
+    in (r, s, c) order with c innermost, as the activations do, so that the
+    weights of a block load as one contiguous run.
+    """
+    m, c, r, s = w.shape
+    blocks = (m + 7) // 8
+    padded = np.zeros((blocks * 8, c, r, s), dtype=np.int8)
+    padded[:m] = w
+    return padded.reshape(blocks, 8, c, r, s).transpose(0, 3, 4, 2, 1).tobytes()
+
+
+def pack_params(bias, multiplier, shift, channels):
+    records = bytearray(8 * channels)
+    for k in range(len(bias)):
+        records[8 * k:8 * k + 4] = int(bias[k]).to_bytes(4, "little", signed=True)
+        records[8 * k + 4:8 * k + 6] = int(multiplier[k]).to_bytes(2, "little")
+        records[8 * k + 6] = int(shift[k])
+    return bytes(records)
+
+
+def pack_fc_weights(w, tiles, nodes, pes):
+    """(N, K) int8 to entry pairs (k, k+1) of eight-output blocks, 16 bytes each.
+
+    Within a tile the pairs run in (k pair, PE, node) order with the node
+    innermost. Consecutive 16-byte rows then land in different nodes, which
+    lets the DMA write two GLB rows per cycle.
+    """
+    n, k = w.shape
+    blocks = w.reshape(tiles, nodes, pes, 8, k // 2, 2)
+    return np.ascontiguousarray(blocks.transpose(0, 4, 2, 1, 5, 3)).tobytes()
+
+
+# MAPPING RESULT
+
+@dataclass
+class Mapping:
+    name: str
+    descriptor: Descriptor
+    regions: dict = field(default_factory=dict)      # name: (DRAM address, bytes)
+    images: list = field(default_factory=list)        # (DRAM address, bytes)
+    macs: int = 0
+    tiles: int = 0
+    steps_per_tile: int = 0
+    fill_per_tile: int = 0
+    read_bytes: int = 0
+    write_bytes: int = 0
+    tile_limit: int = 0
+    glb_rows: int = 0
+    rf_entries: tuple = (0, 0, 0)                     # iact, weight, psum
+    tile_read_bytes: int = 0                          # largest per-tile load
+    notes: list = field(default_factory=list)
+
+    @property
+    def compute_cycles(self):
+        return self.tiles * max(self.steps_per_tile, self.fill_per_tile)
+
+    @property
+    def ideal_cycles(self):
+        return max(self.compute_cycles, self.read_bytes // BEAT_BYTES)
+
+    def report(self):
+        utilization = self.macs / (MACS_PER_CYCLE * self.ideal_cycles)
+        compute_utilization = self.macs / (MACS_PER_CYCLE * self.compute_cycles)
+        bound = self.read_bytes // BEAT_BYTES
+        return (f"{self.name}: {self.tiles} tiles x {self.steps_per_tile} MAC cycles, "
+                f"compute {self.compute_cycles} cycles ({compute_utilization:.1%}), "
+                f"ideal {self.ideal_cycles} cycles, {self.macs} MACs, ideal utilization {utilization:.1%}, "
+                f"read {self.read_bytes} B (bound {bound} cycles), write {self.write_bytes} B, "
+                f"GLB {self.glb_rows} of {BANK_ROWS} rows per bank, "
+                f"RF iact {self.rf_entries[0]}/{cn_hw.IACT_DEPTH} weight {self.rf_entries[1]}/{cn_hw.WEIGHT_DEPTH} "
+                f"psum {self.rf_entries[2]}/{cn_hw.PSUM_DEPTH}, "
+                f"tile load {self.tile_read_bytes // BEAT_BYTES} cycles against {self.steps_per_tile} MAC cycles, "
+                f"multicast ok"
+                + (f", tile limit {self.tile_limit} ok" if self.tile_limit else ""))
+
+
+# LEGALITY
+
+def check_multicast(d):
+    """No PE may run more than its register-file depth ahead of another PE in one plane's fill order."""
+    cluster = cn_hw.Cluster(d)
+    for plane in range(4):
+        pes = [pe for (p, pe) in cluster.take if p == plane]
+        counts = [cluster.take[plane, pe].sum(axis=1) for pe in pes]
+        if not pes:
+            continue
+        running = np.cumsum(np.stack(counts), axis=1)
+        takers = running[:, -1] > 0
+        if takers.sum() < 2:
+            continue
+        lead = running[takers].max(axis=0) - running[takers].min(axis=0)
+        depth = cn_hw.WEIGHT_DEPTH if plane < 2 else cn_hw.IACT_DEPTH
+        if lead.max() > depth:
+            raise MappingError(f"plane {plane}: one PE runs {lead.max()} entries ahead of another")
+    return cluster
+
+
+def check_mapping(m, nodes, tile_limit):
+    d = m.descriptor
+    code = cn_hw.check_descriptor(d)
+    if code:
+        raise MappingError(f"descriptor fails decode with fault {code}")
+    cluster = check_multicast(d)
+    if not cluster.flow_check(d.routes, nodes):
+        raise MappingError("the fill and sequencer deadlock")
+    m.steps_per_tile = cluster.steps
+    held_iact = int((cluster.iact_index - cluster.iact_head[:-1]).max()) + 1
+    held_weight = int((cluster.weight_index - cluster.weight_head[:-1]).max()) + 1
+    m.rf_entries = (held_iact, held_weight, int(cluster.psum_entry.max()) + 1)
+    if held_iact > cn_hw.IACT_DEPTH or held_weight > cn_hw.WEIGHT_DEPTH:
+        raise MappingError(f"a step reads {held_iact} iact or {held_weight} weight entries ahead of the head")
+    group = 1 << d.group_log2
+    groups = len({pe // group for pe in cluster.enabled})
+    tile_cycles = m.steps_per_tile + int(cluster.drain.sum()) * groups // 2 + cn_hw.TILE_OVERHEAD
+    if tile_limit and tile_cycles > tile_limit:
+        raise MappingError(f"tile of about {tile_cycles} cycles exceeds TILE_LIMIT {tile_limit}")
+    m.tile_limit = tile_limit
+
+
+def count_traffic(m):
+    """Bytes the DMA reads and writes for the layer, by the block rule of the load walk."""
+    d = m.descriptor
+    tiles = int(np.prod(d.tile_counts))
+    blocks = 0
+    per_tile = [0] * tiles
+    for s in d.loads:
+        if not s.enable:
+            continue
+        for n in ([0] if s.static else range(tiles)):
+            t = cn_hw.tile_indices(n, d.tile_counts)
+            start = blocks
+            previous = None
+            for _, elements in cn_hw.stream_runs(s, t, n % 2):
+                for a in elements:
+                    if a is None:
+                        continue
+                    for block in range(a >> 5, ((a + s.elem_bytes - 1) >> 5) + 1):
+                        if block != previous:
+                            blocks += 1
+                            previous = block
+            if not s.static:
+                per_tile[n] += blocks - start
+    m.tile_read_bytes = BEAT_BYTES * max(per_tile)
+    m.read_bytes = BEAT_BYTES * blocks + cn_desc.DESC_WORDS * 4 + 32
+    s = d.store
+    lasts = sum(cn_hw.tile_first_last(cn_hw.tile_indices(n, d.tile_counts), d.tile_counts,
+                                      d.tile_reduce_mask)[1] for n in range(tiles))
+    m.write_bytes = lasts * s.count1 * s.count2 * s.count3 * s.elem_bytes
+
+
+# CONVOLUTION, WEIGHT STATIONARY
+
+def map_conv(name, shape, mapping, tensors, dram):
+    """Weight-stationary convolution: eight output channels per cluster on the lanes.
+
+    Each PE computes a strip of output pixels of one output row. PEs 0-7 take
+    output row 0 of the tile from iact plane 0 and PEs 8-15 row 1 from plane 1.
+    """
+    h, w, c, m_total = shape["H"], shape["W"], shape["C"], shape["M"]
+    r, s = shape["R"], shape["S"]
+    stride, dilation = shape.get("stride", 1), shape.get("dilation", 1)
+    top, bottom, left, right = shape["pads"]
+    nodes = mapping.get("nodes", 1)
+    rows_per_tile = mapping.get("rows", 2)
+    strip = mapping["strip"]
+    split = mapping.get("c_split", 1)
+    p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
+    q_out = (w + left + right - (s - 1) * dilation - 1) // stride + 1
+    strips = q_out // strip
+
+    if c % (16 * split):
+        raise MappingError("input channels of each tile must be a multiple of 16")
+    ct = c // split
+    if m_total > 8 * nodes or (m_total > 8 and m_total % 8):
+        raise MappingError("output channels must fill the lanes of every node, or be below eight on one node")
+    if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % rows_per_tile:
+        raise MappingError("output shape does not split into the PE strips")
+    pixels = (strip - 1) * stride + (s - 1) * dilation + 1
+    if 2 * pixels > cn_hw.IACT_DEPTH:
+        raise MappingError(f"a strip needs {2 * pixels} iact entries, above the register-file depth")
+    if strip > cn_hw.PSUM_DEPTH:
+        raise MappingError("a strip needs more psum entries than the register file holds")
+    if 16 * max(stride, dilation) > 127:
+        raise MappingError("iact stride does not fit the sequencer field")
+
+    cpairs = ct // 16
+    rows_in = (rows_per_tile - 1) * stride + (r - 1) * dilation + 1
+    width_in = (q_out - 1) * stride + (s - 1) * dilation + 1
+    pixel_rows = ct // 16
+    row_rows = width_in * pixel_rows
+    tiles = p_out // rows_per_tile
+    if tiles > 256 or split > 256:
+        raise MappingError("more than 256 tiles")
+
+    # DRAM
+    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
+    w_bytes = pack_weights_blocked(tensors["w"])
+    w_addr = dram.take(len(w_bytes))
+    channels = 8 * nodes
+    p_bytes = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], channels)
+    p_addr = dram.take(len(p_bytes))
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
+    mp = Mapping(name, Descriptor())
+    mp.regions = {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
+                  "params": (p_addr, len(p_bytes)), "output": (y_addr, p_out * q_out * m_total)}
+    mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
+    if "x_addr" not in tensors:
+        mp.images.append((x_addr, tensors["x"].tobytes()))
+
+    # GLB
+    glb = GlbAllocator()
+    w_rows = r * s * ct // 2
+    w_base = glb.take("weights", w_rows, split > 1)
+    p_base = glb.take("params", 4, False)
+    i_base = glb.take("iacts", rows_in * row_rows, True)
+    packed_output = m_total % 8 == 0
+    out_units_per_pixel = 1 if packed_output else 2
+    o_base = glb.take("output", (rows_per_tile * q_out * out_units_per_pixel + 1) // 2, True)
+    words = strip * rows_per_tile * strips
+    if split > 1:
+        psum_base = glb.take("psums", words, True)
+    mp.glb_rows = max(glb.used)
+
+    d = mp.descriptor
+    node_mask = (1 << nodes) - 1
+    d.node_mask = node_mask
+    d.tile_counts = [split, tiles, 1, 1]
+    d.tile_reduce_mask = 1 if split > 1 else 0
+    for n in range(nodes):
+        d.routes[cn_desc.PLANE_WEIGHT0][n] = n
+        d.routes[cn_desc.PLANE_IACT0][n] = 0
+        if rows_per_tile == 2:
+            d.routes[cn_desc.PLANE_IACT1][n] = 0
+
+    # LOAD STREAMS
+    wl = d.loads[0]
+    wl.enable, wl.elem_bytes = True, 8
+    wl.static, wl.streaming = split == 1, split > 1
+    wl.dram_base, wl.glb_base = w_addr, w_base
+    wl.count1, wl.stride1 = ct, 8
+    wl.count2, wl.stride2, wl.glb_stride2 = r * s, c * 8, ct // 2
+    wl.count3, wl.stride3, wl.glb_stride3 = nodes, c * r * s * 8, NODE_ROW_STEP
+    wl.tile_stride = [ct * 8, 0, 0, 0]
+
+    il = d.loads[1]
+    il.enable, il.streaming, il.elem_bytes = True, True, ct
+    il.pad_value = tensors["pad_value"] & 0xFF
+    il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
+    il.glb_base = i_base
+    il.count1, il.stride1, il.origin1, il.extent1 = width_in, c, -left, w
+    il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
+    il.origin2, il.extent2 = -top, h
+    il.coord2 = [0, rows_per_tile * stride, 0, 0]
+    il.tile_stride = [ct, rows_per_tile * stride * w * c, 0, 0]
+
+    pl = d.loads[2]
+    pl.enable, pl.static, pl.elem_bytes = True, True, 8
+    pl.dram_base, pl.glb_base = p_addr, p_base
+    pl.count1, pl.stride1 = 8, 8
+    pl.count3, pl.stride3, pl.glb_stride3 = nodes, 64, NODE_ROW_STEP
+
+    st = d.store
+    st.enable, st.streaming = True, True
+    st.glb_base = o_base
+    st.dram_base = y_addr
+    if packed_output:
+        st.elem_bytes = 8
+        st.count1, st.stride1 = rows_per_tile * q_out, m_total
+        st.count3, st.stride3, st.glb_stride3 = nodes, 8, NODE_ROW_STEP
+    else:
+        st.elem_bytes = m_total
+        st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
+    st.tile_stride = [0, rows_per_tile * q_out * m_total, 0, 0]
+
+    # CLUSTER
+    pe_mask = 0
+    for q in range(rows_per_tile):
+        for k in range(strips):
+            pe = 8 * q + k
+            pe_mask |= 1 << pe
+            d.iact_plane[pe] = q
+            d.pe_ids[pe] = PeIds(iact_row=q, iact_col=k)
+    d.pe_mask = pe_mask
+    d.levels = [
+        SeqLevel(count=r, reduce=True),
+        SeqLevel(count=cpairs, iact_release=2 * pixels, reduce=True),
+        SeqLevel(count=s, iact_stride=16 * dilation, reduce=True),
+        SeqLevel(count=2, iact_stride=8, reduce=True),
+        SeqLevel(count=8, iact_stride=1, weight_release=1, reduce=True),
+        SeqLevel(count=strip, iact_stride=16 * stride, psum_stride=1),
+    ]
+
+    # NETWORK SOURCES
+    ws = d.sources[cn_desc.PLANE_WEIGHT0]
+    ws.enable, ws.base = True, w_base
+    ws.counts = [r, cpairs, s, 8]
+    ws.strides = [s * ct // 2, 8, ct // 2, 1]
+    ws.streaming = split > 1
+    for q in range(rows_per_tile):
+        src = d.sources[cn_desc.PLANE_IACT0 + q]
+        src.enable, src.streaming = True, True
+        src.base = i_base + q * stride * row_rows
+        src.tag_row = q
+        src.counts = [r, cpairs, pixels, strips]
+        src.strides = [dilation * row_rows, 1, pixel_rows, strip * stride * pixel_rows]
+        src.col_steps = [0, 0, 0, 1]
+
+    # PSUM REGION
+    if split > 1:
+        if words > 256:
+            raise MappingError("more than 256 psum words per tile")
+        for nest in (d.psum_read, d.psum_write):
+            nest.enable, nest.base = True, psum_base
+            nest.counts = [words, 1, 1, 1]
+            nest.strides = [1, 0, 0, 0]
+
+    # POST-PROCESSOR
+    ppu = d.ppu
+    ppu.enable, ppu.out_streaming = True, True
+    ppu.out_base = o_base * 2
+    ppu.counts = [strip, rows_per_tile, strips, 1]
+    ppu.out_strides = [out_units_per_pixel, q_out * out_units_per_pixel, strip * out_units_per_pixel, 0]
+    ppu.param_base = p_base
+    ppu.param_channels = 8
+    ppu.zero_point = tensors["zero_point"]
+    ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+
+    mp.tiles = tiles * split
+    mp.macs = p_out * q_out * m_total * c * r * s
+    check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
+    mp.fill_per_tile = r * cpairs * pixels * strips
+    count_traffic(mp)
+    if mp.steps_per_tile < mp.fill_per_tile:
+        mp.notes.append("iact fill limits the tile")
+    return mp
+
+
+# FULLY CONNECTED
+
+def map_fc(name, shape, mapping, tensors, dram):
+    """Fully connected layer: one block of eight outputs per PE, weights streamed to each PE by tag.
+
+    Iacts are broadcast to every PE. Tiles walk the output blocks, so the
+    weights of one tile load while the previous tile computes.
+    """
+    batch, k_in, n_out = shape["B"], shape["K"], shape["N"]
+    nodes = mapping.get("nodes", 1)
+    pes = mapping.get("pes", 8)
+    per_tile = nodes * pes * 8
+    if batch > 16 or (batch > 1 and batch % 2):
+        raise MappingError("batch must be 1 or even, at most 16")
+    if k_in % 16 or k_in // 2 > 256 or k_in // 8 > 256:
+        raise MappingError("K must be a multiple of 16 and at most 512")
+    if n_out % per_tile or pes > 8 or pes % 2:
+        raise MappingError("N must be a multiple of the outputs per tile, with an even PE count of at most 8")
+    tiles = n_out // per_tile
+    if tiles > 256:
+        raise MappingError("more than 256 tiles")
+
+    # DRAM
+    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch * k_in)
+    w_bytes = pack_fc_weights(tensors["w"], tiles, nodes, pes)
+    w_addr = dram.take(len(w_bytes))
+    p_bytes = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], n_out)
+    p_addr = dram.take(len(p_bytes))
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch * n_out)
+    mp = Mapping(name, Descriptor())
+    mp.regions = {"input": (x_addr, batch * k_in), "weights": (w_addr, len(w_bytes)),
+                  "params": (p_addr, len(p_bytes)), "output": (y_addr, batch * n_out)}
+    mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
+    if "x_addr" not in tensors:
+        mp.images.append((x_addr, tensors["x"].tobytes()))
+
+    # GLB
+    glb = GlbAllocator()
+    block_rows = k_in // 2
+    w_base = glb.take("weights", pes * block_rows, True)
+    iact_rows = k_in // 16 if batch == 1 else k_in // 8 * batch // 2
+    i_base = glb.take("iacts", iact_rows, False)
+    p_base = glb.take("params", pes * 4, True)
+    o_base = glb.take("output", (batch * pes + 1) // 2, True)
+    mp.glb_rows = max(glb.used)
+
+    d = mp.descriptor
+    d.node_mask = (1 << nodes) - 1
+    d.tile_counts = [tiles, 1, 1, 1]
+    for n in range(nodes):
+        d.routes[cn_desc.PLANE_WEIGHT0][n] = n
+        d.routes[cn_desc.PLANE_WEIGHT1][n] = n
+        d.routes[cn_desc.PLANE_IACT0][n] = 0
+
+    # LOAD STREAMS
+    wl = d.loads[0]
+    wl.enable, wl.streaming, wl.elem_bytes = True, True, 8
+    wl.dram_base, wl.glb_base = w_addr, w_base
+    wl.count1, wl.stride1 = 2, 8
+    wl.count2, wl.stride2, wl.glb_stride2 = nodes, 16, NODE_ROW_STEP
+    wl.count3, wl.stride3, wl.glb_stride3 = pes * block_rows, nodes * 16, 1
+    wl.tile_stride = [per_tile * k_in, 0, 0, 0]
+
+    il = d.loads[1]
+    il.enable, il.static = True, True
+    il.dram_base, il.glb_base = x_addr, i_base
+    if batch == 1:
+        il.elem_bytes = k_in
+    else:
+        il.elem_bytes = 8
+        il.count1, il.stride1 = batch, k_in
+        il.count2, il.stride2, il.glb_stride2 = k_in // 8, 8, batch // 2
+
+    pl = d.loads[2]
+    pl.enable, pl.streaming, pl.elem_bytes = True, True, 8
+    pl.dram_base, pl.glb_base = p_addr, p_base
+    pl.count1, pl.stride1 = pes * 8, 8
+    pl.count3, pl.stride3, pl.glb_stride3 = nodes, pes * 64, NODE_ROW_STEP
+    pl.tile_stride = [per_tile * 8, 0, 0, 0]
+
+    st = d.store
+    st.enable, st.streaming = True, True
+    st.glb_base, st.dram_base = o_base, y_addr
+    st.elem_bytes = pes * 8
+    st.count1, st.stride1 = batch, n_out
+    st.count3, st.stride3, st.glb_stride3 = nodes, pes * 8, NODE_ROW_STEP
+    st.tile_stride = [per_tile, 0, 0, 0]
+
+    # CLUSTER
+    half = pes // 2
+    d.pe_mask = (1 << pes) - 1
+    for pe in range(pes):
+        d.weight_plane[pe] = pe // half
+        d.pe_ids[pe] = PeIds(weight_col=pe)
+    d.levels = [
+        SeqLevel(), SeqLevel(), SeqLevel(),
+        SeqLevel(count=k_in // 8, iact_release=batch, reduce=True),
+        SeqLevel(count=8, iact_stride=1, weight_release=1, reduce=True),
+        SeqLevel(count=batch, iact_stride=8, psum_stride=1),
+    ]
+
+    # NETWORK SOURCES
+    for plane in range(2):
+        src = d.sources[plane]
+        src.enable, src.streaming = True, True
+        src.base = w_base + plane * half
+        src.tag_col = plane * half
+        src.counts = [1, 1, block_rows, half]
+        src.strides = [0, 0, pes, 1]
+        src.col_steps = [0, 0, 0, 1]
+    src = d.sources[cn_desc.PLANE_IACT0]
+    src.enable, src.base = True, i_base
+    outer = math.gcd(iact_rows, 256)
+    src.counts = [1, 1, iact_rows // outer, outer]
+    src.strides = [0, 0, outer, 1]
+
+    # POST-PROCESSOR
+    ppu = d.ppu
+    ppu.enable, ppu.out_streaming = True, True
+    ppu.out_base = o_base * 2
+    ppu.counts = [batch, pes, 1, 1]
+    ppu.out_strides = [pes, 1, 0, 0]
+    ppu.chan_steps = [0, 8, 0, 0]
+    ppu.param_base, ppu.param_streaming = p_base, True
+    ppu.param_channels = pes * 8
+    ppu.zero_point = tensors["zero_point"]
+    ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+
+    mp.tiles = tiles
+    mp.macs = batch * k_in * n_out
+    check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
+    mp.fill_per_tile = half * block_rows
+    count_traffic(mp)
+    return mp
+
+
+# DEPTHWISE CONVOLUTION
+
+def map_depthwise(name, shape, mapping, tensors, dram):
+    """Depthwise convolution in elementwise mode, sixteen channels per node.
+
+    PE b*8 + h*4 + k holds channel block b of the node, output rows of parity
+    h and output strip k. The node's input stays in its own GLB, one copy per
+    bank, so that the two iact sources (plane h reads bank h) never share a
+    bank. Weights stay in the weight register file for the whole tile.
+    """
+    h_in, w_in, c = shape["H"], shape["W"], shape["C"]
+    r, s = shape["R"], shape["S"]
+    top, bottom, left, right = shape["pads"]
+    strip = mapping["strip"]
+    nodes = c // 16
+    p_out = h_in + top + bottom - r + 1
+    q_out = w_in + left + right - s + 1
+    strips = q_out // strip
+    if shape.get("stride", 1) != 1 or shape.get("dilation", 1) != 1:
+        raise MappingError("the depthwise mapping runs stride 1 without dilation")
+    if c % 16 or not 1 <= nodes <= 8:
+        raise MappingError("channels must be 16 per node on one to eight nodes")
+    if q_out % strip or strips > 4 or p_out % 2 or p_out // 2 > 256:
+        raise MappingError("output shape does not split into the PE strips and row pairs")
+    pixels = strip + s - 1
+    if r * pixels > cn_hw.IACT_DEPTH or 8 * pixels > 127 or r * s > cn_hw.WEIGHT_DEPTH:
+        raise MappingError("the window does not fit the register files")
+    height, width = h_in + top + bottom, w_in + left + right
+
+    # DRAM
+    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h_in * w_in * c)
+    record_rows = r * s + 8
+    records = bytearray()
+    params = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], c)
+    taps = tensors["w"].reshape(c, r * s).T
+    for n in range(nodes):
+        records += np.ascontiguousarray(taps[:, 16 * n:16 * n + 16]).tobytes()
+        records += params[128 * n:128 * n + 128]
+    w_addr = dram.take(len(records))
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * c)
+    mp = Mapping(name, Descriptor())
+    mp.regions = {"input": (x_addr, h_in * w_in * c), "weights": (w_addr, len(records)),
+                  "output": (y_addr, p_out * q_out * c)}
+    mp.images = [(w_addr, bytes(records))]
+    if "x_addr" not in tensors:
+        mp.images.append((x_addr, tensors["x"].tobytes()))
+
+    # GLB
+    glb = GlbAllocator()
+    i_base = glb.take("input", height * width, True)
+    wp_base = glb.take("weights and params", record_rows, False)
+    o_base = glb.take("output", p_out * q_out, False)
+    mp.glb_rows = max(glb.used)
+
+    d = mp.descriptor
+    d.node_mask = (1 << nodes) - 1
+    d.elementwise = True
+    for n in range(nodes):
+        d.routes[cn_desc.PLANE_WEIGHT0][n] = n
+        d.routes[cn_desc.PLANE_IACT0][n] = n
+        d.routes[cn_desc.PLANE_IACT1][n] = n
+
+    # LOAD STREAMS
+    wl = d.loads[0]
+    wl.enable, wl.static, wl.elem_bytes = True, True, record_rows * 16
+    wl.dram_base, wl.glb_base = w_addr, wp_base
+    wl.count3, wl.stride3, wl.glb_stride3 = nodes, record_rows * 16, NODE_ROW_STEP
+    for copy in range(2):
+        il = d.loads[1 + copy]
+        il.enable, il.static, il.elem_bytes = True, True, 16
+        il.pad_value = tensors["pad_value"] & 0xFF
+        il.dram_base = (x_addr - left * c - top * w_in * c) & cn_hw.ADDR_MASK
+        il.glb_base = i_base | copy << 11
+        il.count1, il.stride1, il.origin1, il.extent1 = width, c, -left, w_in
+        il.count2, il.stride2, il.glb_stride2, il.origin2, il.extent2 = height, w_in * c, width, -top, h_in
+        il.count3, il.stride3, il.glb_stride3 = nodes, 16, NODE_ROW_STEP
+
+    st = d.store
+    st.enable, st.elem_bytes = True, 16
+    st.glb_base, st.dram_base = o_base, y_addr
+    st.count1, st.stride1 = p_out * q_out, c
+    st.count3, st.stride3, st.glb_stride3 = nodes, 16, NODE_ROW_STEP
+
+    # CLUSTER
+    pe_mask = 0
+    for block in range(2):
+        for parity in range(2):
+            for k in range(strips):
+                pe = 8 * block + 4 * parity + k
+                pe_mask |= 1 << pe
+                d.iact_plane[pe] = parity
+                d.pe_ids[pe] = PeIds(iact_row=block, iact_col=k, weight_row=block)
+    d.pe_mask = pe_mask
+    d.levels = [
+        SeqLevel(count=p_out // 2, iact_release=2 * pixels),
+        SeqLevel(count=r, iact_stride=8 * pixels, weight_stride=s, reduce=True),
+        SeqLevel(count=s, iact_stride=8, weight_stride=1, reduce=True),
+        SeqLevel(count=strip, iact_stride=8, psum_stride=1),
+        SeqLevel(), SeqLevel(),
+    ]
+
+    # NETWORK SOURCES
+    ws = d.sources[cn_desc.PLANE_WEIGHT0]
+    ws.enable, ws.base, ws.entry1_row = True, wp_base, 1
+    ws.counts = [r * s, 1, 1, 1]
+    ws.strides = [1, 0, 0, 0]
+    for parity in range(2):
+        src = d.sources[cn_desc.PLANE_IACT0 + parity]
+        src.enable, src.entry1_row = True, 1
+        src.base = (i_base | parity << 11) + parity * width
+        src.counts = [p_out - 2 + r, pixels, strips, 1]
+        src.strides = [width, 1, strip, 0]
+        src.col_steps = [0, 0, 1, 0]
+
+    # POST-PROCESSOR
+    ppu = d.ppu
+    ppu.enable, ppu.out_base = True, o_base * 2
+    ppu.counts = [p_out // 2, strip, 2, 2 * strips]
+    ppu.out_strides = [4 * q_out, 2, 1, 2 * strip]
+    ppu.chan_steps = [0, 0, 8, 0]
+    ppu.param_base, ppu.param_channels = wp_base + r * s, 16
+    ppu.zero_point = tensors["zero_point"]
+    ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+
+    mp.tiles = 1
+    mp.macs = p_out * q_out * c * r * s
+    check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
+    mp.fill_per_tile = (p_out - 2 + r) * pixels * strips
+    count_traffic(mp)
+    return mp
+
+
+def map_layer(name, layer, tensors, dram):
+    if layer["kind"] == "conv":
+        return map_conv(name, layer["shape"], layer["mapping"], tensors, dram)
+    if layer["kind"] == "depthwise":
+        return map_depthwise(name, layer["shape"], layer["mapping"], tensors, dram)
+    if layer["kind"] == "fc":
+        return map_fc(name, layer["shape"], layer["mapping"], tensors, dram)
+    raise MappingError(f"unknown layer kind {layer['kind']}")
