@@ -1,0 +1,1088 @@
+module tb_dma;
+  import cn_pkg::*;
+
+  typedef struct {
+    bit enable;
+    bit is_static;
+    bit streaming;
+    int pad;
+    int elem;
+    longint base;
+    int glb_base;
+    int count1;
+    int count2;
+    int count3;
+    int gstride2;
+    int gstride3;
+    int tile_stride3;  // 256-byte units
+    int stride1;
+    int stride2;
+    int stride3;
+    int origin1;
+    int extent1;
+    int origin2;
+    int extent2;
+    int coord1[4];
+    int coord2[4];
+    int tile_stride[3];
+  } stream_t;
+
+  typedef struct {
+    bit prologue;
+    int tile[4];
+    bit half;
+    int ctx;
+  } job_t;
+
+  typedef struct {
+    int ctx;
+    bit error;
+  } done_t;
+
+  typedef struct {
+    bit error;
+    longint addr;
+  } ack_t;
+
+  localparam longint ADDR_MASK = (64'd1 << AXI_ADDR_W) - 1;
+  localparam int STORE_ROWS = 7 * 4096;  // node 7, clear of the load streams
+
+  logic clk;
+  logic rst_n;
+  int   seed;
+  int   passed;
+  int   failed;
+
+  cn_axi_if axi ();
+  cn_fetch_if fetch ();
+  cn_load_if load ();
+  cn_store_if store ();
+  cn_cfg_if cfg ();
+  cn_glb_dma_if glb ();
+
+  cn_dma u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi),
+      .fetch(fetch),
+      .load (load),
+      .store(store),
+      .cfg  (cfg),
+      .glb  (glb)
+  );
+
+  tb_dma_axi_mem u_mem (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axi  (axi)
+  );
+
+  tb_dma_glb u_glb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .glb  (glb)
+  );
+
+  // CLOCK
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // CHECKS
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", message);
+    end
+  endfunction
+
+  // MONITORS
+  done_t done_log[$];
+  done_t error_log[$];
+  longint error_addr_log[$];
+  ack_t ack_log[$];
+  int read_done_count;
+  int fetch_taken;
+  longint cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (load.done) done_log.push_back('{int'(load.done_ctx), load.done_error});
+      if (load.error) begin
+        error_log.push_back('{int'(load.error_ctx), 1'b1});
+        error_addr_log.push_back(longint'(load.error_addr));
+      end
+      if (store.read_done) read_done_count++;
+      if (fetch.req_valid && fetch.req_ready) fetch_taken++;
+      if (store.ack_done) ack_log.push_back('{store.ack_error, longint'(store.error_addr)});
+    end
+  end
+
+  // REFERENCE MODEL
+  logic [GLB_ROW_BITS-1:0] expected_rows[int];
+  logic [7:0] expected_dram[longint];
+  longint expected_ars[$];  // address and length packed as addr * 8 + len
+
+  function automatic longint tile_offset(stream_t s, int tile[4]);
+    longint offset;
+    offset = longint'(tile[3]) * longint'(s.tile_stride3) * 256;
+    for (int l = 0; l < 3; l++) offset += longint'(tile[l]) * longint'(s.tile_stride[l]);
+    return offset;
+  endfunction
+
+  function automatic int tile_coord(int coord[4], int tile[4]);
+    int sum;
+    sum = 0;
+    for (int l = 0; l < 4; l++) sum += tile[l] * coord[l];
+    return sum;
+  endfunction
+
+  function automatic int run_row(stream_t s, int i2, int i3, bit half);
+    int row;
+    row = (s.glb_base + i2 * s.gstride2 + i3 * s.gstride3) & 32'h7fff;
+    if (s.streaming && half) row ^= 1 << GLB_BANK_BIT;
+    return row;
+  endfunction
+
+  // one job's blocks, deduplicated, then merged into bursts
+  longint job_blocks[$];
+
+  function automatic void note_block(longint block);
+    if (job_blocks.size() == 0 || job_blocks[$] != block) job_blocks.push_back(block);
+  endfunction
+
+  function automatic void close_job_blocks();
+    longint start;
+    int len;
+    bit open;
+    open = 0;
+    foreach (job_blocks[i]) begin
+      longint b;
+      b = job_blocks[i];
+      if (open && b == start + len + 1 && len < 7 && b % 128 != 0) begin
+        len++;
+      end else begin
+        if (open) expected_ars.push_back(start * 32 * 8 + len);
+        open  = 1;
+        start = b;
+        len   = 0;
+      end
+    end
+    if (open) expected_ars.push_back(start * 32 * 8 + len);
+    job_blocks.delete();
+  endfunction
+
+  function automatic void model_load_stream(stream_t s, int tile[4], bit half);
+    longint toff;
+    int tc1;
+    int tc2;
+    toff = tile_offset(s, tile);
+    tc1  = tile_coord(s.coord1, tile);
+    tc2  = tile_coord(s.coord2, tile);
+    for (int i3 = 0; i3 < s.count3; i3++) begin
+      for (int i2 = 0; i2 < s.count2; i2++) begin
+        byte unsigned run[$];
+        int row;
+        row = run_row(s, i2, i3, half);
+        for (int i1 = 0; i1 < s.count1; i1++) begin
+          int c1;
+          int c2;
+          bit pad;
+          longint a;
+          c1 = s.origin1 + i1 + tc1;
+          c2 = s.origin2 + i2 + tc2;
+          pad = (s.extent1 != 0 && !(c1 >= 0 && c1 < s.extent1)) || (s.extent2 != 0 && !(c2 >= 0 && c2 < s.extent2));
+          a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) &
+              ADDR_MASK;
+          for (int k = 0; k < s.elem; k++) begin
+            if (pad) run.push_back(byte'(s.pad));
+            else run.push_back(u_mem.read_byte(a + k));
+          end
+          if (!pad) for (longint b = a >> 5; b <= (a + s.elem - 1) >> 5; b++) note_block(b);
+        end
+        while (run.size() % GLB_ROW_BYTES != 0) run.push_back(byte'(s.pad));
+        for (int r = 0; r < run.size() / GLB_ROW_BYTES; r++) begin
+          logic [GLB_ROW_BITS-1:0] data;
+          for (int i = 0; i < GLB_ROW_BYTES; i++) data[8*i+:8] = run[GLB_ROW_BYTES*r+i];
+          expected_rows[(row+r)&32'h7fff] = data;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void model_load_job(stream_t s[3], job_t j);
+    for (int i = 0; i < 3; i++) begin
+      if (s[i].enable && s[i].is_static == j.prologue) model_load_stream(s[i], j.tile, j.half);
+    end
+    close_job_blocks();
+  endfunction
+
+  function automatic void model_store_job(stream_t s, job_t j);
+    longint toff;
+    if (!s.enable) return;
+    toff = tile_offset(s, j.tile);
+    for (int i3 = 0; i3 < s.count3; i3++) begin
+      for (int i2 = 0; i2 < s.count2; i2++) begin
+        int row;
+        row = run_row(s, i2, i3, j.half);
+        for (int i1 = 0; i1 < s.count1; i1++) begin
+          longint a;
+          a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) &
+              ADDR_MASK;
+          for (int k = 0; k < s.elem; k++) begin
+            int offset;
+            logic [GLB_ROW_BITS-1:0] data;
+            offset = i1 * s.elem + k;
+            data = u_glb.read_row((row + offset / GLB_ROW_BYTES) & 32'h7fff);
+            expected_dram[a+k] = data[8*(offset%GLB_ROW_BYTES)+:8];
+          end
+        end
+      end
+    end
+  endfunction
+
+  // DESCRIPTOR WORDS
+  function automatic logic [15:0][31:0] encode(stream_t s);
+    logic [15:0][31:0] w;
+    w = '0;
+    w[0] = {16'(s.elem), 8'(s.pad), 5'b0, s.streaming, s.is_static, s.enable};
+    w[1] = s.base[31:0];
+    w[2] = {9'b0, 15'(s.glb_base), s.base[39:32]};
+    w[3] = {16'(s.count2), 16'(s.count1)};
+    w[4] = {16'(s.gstride2), 16'(s.count3)};
+    w[5] = {16'(s.tile_stride3), 16'(s.gstride3)};
+    w[6] = s.stride1;
+    w[7] = s.stride2;
+    w[8] = s.stride3;
+    w[9] = {16'(s.extent1), 16'(s.origin1)};
+    w[10] = {16'(s.extent2), 16'(s.origin2)};
+    for (int l = 0; l < 4; l++) begin
+      w[11][8*l+:8] = 8'(s.coord1[l]);
+      w[12][8*l+:8] = 8'(s.coord2[l]);
+    end
+    w[13] = s.tile_stride[0];
+    w[14] = s.tile_stride[1];
+    w[15] = s.tile_stride[2];
+    return w;
+  endfunction
+
+  // DRIVERS
+  task automatic configure(stream_t loads[3], stream_t st, bit do_load, bit do_store);
+    logic [15:0][31:0] w;
+    for (int i = 0; i < 4; i++) begin
+      w = encode(i < 3 ? loads[i] : st);
+      for (int k = 0; k < 16; k++) begin
+        @(negedge clk);
+        cfg.valid = 1'b1;
+        cfg.addr  = CFG_ADDR_W'(DW_LOAD_W + 16 * i + k);
+        cfg.data  = w[k];
+      end
+    end
+    @(negedge clk);
+    cfg.valid = 1'b0;
+    cfg.commit_load = do_load;
+    cfg.commit_store = do_store;
+    @(negedge clk);
+    cfg.commit_load  = 1'b0;
+    cfg.commit_store = 1'b0;
+  endtask
+
+  task automatic push_load(job_t j);
+    @(negedge clk);
+    load.job_valid = 1'b1;
+    load.job_prologue = j.prologue;
+    for (int l = 0; l < 4; l++) load.job_tile[l] = 8'(j.tile[l]);
+    load.job_half = j.half;
+    load.job_ctx  = RING_ID_W'(j.ctx);
+    while (!load.job_ready) @(negedge clk);
+    @(negedge clk);
+    load.job_valid = 1'b0;
+  endtask
+
+  task automatic push_store(job_t j);
+    @(negedge clk);
+    store.job_valid = 1'b1;
+    for (int l = 0; l < 4; l++) store.job_tile[l] = 8'(j.tile[l]);
+    store.job_half = j.half;
+    store.job_ctx  = RING_ID_W'(j.ctx);
+    while (!store.job_ready) @(negedge clk);
+    @(negedge clk);
+    store.job_valid = 1'b0;
+  endtask
+
+  task automatic wait_loads(int count, int limit, string what);
+    int waited;
+    waited = 0;
+    while (done_log.size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(done_log.size() >= count, $sformatf("%s: %0d of %0d load jobs done", what, done_log.size(), count));
+  endtask
+
+  task automatic wait_acks(int count, int limit, string what);
+    int waited;
+    waited = 0;
+    while (ack_log.size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(ack_log.size() >= count, $sformatf("%s: %0d of %0d store jobs acknowledged", what, ack_log.size(), count));
+  endtask
+
+  task automatic wait_idle(int limit, string what);
+    int waited;
+    waited = 0;
+    while (!(load.idle && store.idle) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    check(load.idle && store.idle, $sformatf("%s: engines idle", what));
+  endtask
+
+  function automatic void clear_expected();
+    expected_rows.delete();
+    expected_dram.delete();
+    expected_ars.delete();
+    done_log.delete();
+    error_log.delete();
+    error_addr_log.delete();
+    ack_log.delete();
+    read_done_count = 0;
+    u_mem.clear_stats();
+    u_glb.touched.delete();
+  endfunction
+
+  function automatic void check_rows(string what);
+    int bad;
+    bad = 0;
+    foreach (expected_rows[r]) begin
+      if (u_glb.read_row(r) !== expected_rows[r]) begin
+        if (bad < 4) $display("%s: row %h is %h, expected %h", what, r, u_glb.read_row(r), expected_rows[r]);
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d GLB rows differ", what, bad, expected_rows.size()));
+  endfunction
+
+  function automatic void check_no_stray_rows(string what);
+    int stray;
+    stray = 0;
+    foreach (u_glb.touched[r]) begin
+      if (!expected_rows.exists(r)) begin
+        if (stray < 4) $display("%s: stray write to row %h", what, r);
+        stray++;
+      end
+    end
+    check(stray == 0, $sformatf("%s: %0d GLB rows written outside the streams", what, stray));
+  endfunction
+
+  function automatic void check_ars(string what);
+    int bad;
+    bad = 0;
+    if (u_mem.tile_ars.size() != expected_ars.size()) bad++;
+    foreach (expected_ars[i]) begin
+      if (i < u_mem.tile_ars.size()) begin
+        if (u_mem.tile_ars[i].addr * 8 + u_mem.tile_ars[i].len != expected_ars[i]) begin
+          if (bad < 4)
+            $display(
+                "%s: burst %0d is %h+%0d, expected %h+%0d",
+                what,
+                i,
+                u_mem.tile_ars[i].addr,
+                u_mem.tile_ars[i].len,
+                expected_ars[i] / 8,
+                expected_ars[i] % 8
+            );
+          bad++;
+        end
+      end
+    end
+    check(bad == 0, $sformatf(
+          "%s: %0d tile bursts, %0d expected, %0d differ", what, u_mem.tile_ars.size(), expected_ars.size(), bad));
+  endfunction
+
+  function automatic void check_dram(string what);
+    int bad;
+    int stray;
+    bad   = 0;
+    stray = 0;
+    foreach (expected_dram[a]) begin
+      if (u_mem.read_byte(a) !== expected_dram[a]) begin
+        if (bad < 4) $display("%s: byte %h is %h, expected %h", what, a, u_mem.read_byte(a), expected_dram[a]);
+        bad++;
+      end
+    end
+    foreach (u_mem.written[a]) begin
+      if (!expected_dram.exists(a)) begin
+        if (stray < 4) $display("%s: stray write to %h", what, a);
+        stray++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d DRAM bytes differ", what, bad, expected_dram.size()));
+    check(stray == 0, $sformatf("%s: %0d bytes written outside the elements", what, stray));
+  endfunction
+
+  // RANDOM STREAMS
+  function automatic int range(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic stream_t idle_stream();
+    stream_t s;
+    s = '{default: 0, coord1: '{0, 0, 0, 0}, coord2: '{0, 0, 0, 0}, tile_stride: '{0, 0, 0}};
+    s.elem = 1;
+    s.count1 = 1;
+    s.count2 = 1;
+    s.count3 = 1;
+    return s;
+  endfunction
+
+  function automatic stream_t random_load(int index);
+    stream_t s;
+    int rows;
+    s = idle_stream();
+    s.enable = 1;
+    s.is_static = $urandom_range(3) == 0;
+    s.streaming = $urandom_range(1);
+    s.pad = range(0, 255);
+    s.elem = $urandom_range(3) == 0 ? range(17, 70) : range(1, 16);
+    s.count1 = range(1, 12);
+    s.count2 = range(1, 5);
+    s.count3 = range(1, 3);
+    case ($urandom_range(
+        3
+    ))
+      0: s.stride1 = s.elem;
+      1: s.stride1 = s.elem * range(2, 3);
+      2: s.stride1 = range(-40, 40);
+      default: s.stride1 = s.elem + range(0, 9);
+    endcase
+    s.stride2 = $urandom_range(3) == 0 ? range(-600, 600) : s.count1 * s.stride1 + range(0, 70);
+    s.stride3 = range(-3000, 3000);
+    s.base = 64'h10_0000 + longint'(index) * 64'h4_0000 + longint'($urandom_range(8191));
+    for (int l = 0; l < 3; l++) s.tile_stride[l] = range(-700, 700);
+    s.tile_stride3 = range(-2, 2);
+    if ($urandom_range(1)) begin
+      s.extent1 = range(1, 14);
+      s.origin1 = range(-4, 3);
+      for (int l = 0; l < 4; l++) s.coord1[l] = range(-2, 2);
+    end
+    if ($urandom_range(2) == 0) begin
+      s.extent2 = range(1, 5);
+      s.origin2 = range(-2, 2);
+      for (int l = 0; l < 4; l++) s.coord2[l] = range(-1, 1);
+    end
+    rows = (s.count1 * s.elem + 15) / 16;
+    s.gstride2 = $urandom_range(1) ? rows + range(0, 2) : 2048 + range(0, 3);
+    s.gstride3 = s.count2 * (rows + 3) + range(0, 4);
+    s.glb_base = index * 4096 + range(0, 300);
+    return s;
+  endfunction
+
+  // stores never overlap in DRAM, so the order of their bytes does not matter
+  function automatic stream_t random_store();
+    stream_t s;
+    int rows;
+    s = idle_stream();
+    s.enable = 1;
+    s.streaming = $urandom_range(1);
+    s.elem = $urandom_range(3) == 0 ? range(17, 70) : range(1, 16);
+    s.count1 = range(1, 12);
+    s.count2 = range(1, 5);
+    s.count3 = range(1, 3);
+    s.stride1 = $urandom_range(1) ? s.elem : s.elem + range(1, 9);
+    s.stride2 = s.count1 * s.stride1 + range(0, 70);
+    s.stride3 = s.count2 * s.stride2 + range(0, 200);
+    s.base = 64'h80_0000 + longint'($urandom_range(8191));
+    s.tile_stride[0] = s.count3 * s.stride3 + range(0, 100);
+    s.tile_stride[1] = 4 * s.tile_stride[0];
+    s.tile_stride[2] = 4 * s.tile_stride[1];
+    s.tile_stride3 = 0;
+    rows = (s.count1 * s.elem + 15) / 16;
+    s.gstride2 = rows + range(0, 2);
+    s.gstride3 = s.count2 * s.gstride2 + range(0, 3);
+    s.glb_base = STORE_ROWS + range(0, 300);
+    return s;
+  endfunction
+
+  function automatic job_t random_job(bit prologue, int ctx);
+    job_t j;
+    j.prologue = prologue;
+    for (int l = 0; l < 4; l++) j.tile[l] = prologue ? 0 : range(0, 3);
+    j.half = $urandom_range(1);
+    j.ctx  = ctx;
+    return j;
+  endfunction
+
+  function automatic void fill_glb(int first, int count);
+    for (int r = first; r < first + count; r++) begin
+      logic [GLB_ROW_BITS-1:0] data;
+      for (int i = 0; i < 4; i++) data[32*i+:32] = $urandom;
+      u_glb.rows[r&32'h7fff] = data;
+    end
+  endfunction
+
+  function automatic void set_pressure(int percent);
+    u_mem.ar_pct = percent;
+    u_mem.r_pct  = percent;
+    u_mem.aw_pct = percent;
+    u_mem.w_pct  = percent;
+    u_mem.b_pct  = percent;
+    u_glb.wr_pct = percent;
+    u_glb.rd_pct = percent;
+  endfunction
+
+  // TESTS
+  task automatic test_directed();
+    stream_t s[3];
+    stream_t st;
+    job_t j;
+    clear_expected();
+    s[0] = idle_stream();
+    s[1] = idle_stream();
+    s[2] = idle_stream();
+    st = idle_stream();
+
+    // aligned rows, then a stride-2 gather with padding on the odd right edge
+    s[0].enable = 1;
+    s[0].elem = 16;
+    s[0].count1 = 4;
+    s[0].count2 = 3;
+    s[0].stride1 = 16;
+    s[0].stride2 = 64;
+    s[0].base = 64'h2_0000;
+    s[0].gstride2 = 4;
+    s[0].glb_base = 100;
+    s[1].enable = 1;
+    s[1].elem = 3;
+    s[1].pad = 8'h5A;
+    s[1].count1 = 5;
+    s[1].count2 = 4;
+    s[1].count3 = 2;
+    s[1].stride1 = 6;
+    s[1].stride2 = 7 * 3 * 2;
+    s[1].stride3 = 7 * 3 * 2 * 4;
+    s[1].origin1 = -1;
+    s[1].extent1 = 7;
+    s[1].origin2 = -1;
+    s[1].extent2 = 7;
+    s[1].coord1[0] = 8;
+    s[1].coord2[1] = 4;
+    s[1].tile_stride[0] = 8 * 3;
+    s[1].tile_stride[1] = 4 * 7 * 3;
+    s[1].base = 64'h3_0000 - 3 - 21;
+    s[1].gstride2 = 1;
+    s[1].gstride3 = 2048 + 8;
+    s[1].glb_base = 4096 + 17;
+    configure(s, st, 1, 1);
+    for (int t = 0; t < 2; t++) begin
+      j = '{prologue: 0, tile: '{t, t, 0, 0}, half: 0, ctx: 0};
+      model_load_job(s, j);
+      push_load(j);
+    end
+    wait_loads(2, 20000, "directed");
+    check(done_log.size() == 2 && !done_log[0].error && !done_log[1].error, "directed: clean completions");
+    wait_idle(2000, "directed");
+    check_rows("directed");
+    check_ars("directed");
+  endtask
+
+  task automatic test_random_loads(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t jobs[$];
+      string name;
+      name = $sformatf("random load %0d", round);
+      clear_expected();
+      set_pressure(pressure);
+      for (int i = 0; i < 3; i++) s[i] = $urandom_range(3) == 0 ? idle_stream() : random_load(i);
+      st = idle_stream();
+      configure(s, st, 1, 0);
+      jobs.push_back(random_job(1, 1));
+      for (int n = range(1, 4); n > 0; n--) jobs.push_back(random_job(0, 1));
+      foreach (jobs[i]) model_load_job(s, jobs[i]);
+      foreach (jobs[i]) push_load(jobs[i]);
+      wait_loads(jobs.size(), 100000, name);
+      check(done_log.size() == jobs.size(), $sformatf("%s: one done per job", name));
+      foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
+      wait_idle(5000, name);
+      check_rows(name);
+      check_no_stray_rows(name);
+      check_ars(name);
+    end
+  endtask
+
+  // loads of two contexts and stores together, with back-pressure everywhere
+  task automatic test_mixed(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t loads[$];
+      job_t stores[$];
+      string name;
+      name = $sformatf("mixed %0d", round);
+      clear_expected();
+      set_pressure(range(40, 90));
+      for (int i = 0; i < 3; i++) s[i] = random_load(i);
+      st = random_store();
+      fill_glb(STORE_ROWS, 4096);
+      configure(s, st, 1, 1);
+      loads.push_back(random_job(1, 0));
+      for (int n = range(2, 6); n > 0; n--) loads.push_back(random_job(0, $urandom_range(1)));
+      for (int n = range(1, 3); n > 0; n--) stores.push_back(random_job(0, 2));
+      foreach (loads[i]) model_load_job(s, loads[i]);
+      foreach (stores[i]) model_store_job(st, stores[i]);
+      fork
+        foreach (loads[i]) push_load(loads[i]);
+        foreach (stores[i]) push_store(stores[i]);
+      join
+      wait_loads(loads.size(), 200000, name);
+      wait_acks(stores.size(), 200000, name);
+      foreach (done_log[i]) begin
+        check(done_log[i].ctx == loads[i].ctx && !done_log[i].error, $sformatf("%s: done %0d in job order", name, i));
+      end
+      check(read_done_count == stores.size(), $sformatf("%s: one read_done per store", name));
+      wait_idle(5000, name);
+      check_rows(name);
+      check_no_stray_rows(name);
+      check_ars(name);
+      check_dram(name);
+    end
+  endtask
+
+  task automatic test_random_stores(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t jobs[$];
+      string name;
+      name = $sformatf("random store %0d", round);
+      clear_expected();
+      set_pressure(pressure);
+      for (int i = 0; i < 3; i++) s[i] = idle_stream();
+      st = random_store();
+      fill_glb(STORE_ROWS, 4096);
+      configure(s, st, 0, 1);
+      for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 2));
+      foreach (jobs[i]) model_store_job(st, jobs[i]);
+      foreach (jobs[i]) push_store(jobs[i]);
+      wait_acks(jobs.size(), 100000, name);
+      check(read_done_count == jobs.size(), $sformatf("%s: one read_done per job", name));
+      foreach (ack_log[i]) check(!ack_log[i].error, $sformatf("%s: no write error", name));
+      wait_idle(5000, name);
+      check_dram(name);
+    end
+  endtask
+
+  // loads and stores together at full rate
+  task automatic test_rate();
+    stream_t s[3];
+    stream_t st;
+    real r_rate;
+    real w_rate;
+    clear_expected();
+    set_pressure(100);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    s[0].enable = 1;
+    s[0].elem = 64;
+    s[0].count2 = 2;
+    s[0].count3 = 512;
+    s[0].stride1 = 64;
+    s[0].stride2 = 64;
+    s[0].stride3 = 128;
+    s[0].gstride2 = 2048;
+    s[0].gstride3 = 4;
+    s[0].base = 64'h40_0000;
+    s[0].tile_stride[0] = 65536;
+    st = s[0];
+    st.base = 64'h100_0000;
+    st.glb_base = 4096;
+    fill_glb(4096, 4096);
+    configure(s, st, 1, 1);
+    for (int t = 0; t < 8; t++) begin
+      job_t j;
+      j = '{prologue: 0, tile: '{t, 0, 0, 0}, half: 0, ctx: 0};
+      model_load_job(s, j);
+      model_store_job(st, j);
+    end
+    fork
+      for (int t = 0; t < 8; t++) push_load('{prologue: 0, tile: '{t, 0, 0, 0}, half: 0, ctx: 0});
+      for (int t = 0; t < 8; t++) push_store('{prologue: 0, tile: '{t, 0, 0, 0}, half: 0, ctx: 0});
+    join
+    wait_loads(8, 200000, "rate");
+    wait_acks(8, 200000, "rate");
+    wait_idle(5000, "rate");
+    r_rate = real'(u_mem.tile_beats) / real'(u_mem.last_tile_beat - u_mem.first_tile_beat + 1);
+    w_rate = real'(u_mem.w_beats) / real'(u_mem.last_w_beat - u_mem.first_w_beat + 1);
+    $display("rate: %0d R beats at %0.3f per cycle, %0d W beats at %0.3f per cycle, %0d reads in flight at most",
+             u_mem.tile_beats, r_rate, u_mem.w_beats, w_rate, u_mem.max_outstanding);
+    check(r_rate >= 0.9, "rate: R beats per cycle at least 0.9");
+    check(w_rate >= 0.9, "rate: W beats per cycle at least 0.9");
+    check(u_mem.max_outstanding >= 32, "rate: reads overlap");
+    check(u_mem.interleaves > 0, "rate: R beats of different IDs interleaved");
+    check_rows("rate");
+    check_dram("rate");
+    check_ars("rate");
+  endtask
+
+  // an error on one context while another context's reads are in flight
+  task automatic test_read_error();
+    stream_t s[3];
+    stream_t st;
+    job_t good;
+    job_t bad;
+    longint error_block;
+    longint burst_addr;
+    clear_expected();
+    set_pressure(80);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    s[0].enable = 1;
+    s[0].streaming = 1;
+    s[0].elem = 32;
+    s[0].count1 = 2;
+    s[0].count2 = 16;
+    s[0].count3 = 2;
+    s[0].stride1 = 32;
+    s[0].stride2 = 64;
+    s[0].stride3 = 1024;
+    s[0].gstride2 = 4;
+    s[0].gstride3 = 64;
+    s[0].base = 64'h60_0000;
+    s[0].tile_stride[0] = 8192;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    bad = '{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 1};
+    good = '{prologue: 0, tile: '{1, 0, 0, 0}, half: 1, ctx: 2};
+    error_block = (64'h60_0000 + 1024 + 5 * 64) >> 5;
+    u_mem.error_lo.push_back(error_block * 32);
+    u_mem.error_hi.push_back(error_block * 32 + 32);
+    model_load_job(s, bad);
+    expected_rows.delete();
+    model_load_job(s, good);
+    burst_addr = -1;
+    foreach (expected_ars[i]) begin
+      longint a;
+      a = expected_ars[i] / 8;
+      if (a <= error_block * 32 && error_block * 32 < a + 32 * (expected_ars[i] % 8 + 1)) burst_addr = a;
+    end
+    fork
+      push_load(bad);
+      begin
+        repeat (20) @(posedge clk);
+        push_load(good);
+      end
+    join
+    wait_loads(2, 50000, "read error");
+    check(error_log.size() == 1, $sformatf("read error: %0d error pulses, expected one", error_log.size()));
+    if (error_log.size() != 0) begin
+      check(error_log[0].ctx == 1, "read error: error names context 1");
+      check(error_addr_log[0] == burst_addr, $sformatf(
+            "read error: address %h, expected burst %h", error_addr_log[0], burst_addr));
+    end
+    if (done_log.size() == 2) begin
+      check(done_log[0].ctx == 1 && done_log[0].error, "read error: failing job done with done_error");
+      check(done_log[1].ctx == 2 && !done_log[1].error, "read error: other context done cleanly");
+    end
+    check(u_mem.interleaves > 0, "read error: R beats of different IDs interleaved");
+    wait_idle(5000, "read error");
+    check_rows("read error, other context");
+    u_mem.error_lo.delete();
+    u_mem.error_hi.delete();
+  endtask
+
+  // discard of a context with reads in flight, followed by a job of another context
+  task automatic test_discard();
+    stream_t s[3];
+    stream_t st;
+    job_t victim;
+    job_t next;
+    int in_flight;
+    clear_expected();
+    set_pressure(90);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    s[0].enable = 1;
+    s[0].elem = 64;
+    s[0].count2 = 64;
+    s[0].count3 = 2;
+    s[0].stride1 = 64;
+    s[0].stride2 = 64;
+    s[0].stride3 = 4096;
+    s[0].gstride2 = 4;
+    s[0].gstride3 = 256;
+    s[0].base = 64'h70_0000;
+    s[0].tile_stride[0] = 16384;
+    s[0].glb_base = 2 * 4096;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    victim = '{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 3};
+    next   = '{prologue: 0, tile: '{1, 0, 0, 0}, half: 0, ctx: 0};
+
+    // the victim's first read fails, before or after the discard, and is reported against context 3 only
+    u_mem.error_lo.push_back(64'h70_0000);
+    u_mem.error_hi.push_back(64'h70_0020);
+    push_load(victim);
+    victim.tile[0] = 2;
+    push_load(victim);
+    repeat (150) @(posedge clk);
+    in_flight = u_mem.outstanding;
+    @(negedge clk);
+    load.discard = 1'b1;
+    load.discard_ctx = 2'd3;
+    @(negedge clk);
+    load.discard = 1'b0;
+    check(in_flight > 0, "discard: reads in flight at the discard");
+    model_load_job(s, next);
+    push_load(next);
+    wait_loads(1, 50000, "discard");
+    repeat (500) @(posedge clk);
+    check(done_log.size() == 1, $sformatf("discard: %0d done pulses, expected only the new job", done_log.size()));
+    if (done_log.size() != 0) check(done_log[0].ctx == 0 && !done_log[0].error, "discard: new job done cleanly");
+    check(error_log.size() == 1 && error_log[0].ctx == 3 && error_addr_log[0] == 64'h70_0000, $sformatf(
+          "discard: %0d error pulses, expected one for context 3", error_log.size()));
+    wait_idle(5000, "discard");
+    check_rows("discard, new job");
+    u_mem.error_lo.delete();
+    u_mem.error_hi.delete();
+  endtask
+
+  // command fetches overtake a full reorder buffer
+  task automatic test_fetch();
+    stream_t s[3];
+    stream_t st;
+    int waited;
+    longint issued;
+    longint taken;
+    logic [AXI_DATA_W-1:0] beats[$];
+    bit errors[$];
+    int count;
+    clear_expected();
+    set_pressure(100);
+    u_mem.lat_min = 300;
+    u_mem.lat_max = 400;
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    s[0].enable = 1;
+    s[0].elem = 32;
+    s[0].count1 = 8;
+    s[0].count2 = 40;
+    s[0].stride1 = 64;
+    s[0].stride2 = 512;
+    s[0].gstride2 = 16;
+    s[0].base = 64'h90_0000;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    model_load_job(s, '{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 0});
+    push_load('{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 0});
+    waited = 0;
+    while (u_mem.outstanding < 62 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(u_mem.outstanding >= 62, "fetch: reorder buffer full of tile reads");
+    u_mem.error_lo.push_back(64'hA0_0100);
+    u_mem.error_hi.push_back(64'hA0_0120);
+    for (int f = 0; f < 2; f++) begin
+      @(negedge clk);
+      fetch.req_valid = 1'b1;
+      fetch.req_addr = f == 0 ? 40'hA0_0000 : 40'hA0_0100;
+      fetch.req_beats = f == 0 ? 4'd8 : 4'd1;
+      fetch.req_id = 1'(f);
+      issued = cycle;
+      count = fetch_taken;
+      while (fetch_taken == count) @(negedge clk);
+      fetch.req_valid = 1'b0;
+      taken = cycle;
+      check(taken - issued <= 3, $sformatf("fetch %0d: AR request accepted after %0d cycles", f, taken - issued));
+    end
+    waited = 0;
+    while (beats.size() < 9 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+      if (fetch.rsp_valid) begin
+        beats.push_back(fetch.rsp_data);
+        errors.push_back(fetch.rsp_error);
+        if (fetch.rsp_id == 1'b0 && beats.size() > 9) break;
+      end
+    end
+    check(beats.size() == 9, $sformatf("fetch: %0d response beats, expected 9", beats.size()));
+    check(u_mem.fetch_ars.size() == 2 && u_mem.fetch_ars[0].len == 7, "fetch: two fetch bursts with ARID 62 and 63");
+    begin
+      int good;
+      int bad;
+      good = 0;
+      bad  = 0;
+      foreach (beats[i]) begin
+        if (errors[i]) bad++;
+        else if (beats[i] == u_mem.read_block((64'hA0_0000 >> 5) + good)) good++;
+      end
+      check(good == 8 && bad == 1, $sformatf("fetch: %0d good beats, %0d error beats", good, bad));
+    end
+    wait_loads(1, 50000, "fetch");
+    wait_idle(5000, "fetch");
+    check_rows("fetch, tile load");
+    u_mem.error_lo.delete();
+    u_mem.error_hi.delete();
+    u_mem.lat_min = 100;
+    u_mem.lat_max = 400;
+  endtask
+
+  // a write error reported with its job
+  task automatic test_write_error();
+    stream_t s[3];
+    stream_t st;
+    job_t j;
+    longint first_error;
+    clear_expected();
+    set_pressure(90);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    st = idle_stream();
+    st.enable = 1;
+    st.elem = 48;
+    st.count1 = 2;
+    st.count2 = 8;
+    st.stride1 = 48;
+    st.stride2 = 100;
+    st.base = 64'hB0_0010;
+    st.gstride2 = 6;
+    st.glb_base = STORE_ROWS;
+    fill_glb(STORE_ROWS, 64);
+    configure(s, st, 0, 1);
+    u_mem.error_lo.push_back(64'hB0_0010 + 300);
+    u_mem.error_hi.push_back(64'hB0_0010 + 301);
+    j = '{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 0};
+    model_store_job(st, j);
+    push_store(j);
+    push_store(j);
+    wait_acks(2, 50000, "write error");
+    first_error = -1;
+    foreach (u_mem.aw_log[i]) begin
+      if (first_error < 0 && u_mem.in_error(u_mem.aw_log[i].addr, u_mem.aw_log[i].len))
+        first_error = u_mem.aw_log[i].addr;
+    end
+    if (ack_log.size() == 2) begin
+      check(ack_log[0].error && ack_log[0].addr == first_error, $sformatf(
+            "write error: first job error %0d at %h, expected %h", ack_log[0].error, ack_log[0].addr, first_error));
+      check(ack_log[1].error, "write error: second job also hit the error");
+    end
+    wait_idle(5000, "write error");
+    check_dram("write error");
+    u_mem.error_lo.delete();
+    u_mem.error_hi.delete();
+  endtask
+
+  // reset in the middle of traffic, then a clean job right after
+  task automatic test_reset();
+    stream_t s[3];
+    stream_t st;
+    job_t j;
+    clear_expected();
+    set_pressure(90);
+    for (int i = 0; i < 3; i++) s[i] = random_load(i);
+    for (int i = 0; i < 3; i++) s[i].is_static = 0;
+    st = random_store();
+    fill_glb(STORE_ROWS, 4096);
+    configure(s, st, 1, 1);
+    j = random_job(0, 1);
+    push_load(j);
+    push_store(j);
+    repeat (range(50, 300)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    check(!axi.ar_valid && !axi.aw_valid && !axi.w_valid && load.idle && store.idle, "reset: quiet after reset");
+    clear_expected();
+    fill_glb(STORE_ROWS, 4096);
+    configure(s, st, 1, 1);
+    j = random_job(0, 2);
+    model_load_job(s, j);
+    model_store_job(st, j);
+    push_load(j);
+    push_store(j);
+    wait_loads(1, 50000, "reset");
+    wait_acks(1, 50000, "reset");
+    wait_idle(5000, "reset");
+    check_rows("reset");
+    check_dram("reset");
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    rst_n = 1'b0;
+    cfg.valid = 1'b0;
+    cfg.addr = '0;
+    cfg.data = '0;
+    cfg.commit_load = 1'b0;
+    cfg.commit_compute = 1'b0;
+    cfg.commit_store = 1'b0;
+    load.job_valid = 1'b0;
+    load.job_prologue = 1'b0;
+    load.job_tile = '0;
+    load.job_half = 1'b0;
+    load.job_ctx = '0;
+    load.discard = 1'b0;
+    load.discard_ctx = '0;
+    store.job_valid = 1'b0;
+    store.job_tile = '0;
+    store.job_half = 1'b0;
+    store.job_ctx = '0;
+    fetch.req_valid = 1'b0;
+    fetch.req_addr = '0;
+    fetch.req_beats = '0;
+    fetch.req_id = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    test_directed();
+    test_random_loads(12, 70);
+    test_random_stores(10, 70);
+    test_random_loads(4, 100);
+    test_mixed(6);
+    test_rate();
+    test_read_error();
+    test_discard();
+    test_fetch();
+    test_write_error();
+    test_reset();
+
+    check(u_mem.fails == 0, $sformatf("memory model saw %0d protocol faults", u_mem.fails));
+    check(u_glb.fails == 0, $sformatf("GLB model saw %0d protocol faults", u_glb.fails));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #40_000_000;
+    $display("timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule
+
+bind cn_fifo cn_fifo_checker #(
+    .DEPTH(DEPTH)
+) u_fifo_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .push (push),
+    .full (full),
+    .pop  (pop),
+    .empty(empty),
+    .count(count)
+);

@@ -1,0 +1,326 @@
+// DMA: tile loads through a reorder buffer into the GLB, tile stores back to DRAM, command fetches.
+module cn_dma
+  import cn_pkg::*;
+  import cn_dma_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          cn_axi_if.master  axi,
+          cn_fetch_if.dma   fetch,
+          cn_load_if.dma    load,
+          cn_store_if.dma   store,
+          cn_cfg_if.unit    cfg,
+          cn_glb_dma_if.dma glb
+);
+
+  // CONFIGURATION
+  cn_stream_cfg_t [2:0] load_stream;
+  cn_stream_cfg_t store_stream;
+
+  cn_dma_cfg u_cfg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .load_stream (load_stream),
+      .store_stream(store_stream)
+  );
+
+  // LOAD ENGINE
+  logic [1:0] load_walk_valid;
+  logic [1:0] load_walk_ready;
+  cn_walk_t [1:0] load_walk;
+  logic [JOBS-1:0] poison;
+  logic read_error;
+  logic [JOB_W-1:0] read_error_job;
+  logic [RING_ID_W-1:0] read_error_ctx;
+  logic [AXI_ADDR_W-1:0] read_error_addr;
+  logic issue_end;
+  logic end_allowed;
+  logic job_end;
+  logic load_chunk_valid;
+  cn_chunk_t load_chunk;
+  logic load_chunk_pop;
+  logic request_chunk_valid;
+  cn_chunk_t request_chunk;
+  logic data_block_valid;
+  cn_block_t data_block;
+  logic block_valid;
+  cn_block_t block;
+  logic block_pop;
+  logic slot_free;
+  logic [SLOT_W-1:0] slot;
+  logic alloc;
+  logic [BEAT_W-1:0] alloc_len;
+  logic [JOB_W-1:0] alloc_job;
+  logic [RING_ID_W-1:0] alloc_ctx;
+  logic [BLOCK_W-1:0] alloc_block;
+  logic [1:0] fetch_last;
+  logic beat_valid;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic beat_pop;
+  logic [JOBS-1:0] job_busy;
+
+  cn_dma_load_ctrl u_load_ctrl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load           (load),
+      .stream_cfg     (load_stream),
+      .walk_valid     (load_walk_valid),
+      .walk_ready     (load_walk_ready),
+      .walk           (load_walk),
+      .read_error     (read_error),
+      .read_error_job (read_error_job),
+      .read_error_ctx (read_error_ctx),
+      .read_error_addr(read_error_addr),
+      .issue_end      (issue_end),
+      .end_allowed    (end_allowed),
+      .job_end        (job_end),
+      .poison         (poison)
+  );
+
+  // The request walker issues blocks and the data walker, behind it, feeds the realigner the same walk as chunks.
+  cn_dma_walk u_request_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .walk_valid (load_walk_valid[0]),
+      .walk_ready (load_walk_ready[0]),
+      .walk       (load_walk[0]),
+      .poison     (poison),
+      .chunk_valid(request_chunk_valid),
+      .chunk      (request_chunk),
+      .chunk_pop  (request_chunk_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .chunk_full (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .block_valid(block_valid),
+      .block      (block),
+      .block_pop  (block_pop)
+  );
+
+  cn_dma_walk u_data_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .walk_valid (load_walk_valid[1]),
+      .walk_ready (load_walk_ready[1]),
+      .walk       (load_walk[1]),
+      .poison     (poison),
+      .chunk_valid(load_chunk_valid),
+      .chunk      (load_chunk),
+      .chunk_pop  (load_chunk_pop),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .chunk_full (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .block_valid(data_block_valid),
+      .block      (data_block),
+      .block_pop  (data_block_valid)
+  );
+
+  cn_dma_read_issue u_read_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .block_valid(block_valid),
+      .block      (block),
+      .block_pop  (block_pop),
+      .poison     (poison),
+      .issue_end  (issue_end),
+      .slot_free  (slot_free),
+      .slot       (slot),
+      .alloc      (alloc),
+      .alloc_len  (alloc_len),
+      .alloc_job  (alloc_job),
+      .alloc_ctx  (alloc_ctx),
+      .alloc_block(alloc_block),
+      .fetch      (fetch),
+      .fetch_last (fetch_last),
+      .ar_valid   (axi.ar_valid),
+      .ar_ready   (axi.ar_ready),
+      .ar_id      (axi.ar_id),
+      .ar_addr    (axi.ar_addr),
+      .ar_len     (axi.ar_len),
+      .ar_size    (axi.ar_size),
+      .ar_burst   (axi.ar_burst)
+  );
+
+  cn_dma_rob u_rob (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_free      (slot_free),
+      .slot           (slot),
+      .alloc          (alloc),
+      .alloc_len      (alloc_len),
+      .alloc_job      (alloc_job),
+      .alloc_ctx      (alloc_ctx),
+      .alloc_block    (alloc_block),
+      .poison         (poison),
+      .r_valid        (axi.r_valid),
+      .r_ready        (axi.r_ready),
+      .r_id           (axi.r_id),
+      .r_data         (axi.r_data),
+      .r_resp         (axi.r_resp),
+      .r_last         (axi.r_last),
+      .fetch_valid    (fetch.rsp_valid),
+      .fetch_data     (fetch.rsp_data),
+      .fetch_beat_last(fetch.rsp_last),
+      .fetch_id       (fetch.rsp_id),
+      .fetch_error    (fetch.rsp_error),
+      .fetch_last     (fetch_last),
+      .read_error     (read_error),
+      .read_error_job (read_error_job),
+      .read_error_ctx (read_error_ctx),
+      .read_error_addr(read_error_addr),
+      .beat_valid     (beat_valid),
+      .beat_data      (beat_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .beat_job       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .beat_pop       (beat_pop),
+      .job_busy       (job_busy),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .empty          ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  cn_dma_realign u_realign (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .chunk_valid(load_chunk_valid),
+      .chunk      (load_chunk),
+      .chunk_pop  (load_chunk_pop),
+      .beat_valid (beat_valid),
+      .beat_data  (beat_data),
+      .beat_pop   (beat_pop),
+      .poison     (poison),
+      .job_busy   (job_busy),
+      .end_allowed(end_allowed),
+      .job_end    (job_end),
+      .glb        (glb)
+  );
+
+  // STORE ENGINE
+  logic store_walk_valid;
+  logic store_walk_ready;
+  cn_walk_t store_walk;
+  logic read_walk_valid;
+  logic read_walk_ready;
+  cn_walk_t read_walk;
+  logic store_chunk_valid;
+  cn_chunk_t store_chunk;
+  logic store_chunk_pop;
+  logic store_block_valid;
+  cn_block_t store_block;
+  logic pair_valid;
+  logic [AXI_DATA_W-1:0] pair_data;
+  logic pair_run_last;
+  logic pair_pop;
+  logic piece_valid;
+  logic piece_ready;
+  cn_piece_t piece;
+  logic store_accept;
+  logic [3:0] store_jobs;
+
+  cn_dma_store_ctrl u_store_ctrl (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .stream_cfg(store_stream),
+      .job_valid (store.job_valid),
+      .job_ready (store.job_ready),
+      .job_tile  (store.job_tile),
+      .job_half  (store.job_half),
+      .job_ctx   (store.job_ctx),
+      .walk_valid(store_walk_valid),
+      .walk_ready(store_walk_ready),
+      .walk      (store_walk),
+      .read_valid(read_walk_valid),
+      .read_ready(read_walk_ready),
+      .read_walk (read_walk)
+  );
+
+  cn_dma_walk u_store_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .walk_valid (store_walk_valid),
+      .walk_ready (store_walk_ready),
+      .walk       (store_walk),
+      .poison     ('0),
+      .chunk_valid(store_chunk_valid),
+      .chunk      (store_chunk),
+      .chunk_pop  (store_chunk_pop),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .chunk_full (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .block_valid(store_block_valid),
+      .block      (store_block),
+      .block_pop  (store_block_valid)
+  );
+
+  cn_dma_store_read u_store_read (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .walk_valid   (read_walk_valid),
+      .walk_ready   (read_walk_ready),
+      .walk         (read_walk),
+      .glb          (glb),
+      .read_done    (store.read_done),
+      .pair_valid   (pair_valid),
+      .pair_data    (pair_data),
+      .pair_run_last(pair_run_last),
+      .pair_pop     (pair_pop)
+  );
+
+  cn_dma_store_align u_store_align (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .chunk_valid  (store_chunk_valid),
+      .chunk        (store_chunk),
+      .chunk_pop    (store_chunk_pop),
+      .pair_valid   (pair_valid),
+      .pair_data    (pair_data),
+      .pair_run_last(pair_run_last),
+      .pair_pop     (pair_pop),
+      .piece_valid  (piece_valid),
+      .piece_ready  (piece_ready),
+      .piece        (piece)
+  );
+
+  cn_dma_write u_write (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .piece_valid(piece_valid),
+      .piece_ready(piece_ready),
+      .piece      (piece),
+      .ack_done   (store.ack_done),
+      .ack_error  (store.ack_error),
+      .error_addr (store.error_addr),
+      .aw_valid   (axi.aw_valid),
+      .aw_ready   (axi.aw_ready),
+      .aw_id      (axi.aw_id),
+      .aw_addr    (axi.aw_addr),
+      .aw_len     (axi.aw_len),
+      .aw_size    (axi.aw_size),
+      .aw_burst   (axi.aw_burst),
+      .w_valid    (axi.w_valid),
+      .w_ready    (axi.w_ready),
+      .w_data     (axi.w_data),
+      .w_strb     (axi.w_strb),
+      .w_last     (axi.w_last),
+      .b_valid    (axi.b_valid),
+      .b_ready    (axi.b_ready),
+      .b_id       (axi.b_id),
+      .b_resp     (axi.b_resp)
+  );
+
+  // STORE IDLE
+  assign store_accept = store.job_valid && store.job_ready;
+  assign store.idle   = store_jobs == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) store_jobs <= '0;
+    else store_jobs <= store_jobs + 4'(store_accept) - 4'(store.ack_done);
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_store_block;
+  assign unused_store_block = ^{store_block, request_chunk, data_block};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,91 @@
+// Record types passed between the stages of the DMA.
+package cn_dma_pkg;
+  import cn_pkg::*;
+
+  localparam int unsigned BLOCK_W = AXI_ADDR_W - 5;  // 32-byte block index
+  localparam int unsigned OFFSET_W = 5;
+  localparam int unsigned BYTES_W = 6;  // 1 to 32 bytes
+  localparam int unsigned JOB_W = 3;
+  localparam int unsigned JOBS = 8;
+  localparam int unsigned SLOT_W = 6;
+  localparam int unsigned BEAT_W = 3;
+  localparam int unsigned ROB_BANKS = 8;
+  localparam int unsigned ROB_BANK_W = 3;
+  localparam int unsigned WALK_W = 40;  // loop-nest arithmetic width
+  localparam int unsigned PAGE_BLOCKS_W = 7;  // 4 KiB page is 128 blocks
+
+  typedef enum logic [1:0] {
+    SPAN_DATA = 2'd0,
+    SPAN_PAD  = 2'd1,
+    SPAN_END  = 2'd2
+  } cn_span_kind_e;
+
+  // one stream of one job, after the per-job arithmetic
+  typedef struct packed {
+    logic last;  // job end marker, nothing to walk
+    logic [JOB_W-1:0] job;
+    logic [RING_ID_W-1:0] ctx;
+    logic [AXI_ADDR_W-1:0] start;  // first data byte of run (0, 0)
+    logic [AXI_ADDR_W-1:0] stop;  // last byte of the first data span of run (0, 0)
+    logic [GLB_GROW_W-1:0] row;
+    logic row_flip;
+    logic signed [19:0] coord2;
+    logic [15:0] extent2;
+    logic pad_rows;
+    logic [15:0] count2;
+    logic [15:0] count3;
+    logic signed [31:0] stride1;
+    logic signed [31:0] stride2;
+    logic signed [31:0] stride3;
+    logic signed [15:0] glb_stride2;
+    logic signed [15:0] glb_stride3;
+    logic [15:0] data_elems;
+    logic contiguous;
+    logic has_lead;
+    logic has_tail;
+    logic [31:0] lead_m1;
+    logic [31:0] tail_m1;
+    logic [31:0] run_m1;
+    logic [7:0] pad_value;
+  } cn_walk_t;
+
+  typedef struct packed {
+    cn_span_kind_e kind;
+    logic [AXI_ADDR_W-1:0] start;
+    logic [AXI_ADDR_W-1:0] stop;
+    logic run_first;
+    logic run_last;
+    logic [GLB_GROW_W-1:0] row;
+    logic [7:0] pad_value;
+    logic [JOB_W-1:0] job;
+    logic [RING_ID_W-1:0] ctx;
+  } cn_span_t;
+
+  typedef struct packed {
+    cn_span_kind_e kind;
+    logic new_block;
+    logic [BLOCK_W-1:0] block;
+    logic [OFFSET_W-1:0] offset;
+    logic [BYTES_W-1:0] bytes;
+    logic run_first;
+    logic run_last;
+    logic [GLB_GROW_W-1:0] row;
+    logic [7:0] pad_value;
+    logic [JOB_W-1:0] job;
+  } cn_chunk_t;
+
+  typedef struct packed {
+    logic last;  // job end marker
+    logic [BLOCK_W-1:0] block;
+    logic [JOB_W-1:0] job;
+    logic [RING_ID_W-1:0] ctx;
+  } cn_block_t;
+
+  typedef struct packed {
+    logic last;  // job end marker
+    logic [BLOCK_W-1:0] block;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } cn_piece_t;
+
+endpackage

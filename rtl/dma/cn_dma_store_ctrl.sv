@@ -1,0 +1,136 @@
+// Store job queue and per-job setup feeding the DMA-side walker and the GLB row reader.
+module cn_dma_store_ctrl
+  import cn_pkg::*;
+  import cn_dma_pkg::*;
+#(
+    localparam int unsigned JOB_DEPTH = 4
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  cn_stream_cfg_t                        stream_cfg,
+    input  logic                                  job_valid,
+    output logic                                  job_ready,
+    input  logic           [TILE_LEVELS-1:0][7:0] job_tile,
+    input  logic                                  job_half,
+    input  logic           [  RING_ID_W-1:0]      job_ctx,
+    output logic                                  walk_valid,
+    input  logic                                  walk_ready,
+    output cn_walk_t                              walk,
+    output logic                                  read_valid,
+    input  logic                                  read_ready,
+    output cn_walk_t                              read_walk
+);
+
+  typedef struct packed {
+    logic [TILE_LEVELS-1:0][7:0] tile;
+    logic half;
+    logic [RING_ID_W-1:0] ctx;
+  } job_t;
+
+  typedef enum logic [1:0] {
+    STORE_IDLE,
+    STORE_WAIT,
+    STORE_PUSH,
+    STORE_END
+  } store_state_e;
+
+  job_t job_in;
+  job_t job;
+  logic job_empty;
+  logic job_full;
+  logic job_pop;
+  store_state_e state;
+  logic setup_start;
+  logic setup_done;
+  cn_walk_t setup_walk;
+  logic both_ready;
+  logic running;  // low in reset, so no job is taken then
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  assign job_in.tile = job_tile;
+  assign job_in.half = job_half;
+  assign job_in.ctx  = job_ctx;
+  assign job_ready   = running && !job_full;
+
+  cn_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (job_valid && job_ready),
+      .push_data(job_in),
+      .full     (job_full),
+      .pop      (job_pop),
+      .pop_data (job),
+      .empty    (job_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // SEQUENCE
+  assign both_ready  = walk_ready && read_ready;
+  assign setup_start = state == STORE_IDLE && !job_empty && stream_cfg.enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= STORE_IDLE;
+    end else begin
+      case (state)
+        STORE_IDLE: begin
+          if (setup_start) state <= STORE_WAIT;
+          else if (!job_empty) state <= STORE_END;
+        end
+        STORE_WAIT: if (setup_done) state <= STORE_PUSH;
+        STORE_PUSH: if (both_ready) state <= STORE_END;
+        STORE_END: begin
+          if (stream_cfg.enable ? walk_ready : both_ready) state <= STORE_IDLE;
+        end
+        default: state <= STORE_IDLE;
+      endcase
+    end
+  end
+
+  assign job_pop = state == STORE_END && (stream_cfg.enable ? walk_ready : both_ready);
+
+  cn_dma_stream_setup u_setup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (setup_start),
+      .cfg       (stream_cfg),
+      .tile      (job.tile),
+      .half      (job.half),
+      .pad_enable(1'b0),
+      .job       ('0),
+      .ctx       (job.ctx),
+      .done      (setup_done),
+      .walk      (setup_walk)
+  );
+
+  // DESCRIPTORS
+  // A disabled store stream still ends its job: the walker gets the end marker and the reader an empty job.
+  always_comb begin
+    walk = setup_walk;
+    read_walk = setup_walk;
+    walk_valid = 1'b0;
+    read_valid = 1'b0;
+    if (state == STORE_PUSH) begin
+      walk_valid = both_ready;
+      read_valid = both_ready;
+    end else if (state == STORE_END) begin
+      walk = '0;
+      walk.last = 1'b1;
+      walk.ctx = job.ctx;
+      read_walk = walk;
+      walk_valid = stream_cfg.enable ? walk_ready : both_ready;
+      read_valid = !stream_cfg.enable && both_ready;
+    end
+  end
+
+endmodule

@@ -1,0 +1,163 @@
+// Per-job offsets, padding split and span bounds of one stream, computed in a fixed pipeline.
+module cn_dma_stream_setup
+  import cn_pkg::*;
+  import cn_dma_pkg::*;
+#(
+    localparam int unsigned LATENCY = 12
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  start,
+    input  cn_stream_cfg_t                        cfg,         // held from start until done
+    input  logic           [TILE_LEVELS-1:0][7:0] tile,
+    input  logic                                  half,
+    input  logic                                  pad_enable,
+    input  logic           [      JOB_W-1:0]      job,
+    input  logic           [  RING_ID_W-1:0]      ctx,
+    output logic                                  done,
+    output cn_walk_t                              walk
+);
+
+  logic [LATENCY-1:0] stage_valid;
+
+  logic signed [TILE_LEVELS-1:0][AXI_ADDR_W-1:0] addr_product;
+  logic signed [TILE_LEVELS-1:0][16:0] coord1_product;
+  logic signed [TILE_LEVELS-1:0][16:0] coord2_product;
+  logic signed [1:0][AXI_ADDR_W-1:0] addr_pair;
+  logic signed [1:0][17:0] coord1_pair;
+  logic signed [1:0][17:0] coord2_pair;
+  logic signed [AXI_ADDR_W-1:0] tile_offset;
+  logic signed [18:0] tile_coord1;
+  logic signed [18:0] tile_coord2;
+  logic [AXI_ADDR_W-1:0] base_addr;
+  logic signed [19:0] coord1_start;
+  logic signed [19:0] coord2_start;
+  logic signed [20:0] low_raw;
+  logic signed [20:0] high_raw;
+  logic [15:0] low_clamped;
+  logic [15:0] high_clamped;
+  logic [15:0] high_elem;
+  logic [15:0] lead_elems;
+  logic [15:0] data_elems;
+  logic [15:0] tail_elems;
+  logic [31:0] lead_bytes;
+  logic [31:0] data_bytes;
+  logic [31:0] tail_bytes;
+  logic [31:0] run_bytes;
+  logic [31:0] offset_low;
+  logic signed [32:0] offset_high;
+  logic [AXI_ADDR_W-1:0] data_offset;
+  logic [31:0] lead_m1;
+  logic [31:0] tail_m1;
+  logic [31:0] run_m1;
+  logic [31:0] span_m1;
+  logic [AXI_ADDR_W-1:0] start_addr;
+  logic [AXI_ADDR_W-1:0] stop_addr;
+  logic contiguous;
+  logic padding;
+
+  assign contiguous = cfg.stride1 == 32'($unsigned(cfg.elem_bytes));
+  assign padding = pad_enable && cfg.extent1 != '0;
+
+  // VALID PIPE
+  always_ff @(posedge clk) begin
+    if (!rst_n) stage_valid <= '0;
+    else stage_valid <= {stage_valid[LATENCY-2:0], start};
+  end
+  assign done = stage_valid[LATENCY-1];
+
+  // ARITHMETIC
+  // The stages run freely on held inputs, so only the valid pipe needs a reset.
+  always_ff @(posedge clk) begin
+    // tile products
+    for (int l = 0; l < TILE_LEVELS; l++) begin
+      addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile[l]}) * $signed(cfg.tile_stride[l]));
+      coord1_product[l] <= $signed({1'b0, tile[l]}) * $signed(cfg.tile_coord1[l]);
+      coord2_product[l] <= $signed({1'b0, tile[l]}) * $signed(cfg.tile_coord2[l]);
+    end
+
+    // adder tree
+    for (int p = 0; p < 2; p++) begin
+      addr_pair[p]   <= addr_product[2*p] + addr_product[2*p+1];
+      coord1_pair[p] <= 18'($signed(coord1_product[2*p])) + 18'($signed(coord1_product[2*p+1]));
+      coord2_pair[p] <= 18'($signed(coord2_product[2*p])) + 18'($signed(coord2_product[2*p+1]));
+    end
+    tile_offset <= addr_pair[0] + addr_pair[1];
+    tile_coord1 <= 19'($signed(coord1_pair[0])) + 19'($signed(coord1_pair[1]));
+    tile_coord2 <= 19'($signed(coord2_pair[0])) + 19'($signed(coord2_pair[1]));
+
+    // origins
+    base_addr <= cfg.dram_base + tile_offset;
+    coord1_start <= 20'(cfg.origin1) + 20'(tile_coord1);
+    coord2_start <= 20'(cfg.origin2) + 20'(tile_coord2);
+
+    // padded elements of a run
+    low_raw <= -21'(coord1_start);
+    high_raw <= $signed({5'b0, cfg.extent1}) - 21'(coord1_start);
+    if (!padding) begin
+      low_clamped  <= '0;
+      high_clamped <= cfg.count1;
+    end else begin
+      low_clamped  <= low_raw < 0 ? '0 : low_raw > $signed({5'b0, cfg.count1}) ? cfg.count1 : low_raw[15:0];
+      high_clamped <= high_raw < 0 ? '0 : high_raw > $signed({5'b0, cfg.count1}) ? cfg.count1 : high_raw[15:0];
+    end
+    high_elem <= high_clamped > low_clamped ? high_clamped : low_clamped;
+    lead_elems <= low_clamped;
+    data_elems <= high_elem - lead_elems;
+    tail_elems <= cfg.count1 - high_elem;
+
+    // byte counts
+    lead_bytes <= 32'(lead_elems) * 32'(cfg.elem_bytes);
+    data_bytes <= 32'(data_elems) * 32'(cfg.elem_bytes);
+    tail_bytes <= 32'(tail_elems) * 32'(cfg.elem_bytes);
+    run_bytes <= 32'(cfg.count1) * 32'(cfg.elem_bytes);
+    offset_low <= 32'(lead_elems) * 32'(cfg.stride1[15:0]);
+    offset_high <= $signed({1'b0, lead_elems}) * $signed(cfg.stride1[31:16]);
+
+    // span bounds
+    data_offset <= (AXI_ADDR_W'(offset_high) << 16) + AXI_ADDR_W'(offset_low);
+    lead_m1 <= lead_bytes - 1'b1;
+    tail_m1 <= tail_bytes - 1'b1;
+    run_m1 <= run_bytes - 1'b1;
+    span_m1 <= (contiguous ? data_bytes : 32'(cfg.elem_bytes)) - 1'b1;
+    start_addr <= base_addr + data_offset;
+    stop_addr <= start_addr + AXI_ADDR_W'(span_m1);
+  end
+
+  // RESULT
+  always_comb begin
+    walk = '0;
+    walk.last = 1'b0;
+    walk.job = job;
+    walk.ctx = ctx;
+    walk.start = start_addr;
+    walk.stop = stop_addr;
+    walk.row = cfg.glb_base;
+    walk.row_flip = cfg.streaming && half;
+    walk.coord2 = coord2_start;
+    walk.extent2 = cfg.extent2;
+    walk.pad_rows = pad_enable;
+    walk.count2 = cfg.count2;
+    walk.count3 = cfg.count3;
+    walk.stride1 = cfg.stride1;
+    walk.stride2 = cfg.stride2;
+    walk.stride3 = cfg.stride3;
+    walk.glb_stride2 = cfg.glb_stride2;
+    walk.glb_stride3 = cfg.glb_stride3;
+    walk.data_elems = data_elems;
+    walk.contiguous = contiguous;
+    walk.has_lead = lead_elems != '0;
+    walk.has_tail = tail_elems != '0;
+    walk.lead_m1 = lead_m1;
+    walk.tail_m1 = tail_m1;
+    walk.run_m1 = run_m1;
+    walk.pad_value = cfg.pad_value;
+  end
+
+  // enable and static select the stream upstream
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_flags;
+  assign unused_flags = cfg.enable ^ cfg.static_region;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,366 @@
+// Stream walker: runs and elements into spans, spans into block-bounded chunks.
+module cn_dma_walk
+  import cn_pkg::*;
+  import cn_dma_pkg::*;
+#(
+    parameter int unsigned CHUNK_DEPTH = 8,
+    parameter int unsigned BLOCK_DEPTH = 4
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 walk_valid,
+    output logic                 walk_ready,
+    input  cn_walk_t             walk,
+    input  logic      [JOBS-1:0] poison,
+    // chunks to the realigner
+    output logic                 chunk_valid,
+    output cn_chunk_t            chunk,
+    input  logic                 chunk_pop,
+    output logic                 chunk_full,
+    // new blocks to the burst builder
+    output logic                 block_valid,
+    output cn_block_t            block,
+    input  logic                 block_pop
+);
+
+  typedef enum logic [2:0] {
+    PHASE_START,
+    PHASE_PAD_RUN,
+    PHASE_LEAD,
+    PHASE_DATA,
+    PHASE_TAIL
+  } phase_e;
+
+  localparam int unsigned DESC_DEPTH = 2;
+  localparam int unsigned SPAN_DEPTH = 2;
+
+  // DESCRIPTOR QUEUE
+  cn_walk_t desc;
+  logic desc_empty;
+  logic desc_full;
+  logic desc_pop;
+
+  assign walk_ready = !desc_full;
+
+  cn_fifo #(
+      .WIDTH($bits(cn_walk_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (walk_valid && !desc_full),
+      .push_data(walk),
+      .full     (desc_full),
+      .pop      (desc_pop),
+      .pop_data (desc),
+      .empty    (desc_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // RUN NEST
+  logic walking;
+  logic nest_start;
+  logic nest_clear;
+  logic nest_advance;
+  logic nest_valid;
+  logic nest_final;
+  logic [1:0][15:0] nest_count_m1;
+  logic [3:0][WALK_W-1:0] nest_base;
+  logic [3:0][1:0][WALK_W-1:0] nest_stride;
+  logic [3:0][WALK_W-1:0] nest_value;
+  logic abort;
+
+  always_comb begin
+    nest_count_m1[0] = desc.count3 - 1'b1;
+    nest_count_m1[1] = desc.count2 - 1'b1;
+    nest_base[0] = desc.start;
+    nest_base[1] = desc.stop;
+    nest_base[2] = WALK_W'($unsigned(desc.row));
+    nest_base[3] = WALK_W'(desc.coord2);
+    nest_stride[0][0] = WALK_W'(desc.stride3);
+    nest_stride[0][1] = WALK_W'(desc.stride2);
+    nest_stride[1][0] = WALK_W'(desc.stride3);
+    nest_stride[1][1] = WALK_W'(desc.stride2);
+    nest_stride[2][0] = WALK_W'(desc.glb_stride3);
+    nest_stride[2][1] = WALK_W'(desc.glb_stride2);
+    nest_stride[3][0] = '0;
+    nest_stride[3][1] = WALK_W'(1);
+  end
+
+  assign abort = walking && poison[desc.job];
+  assign nest_start = !walking && !desc_empty && !desc.last && !poison[desc.job];
+  assign nest_clear = abort;
+
+  cn_loop_nest #(
+      .LEVELS (2),
+      .COUNT_W(16),
+      .OUTPUTS(4),
+      .WIDTH  (WALK_W)
+  ) u_nest (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .count_m1  (nest_count_m1),
+      .base      (nest_base),
+      .stride    (nest_stride),
+      .start     (nest_start),
+      .advance   (nest_advance),
+      .clear     (nest_clear),
+      .valid     (nest_valid),
+      .value     (nest_value),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .at_first  (),
+      .at_last   (),
+      .completes (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .final_step(nest_final)
+  );
+
+  // SPAN GENERATION
+  phase_e phase;
+  phase_e active_phase;
+  phase_e next_phase;
+  logic [15:0] elem_index;
+  logic [AXI_ADDR_W-1:0] elem_start;
+  logic [AXI_ADDR_W-1:0] elem_stop;
+  logic run_pad;
+  logic last_elem;
+  logic run_done;
+  logic span_push;
+  logic span_full;
+  logic span_empty;
+  logic span_pop;
+  cn_span_t span_in;
+  cn_span_t span;
+  logic signed [WALK_W-1:0] coord2;
+
+  assign coord2 = $signed(nest_value[3]);
+
+  always_comb begin
+    run_pad = desc.pad_rows && desc.extent2 != '0 && (coord2 < 0 || coord2 >= $signed(WALK_W'(desc.extent2)));
+    if (phase != PHASE_START) active_phase = phase;
+    else if (run_pad) active_phase = PHASE_PAD_RUN;
+    else if (desc.has_lead) active_phase = PHASE_LEAD;
+    else if (desc.data_elems != '0) active_phase = PHASE_DATA;
+    else active_phase = PHASE_TAIL;
+    last_elem = desc.contiguous || elem_index == desc.data_elems - 1'b1;
+
+    span_in = '0;
+    span_in.row = nest_value[2][GLB_GROW_W-1:0] ^ (GLB_GROW_W'(desc.row_flip) << GLB_BANK_BIT);
+    span_in.pad_value = desc.pad_value;
+    span_in.job = desc.job;
+    span_in.ctx = desc.ctx;
+    span_in.kind = SPAN_PAD;
+    run_done = 1'b0;
+    next_phase = PHASE_START;
+    case (active_phase)
+      PHASE_PAD_RUN: begin
+        span_in.stop = AXI_ADDR_W'(desc.run_m1);
+        span_in.run_first = 1'b1;
+        span_in.run_last = 1'b1;
+        run_done = 1'b1;
+      end
+      PHASE_LEAD: begin
+        span_in.stop = AXI_ADDR_W'(desc.lead_m1);
+        span_in.run_first = 1'b1;
+        span_in.run_last = desc.data_elems == '0 && !desc.has_tail;
+        run_done = span_in.run_last;
+        if (desc.data_elems != '0) next_phase = PHASE_DATA;
+        else next_phase = PHASE_TAIL;
+      end
+      PHASE_DATA: begin
+        span_in.kind = SPAN_DATA;
+        span_in.start = elem_index == '0 ? nest_value[0] : elem_start;
+        span_in.stop = elem_index == '0 ? nest_value[1] : elem_stop;
+        span_in.run_first = elem_index == '0 && !desc.has_lead;
+        span_in.run_last = last_elem && !desc.has_tail;
+        run_done = span_in.run_last;
+        if (!last_elem) next_phase = PHASE_DATA;
+        else next_phase = PHASE_TAIL;
+      end
+      PHASE_TAIL: begin
+        span_in.stop = AXI_ADDR_W'(desc.tail_m1);
+        span_in.run_first = !desc.has_lead && desc.data_elems == '0;
+        span_in.run_last = 1'b1;
+        run_done = 1'b1;
+      end
+      default: ;
+    endcase
+
+    // descriptors without a walk become job end markers
+    span_push = 1'b0;
+    desc_pop = 1'b0;
+    nest_advance = 1'b0;
+    if (!walking && !desc_empty && desc.last) begin
+      span_in = '0;
+      span_in.kind = SPAN_END;
+      span_in.job = desc.job;
+      span_in.ctx = desc.ctx;
+      span_push = !span_full;
+      desc_pop = !span_full;
+    end else if (!walking && !desc_empty && poison[desc.job]) begin
+      desc_pop = 1'b1;
+    end else if (abort) begin
+      desc_pop = 1'b1;
+    end else if (walking && nest_valid && !span_full) begin
+      span_push = 1'b1;
+      nest_advance = run_done;
+      desc_pop = run_done && nest_final;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walking <= 1'b0;
+      phase <= PHASE_START;
+      elem_index <= '0;
+      elem_start <= '0;
+      elem_stop <= '0;
+    end else begin
+      if (nest_start) walking <= 1'b1;
+      else if (abort || (nest_advance && nest_final)) walking <= 1'b0;
+
+      if (abort || nest_start) begin
+        phase <= PHASE_START;
+        elem_index <= '0;
+      end else if (span_push && walking) begin
+        phase <= run_done ? PHASE_START : next_phase;
+        if (active_phase == PHASE_DATA) begin
+          elem_index <= last_elem ? '0 : elem_index + 1'b1;
+          elem_start <= span_in.start + AXI_ADDR_W'(desc.stride1);
+          elem_stop  <= span_in.stop + AXI_ADDR_W'(desc.stride1);
+        end
+      end
+    end
+  end
+
+  cn_fifo #(
+      .WIDTH($bits(cn_span_t)),
+      .DEPTH(SPAN_DEPTH)
+  ) u_span_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (span_push),
+      .push_data(span_in),
+      .full     (span_full),
+      .pop      (span_pop),
+      .pop_data (span),
+      .empty    (span_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // CHUNKING
+  logic mid_span;
+  logic [BLOCK_W-1:0] next_block;
+  logic [BLOCK_W-1:0] prev_block;
+  logic prev_valid;
+  logic [BLOCK_W-1:0] this_block;
+  logic [OFFSET_W-1:0] this_offset;
+  logic span_last_chunk;
+  logic [BYTES_W-1:0] this_bytes;
+  logic chunk_push;
+  logic block_push;
+  logic block_full;
+  logic chunk_fifo_full;
+  cn_chunk_t chunk_in;
+  cn_block_t block_in;
+  logic span_drop;
+  logic chunk_empty;
+  logic block_empty;
+
+  always_comb begin
+    this_block = mid_span ? next_block : span.start[AXI_ADDR_W-1:OFFSET_W];
+    this_offset = mid_span ? '0 : span.start[OFFSET_W-1:0];
+    span_last_chunk = this_block == span.stop[AXI_ADDR_W-1:OFFSET_W];
+    if (span_last_chunk) this_bytes = BYTES_W'(span.stop[OFFSET_W-1:0]) - BYTES_W'(this_offset) + 1'b1;
+    else this_bytes = BYTES_W'(AXI_BEAT_BYTES) - BYTES_W'(this_offset);
+
+    chunk_in = '0;
+    chunk_in.kind = span.kind;
+    chunk_in.block = this_block;
+    chunk_in.offset = this_offset;
+    chunk_in.bytes = this_bytes;
+    chunk_in.new_block = span.kind == SPAN_DATA && !(prev_valid && prev_block == this_block);
+    chunk_in.run_first = span.run_first && !mid_span;
+    chunk_in.run_last = span.run_last && span_last_chunk;
+    chunk_in.row = span.row;
+    chunk_in.pad_value = span.pad_value;
+    chunk_in.job = span.job;
+
+    block_in.last = span.kind == SPAN_END;
+    block_in.block = this_block;
+    block_in.job = span.job;
+    block_in.ctx = span.ctx;
+
+    span_drop = !span_empty && span.kind != SPAN_END && poison[span.job];
+    chunk_push = !span_empty && !span_drop && !chunk_fifo_full && !block_full;
+    block_push = chunk_push && (chunk_in.new_block || span.kind == SPAN_END);
+    span_pop = span_drop || (chunk_push && (span_last_chunk || span.kind == SPAN_END));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mid_span   <= 1'b0;
+      next_block <= '0;
+      prev_block <= '0;
+      prev_valid <= 1'b0;
+    end else begin
+      if (span_pop) mid_span <= 1'b0;
+      else if (chunk_push) mid_span <= 1'b1;
+      if (chunk_push) next_block <= this_block + 1'b1;
+      if (chunk_push && span.kind == SPAN_DATA) begin
+        prev_block <= this_block;
+        prev_valid <= 1'b1;
+      end else if (chunk_push && span.kind == SPAN_END) begin
+        prev_valid <= 1'b0;
+      end
+    end
+  end
+
+  cn_fifo #(
+      .WIDTH($bits(cn_chunk_t)),
+      .DEPTH(CHUNK_DEPTH)
+  ) u_chunk_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (chunk_push),
+      .push_data(chunk_in),
+      .full     (chunk_fifo_full),
+      .pop      (chunk_pop),
+      .pop_data (chunk),
+      .empty    (chunk_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign chunk_valid = !chunk_empty;
+  assign chunk_full  = chunk_fifo_full;
+
+  cn_fifo #(
+      .WIDTH($bits(cn_block_t)),
+      .DEPTH(BLOCK_DEPTH)
+  ) u_block_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (block_push),
+      .push_data(block_in),
+      .full     (block_full),
+      .pop      (block_pop),
+      .pop_data (block),
+      .empty    (block_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign block_valid = !block_empty;
+
+endmodule
