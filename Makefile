@@ -69,6 +69,8 @@ onnx-check: cases
 	$(PYTHON) dv/model/check_onnx.py --cases $(BUILD)/cases > $(BUILD)/onnx_check.log 2>&1 || true
 	@scripts/check_result.sh $(BUILD)/onnx_check.log
 
+.PRECIOUS: $(BUILD)/unit/%/Vtb
+
 FORCE:
 
 clean:

@@ -153,7 +153,7 @@ commits, so a layer always runs under one setting. Both copies can be read.
    * - 0x00C
      - STATUS
      - RO
-     - 0
+     - 0x1
      - [0] IDLE: no entry in progress, no read or write outstanding on any
        port. [1] GLB_READY: initialization sweep finished. [2] HALTED: HALT
        and IDLE

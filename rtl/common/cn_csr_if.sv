@@ -9,9 +9,13 @@ interface cn_csr_if;
   logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0]  ring_base;
   logic [NUM_RINGS-1:0][           3:0]  ring_size_log2;
   logic [NUM_RINGS-1:0][RING_IDX_W-1:0]  ring_head;
+  // The command processor polls head against tail, and the save areas serve
+  // preemption, which is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_RINGS-1:0]                  doorbell;  // pulse, head written
   logic [NUM_RINGS-1:0]                  ring_clear;  // pulse, host cleared a fault
   logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0]  ring_save;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [          31:0]                 tile_limit;  // active copies
   logic [          31:0]                 watchdog_limit;
 

@@ -29,7 +29,6 @@ package cn_pkg;
 
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned AXIL_DATA_W = 32;
@@ -44,9 +43,7 @@ package cn_pkg;
   localparam int unsigned GLB_ROW_W = 11;  // row within a bank
   localparam int unsigned GLB_LOCAL_W = 12;  // bank and row within a node
   localparam int unsigned GLB_GROW_W = 15;  // node, bank and row
-  localparam int unsigned GLB_BYTE_ADDR_W = 19;
   localparam int unsigned GLB_BANK_BIT = 11;  // in a local or global row address
-  localparam int unsigned GLB_INIT_CYCLES = GLB_BANK_ROWS;
   localparam int unsigned GLB_RD_LATENCY = 2;  // grant to read data
   localparam int unsigned ECC_CODE_W = 39;
 
@@ -168,7 +165,6 @@ package cn_pkg;
     FAULT_TILE_ABORTED = 8'd11
   } cn_fault_e;
 
-  localparam int unsigned ENTRY_BYTES = 32;
   localparam int unsigned RING_MAX_LOG2 = 12;
   localparam int unsigned RING_IDX_W = 12;
 

@@ -6,7 +6,10 @@ interface cn_tile_if;
   logic        half;  // streaming-region half of this tile
   logic        first;  // first tile of a GLB-level reduction
   logic        last;  // last tile of a GLB-level reduction
+  // The plain name is kept because the simulator renames C++ words itself.
+  /* verilator lint_off SYMRSVDWORD */
   logic        abort;  // pulse, flush the tile
+  /* verilator lint_on SYMRSVDWORD */
   logic [31:0] watchdog_limit;  // cycles without progress, 0 disables
   logic        done;  // pulse, tile ended or flush finished
   logic        fault;  // pulse, tile poisoned or watchdog

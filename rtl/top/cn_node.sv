@@ -69,6 +69,7 @@ module cn_node
   logic [UNITS-1:0] unit_empty;
   logic [UNITS-1:0] done_seen;
   logic [UNITS-1:0] done_now;
+  cn_fault_e [UNITS-1:0] unit_fault_code;
   cn_fault_e        fault_code_q;
   cn_fault_e        fault_code_next;
 
@@ -82,6 +83,7 @@ module cn_node
     assign unit_done[u] = unit_tile[u].done;
     assign unit_fault[u] = unit_tile[u].fault;
     assign unit_empty[u] = unit_tile[u].empty;
+    assign unit_fault_code[u] = unit_tile[u].fault_code;
   end
 
   // A unit may finish in the cycle after start, so done pulses are collected
@@ -102,7 +104,7 @@ module cn_node
   always_comb begin
     fault_code_next = FAULT_NONE;
     for (int u = UNITS - 1; u >= 0; u--) begin
-      if (unit_fault[u]) fault_code_next = unit_tile[u].fault_code;
+      if (unit_fault[u]) fault_code_next = unit_fault_code[u];
     end
   end
 

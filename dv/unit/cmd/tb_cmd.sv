@@ -1,0 +1,1209 @@
+module tb_cmd;
+  import cn_pkg::*;
+
+  localparam int unsigned NODES = 8;
+  localparam logic [AXI_ADDR_W-1:0] RING_AREA = 40'h10_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] DESC_AREA = 40'h20_0000_0000;
+  localparam logic [AXI_ADDR_W-1:0] LOAD_ERROR_ADDR = 40'h33_4455_6600;
+  localparam logic [AXI_ADDR_W-1:0] STORE_ERROR_ADDR = 40'h44_0000_0040;
+
+  logic clk;
+  logic rst_n;
+  int   passed;
+  int   failed;
+  int   cycle;
+
+  cn_csr_if csr ();
+  cn_fetch_if fetch ();
+  cn_load_if load ();
+  cn_store_if store ();
+  cn_cfg_if cfg ();
+  cn_tile_if tile[NODES] ();
+
+  cn_cmd #(
+      .NODES    (NODES),
+      .MESH_ROWS(2),
+      .MESH_COLS(4)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .csr  (csr),
+      .fetch(fetch),
+      .load (load),
+      .store(store),
+      .cfg  (cfg),
+      .tile (tile)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // CHECKS
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endtask
+
+  // ==========================================================================
+  // DRAM AND FETCH MODEL
+  // ==========================================================================
+  logic [255:0] dram[logic [AXI_ADDR_W-1:0]];
+  bit fetch_error_beat[logic [AXI_ADDR_W-1:0]];
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int beats;
+    bit id;
+    int ready_at;
+  } fetch_req_t;
+
+  fetch_req_t fetch_queue[$];
+  logic [AXI_ADDR_W-1:0] fetch_log[$];
+  int fetch_time[$];
+  int fetch_beat;
+
+  function automatic logic [255:0] beat_at(input logic [AXI_ADDR_W-1:0] addr);
+    return dram.exists(addr) ? dram[addr] : '0;
+  endfunction
+
+  task automatic write_word(input logic [AXI_ADDR_W-1:0] addr, input logic [31:0] value);
+    logic [AXI_ADDR_W-1:0] beat;
+    logic [255:0] data;
+    beat = {addr[AXI_ADDR_W-1:5], 5'b0};
+    data = beat_at(beat);
+    data[32*addr[4:2]+:32] = value;
+    dram[beat] = data;
+  endtask
+
+  // ==========================================================================
+  // LOAD AND STORE MODELS
+  // ==========================================================================
+  typedef struct {
+    bit prologue;
+    logic [31:0] tile;
+    bit half;
+    logic [1:0] ctx;
+    int accepted;
+    int due;
+    int done;
+    bit error;
+    bit error_sent;
+    bit discarded;
+  } load_job_t;
+
+  typedef struct {
+    logic [31:0] tile;
+    bit half;
+    logic [1:0] ctx;
+    int accepted;
+    int read_due;
+    int ack_due;
+    int read;
+    int acked;
+    bit error;
+  } store_job_t;
+
+  load_job_t load_log[$];
+  int load_pending[$];  // indices into load_log, oldest first
+  store_job_t store_log[$];
+  int store_unread[$];
+  int store_unacked[$];
+  int load_error_job = -1;  // index of the load job that returns an error
+  int store_error_job = -1;
+  int discards;
+  int load_error_at;
+  logic [1:0] discard_ctx;
+  int load_min = 2;
+  int load_latency = 20;
+  int store_latency = 20;
+  int ready_percent = 70;
+
+  // ==========================================================================
+  // NODE MODEL
+  // ==========================================================================
+  typedef struct {
+    int started;
+    int ended;
+    bit half;
+    bit first;
+    bit last;
+    logic [NODES-1:0] nodes;
+    logic [NODES-1:0] aborted;
+  } tile_rec_t;
+
+  tile_rec_t tile_log[$];
+  logic [NODES-1:0] node_busy;
+  int node_timer[NODES];
+  int node_abort_timer[NODES];
+  bit node_stalled[NODES];
+  int tile_min = 10;
+  int tile_max = 40;
+  int fault_node = -1;  // node that raises a watchdog fault in tile fault_tile
+  int fault_tile = -1;
+  logic [NODES-1:0] done_now;
+  logic [NODES-1:0] fault_now;
+  logic [NODES-1:0] start_seen;
+  logic [NODES-1:0] abort_seen;
+
+  // ==========================================================================
+  // CONFIGURATION AND STATUS MONITOR
+  // ==========================================================================
+  logic [31:0] shadow[CFG_WORDS];
+  logic [31:0] active[CFG_WORDS];
+  bit written[CFG_WORDS];
+  int commits_load;
+  int commits_compute;
+  int commits_store;
+  int commit_compute_at;
+  int cfg_incomplete;
+
+  typedef struct {
+    cn_fault_e code;
+    logic [1:0] ring;
+    logic [AXI_ADDR_W-1:0] desc;
+    logic [AXI_ADDR_W-1:0] addr;
+    int at;
+  } fault_rec_t;
+
+  fault_rec_t fault_log[$];
+  int ring_done_log[$];  // ring of every RING_DONE pulse, in order
+  int layers_done;
+  int tiles_done;
+  int overruns;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (cfg.valid) begin
+        shadow[cfg.addr]  = cfg.data;
+        written[cfg.addr] = 1'b1;
+      end
+      if (cfg.commit_load) commits_load++;
+      if (cfg.commit_store) commits_store++;
+      if (cfg.commit_compute) begin
+        commits_compute++;
+        commit_compute_at = cycle;
+        for (int a = 0; a < CFG_WORDS; a++) begin
+          if (!written[a]) cfg_incomplete++;
+          written[a] = 1'b0;
+        end
+        active = shadow;
+      end
+      if (csr.fault_valid) begin
+        fault_log.push_back('{csr.fault_code, csr.fault_ring, csr.fault_desc, csr.fault_addr, cycle});
+      end
+      for (int r = 0; r < NUM_RINGS; r++) if (csr.ring_done[r]) ring_done_log.push_back(r);
+      if (csr.layer_done) layers_done++;
+      if (csr.tile_done) tiles_done++;
+      if (csr.tile_overrun) overruns++;
+    end
+  end
+
+  // ==========================================================================
+  // MODEL PROCESS
+  // ==========================================================================
+  // Models sample DUT outputs on the falling edge and drive inputs for the
+  // next rising edge. Event times are in cycles of that rising edge.
+  task automatic models_reset();
+    fetch.req_ready = 1'b0;
+    fetch.rsp_valid = 1'b0;
+    fetch.rsp_data  = '0;
+    fetch.rsp_last  = 1'b0;
+    fetch.rsp_id    = 1'b0;
+    fetch.rsp_error = 1'b0;
+    fetch_queue.delete();
+    fetch_beat      = 0;
+    load.job_ready  = 1'b0;
+    load.done       = 1'b0;
+    load.done_error = 1'b0;
+    load.done_ctx   = '0;
+    load.error      = 1'b0;
+    load.error_ctx  = '0;
+    load.error_addr = '0;
+    load.idle       = 1'b1;
+    load_pending.delete();
+    store.job_ready  = 1'b0;
+    store.read_done  = 1'b0;
+    store.ack_done   = 1'b0;
+    store.ack_error  = 1'b0;
+    store.error_addr = '0;
+    store.idle       = 1'b1;
+    store_unread.delete();
+    store_unacked.delete();
+    node_busy = '0;
+    done_now  = '0;
+    fault_now = '0;
+    for (int n = 0; n < NODES; n++) begin
+      node_timer[n]       = 0;
+      node_abort_timer[n] = 0;
+      node_stalled[n]     = 1'b0;
+    end
+  endtask
+
+  // interface arrays are indexed by constants only
+  for (genvar n = 0; n < NODES; n++) begin : g_node_view
+    assign start_seen[n]      = tile[n].start;
+    assign abort_seen[n]      = tile[n].abort;
+    assign tile[n].done       = done_now[n];
+    assign tile[n].fault      = fault_now[n];
+    assign tile[n].fault_code = fault_now[n] ? FAULT_WATCHDOG : FAULT_NONE;
+    assign tile[n].empty      = !node_busy[n];
+  end
+
+  task automatic step_fetch();
+    fetch.rsp_valid = 1'b0;
+    fetch.rsp_last  = 1'b0;
+    fetch.rsp_error = 1'b0;
+    fetch.req_ready = $urandom_range(0, 99) < ready_percent;
+    if (fetch.req_valid && fetch.req_ready) begin
+      fetch_queue.push_back('{fetch.req_addr, int'(fetch.req_beats), fetch.req_id, cycle + $urandom_range(4, 30)});
+      fetch_log.push_back(fetch.req_addr);
+      fetch_time.push_back(cycle + 1);
+    end
+    if (fetch_queue.size() != 0 && fetch_queue[0].ready_at <= cycle) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      addr = fetch_queue[0].addr + AXI_ADDR_W'(32 * fetch_beat);
+      fetch.rsp_valid = 1'b1;
+      fetch.rsp_data  = beat_at(addr);
+      fetch.rsp_id    = fetch_queue[0].id;
+      fetch.rsp_error = fetch_error_beat.exists(addr);
+      fetch_beat++;
+      if (fetch_beat == fetch_queue[0].beats) begin
+        fetch.rsp_last = 1'b1;
+        fetch_beat     = 0;
+        void'(fetch_queue.pop_front());
+      end
+    end
+  endtask
+
+  task automatic step_load();
+    load.done       = 1'b0;
+    load.done_error = 1'b0;
+    load.error      = 1'b0;
+    if (load.discard) begin
+      int keep[$];
+      discards++;
+      discard_ctx = load.discard_ctx;
+      foreach (load_pending[i]) begin
+        if (load_log[load_pending[i]].ctx == load.discard_ctx) load_log[load_pending[i]].discarded = 1'b1;
+        else keep.push_back(load_pending[i]);
+      end
+      load_pending = keep;
+    end
+    load.job_ready = $urandom_range(0, 99) < ready_percent;
+    if (load.job_valid && load.job_ready) begin
+      load_job_t job;
+      job.prologue   = load.job_prologue;
+      job.tile       = load.job_tile;
+      job.half       = load.job_half;
+      job.ctx        = load.job_ctx;
+      job.accepted   = cycle + 1;
+      job.due        = cycle + $urandom_range(load_min, load_latency);
+      job.error_sent = 1'b0;
+      job.done       = -1;
+      job.error      = load_log.size() == load_error_job;
+      job.discarded  = 1'b0;
+      load_pending.push_back(load_log.size());
+      load_log.push_back(job);
+    end
+    if (load_pending.size() != 0 && load_log[load_pending[0]].due <= cycle) begin
+      int i;
+      i = load_pending[0];
+      if (load_log[i].error && !load_log[i].error_sent) begin
+        load.error             = 1'b1;
+        load.error_ctx         = load_log[i].ctx;
+        load.error_addr        = LOAD_ERROR_ADDR;
+        load_log[i].error_sent = 1'b1;
+        load_log[i].due        = cycle + 4;
+        load_error_at          = cycle + 1;
+      end else begin
+        load.done        = 1'b1;
+        load.done_error  = load_log[i].error;
+        load.done_ctx    = load_log[i].ctx;
+        load_log[i].done = cycle + 1;
+        void'(load_pending.pop_front());
+      end
+    end
+    load.idle = load_pending.size() == 0 && !(load.job_valid && load.job_ready);
+  endtask
+
+  task automatic step_store();
+    store.read_done = 1'b0;
+    store.ack_done  = 1'b0;
+    store.ack_error = 1'b0;
+    store.job_ready = $urandom_range(0, 99) < ready_percent;
+    if (store.job_valid && store.job_ready) begin
+      store_job_t job;
+      job.tile     = store.job_tile;
+      job.half     = store.job_half;
+      job.ctx      = store.job_ctx;
+      job.accepted = cycle + 1;
+      job.read_due = cycle + $urandom_range(2, store_latency);
+      job.ack_due  = job.read_due + $urandom_range(1, store_latency);
+      job.read     = -1;
+      job.acked    = -1;
+      job.error    = store_log.size() == store_error_job;
+      store_unread.push_back(store_log.size());
+      store_unacked.push_back(store_log.size());
+      store_log.push_back(job);
+    end
+    if (store_unread.size() != 0 && store_log[store_unread[0]].read_due <= cycle) begin
+      store.read_done = 1'b1;
+      store_log[store_unread[0]].read = cycle + 1;
+      void'(store_unread.pop_front());
+    end
+    if (store_unacked.size() != 0 && store_log[store_unacked[0]].read >= 0 &&
+        store_log[store_unacked[0]].ack_due <= cycle) begin
+      store.ack_done = 1'b1;
+      store.ack_error = store_log[store_unacked[0]].error;
+      store.error_addr = STORE_ERROR_ADDR;
+      store_log[store_unacked[0]].acked = cycle + 1;
+      void'(store_unacked.pop_front());
+    end
+    store.idle = store_unacked.size() == 0 && !(store.job_valid && store.job_ready);
+  endtask
+
+  task automatic step_nodes();
+    done_now  = '0;
+    fault_now = '0;
+    if (start_seen != '0) begin
+      tile_rec_t rec;
+      rec.started = cycle;
+      rec.ended   = -1;
+      rec.half    = tile[0].half;
+      rec.first   = tile[0].first;
+      rec.last    = tile[0].last;
+      rec.nodes   = start_seen;
+      rec.aborted = '0;
+      tile_log.push_back(rec);
+    end
+    for (int n = 0; n < NODES; n++) begin
+      if (start_seen[n]) begin
+        check(!node_busy[n], $sformatf("start to idle node %0d", n));
+        node_busy[n]        = 1'b1;
+        node_timer[n]       = $urandom_range(tile_min, tile_max);
+        node_stalled[n]     = 1'b0;
+        node_abort_timer[n] = 0;
+      end else if (node_busy[n]) begin
+        if (abort_seen[n]) begin
+          tile_log[tile_log.size()-1].aborted[n] = 1'b1;
+          node_abort_timer[n] = $urandom_range(1, 6);
+        end
+        if (node_abort_timer[n] != 0) begin
+          node_abort_timer[n]--;
+          if (node_abort_timer[n] == 0) begin
+            done_now[n]  = 1'b1;
+            node_busy[n] = 1'b0;
+          end
+        end else if (!node_stalled[n]) begin
+          node_timer[n]--;
+          if (n == fault_node && tile_log.size() - 1 == fault_tile && node_timer[n] == 3) begin
+            fault_now[n]    = 1'b1;
+            node_stalled[n] = 1'b1;
+          end else if (node_timer[n] == 0) begin
+            done_now[n]  = 1'b1;
+            node_busy[n] = 1'b0;
+          end
+        end
+      end
+    end
+    if (done_now != '0 && tile_log.size() != 0) begin
+      if ((node_busy & tile_log[tile_log.size()-1].nodes) == '0 && tile_log[tile_log.size()-1].ended < 0) begin
+        tile_log[tile_log.size()-1].ended = cycle + 1;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      step_fetch();
+      step_load();
+      step_store();
+      step_nodes();
+    end
+  end
+
+  // ==========================================================================
+  // HOST SIDE
+  // ==========================================================================
+  logic [NUM_RINGS-1:0][RING_IDX_W-1:0] head;
+
+  task automatic host_reset();
+    csr.enable         = 1'b0;
+    csr.halt           = 1'b0;
+    csr.glb_ready      = 1'b1;
+    csr.ring_size_log2 = '0;
+    csr.ring_head      = '0;
+    csr.doorbell       = '0;
+    csr.ring_clear     = '0;
+    csr.ring_save      = '0;
+    csr.tile_limit     = '0;
+    csr.watchdog_limit = 32'h0001_0000;
+    head               = '0;
+    for (int r = 0; r < NUM_RINGS; r++) csr.ring_base[r] = RING_AREA + AXI_ADDR_W'(r) * 40'h1_0000;
+  endtask
+
+  function automatic logic [AXI_ADDR_W-1:0] entry_addr(input int ring, input int index);
+    return csr.ring_base[ring] + AXI_ADDR_W'(32 * index);
+  endfunction
+
+  // entry at HEAD, then HEAD advances; the doorbell follows with ring_doorbell
+  task automatic push_entry(input int ring, input cn_entry_type_e kind, input bit irq,
+                            input logic [AXI_ADDR_W-1:0] desc);
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [RING_IDX_W-1:0] mask;
+    addr = entry_addr(ring, int'(head[ring]));
+    dram[addr] = '0;
+    write_word(addr, {23'b0, irq, 4'b0, kind});
+    write_word(addr + 4, desc[31:0]);
+    write_word(addr + 8, {24'b0, desc[39:32]});
+    mask = RING_IDX_W'((1 << csr.ring_size_log2[ring]) - 1);
+    head[ring] = (head[ring] + 1'b1) & mask;
+  endtask
+
+  task automatic ring_doorbell(input int ring);
+    @(negedge clk);
+    csr.ring_head[ring] = head[ring];
+    csr.doorbell[ring]  = 1'b1;
+    @(negedge clk);
+    csr.doorbell = '0;
+  endtask
+
+  task automatic clear_ring(input int ring);
+    @(negedge clk);
+    csr.ring_clear[ring] = 1'b1;
+    @(negedge clk);
+    csr.ring_clear = '0;
+  endtask
+
+  task automatic wait_idle(input int limit, input string what);
+    int waited;
+    waited = 0;
+    repeat (4) @(negedge clk);
+    while (!(csr.idle && tail_caught_up()) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < limit, $sformatf("%s finishes", what));
+  endtask
+
+  function automatic bit tail_caught_up();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (csr.ring_tail[r] != head[r] && csr.ring_state[r] != RING_FAULTED) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // DESCRIPTORS
+  // ==========================================================================
+  typedef logic [31:0] desc_t[DESC_WORDS];
+
+  function automatic logic [31:0] stream_word0(input bit enable, input bit static_region, input bit streaming);
+    return {16'd4, 8'h00, 5'b0, streaming, static_region, enable};
+  endfunction
+
+  // A legal descriptor: weights static, iacts streamed per tile, store per last tile.
+  function automatic desc_t base_desc(input logic [7:0] node_mask, input logic [3:0] reduce_mask,
+                                      input logic [31:0] tile_counts);
+    desc_t d;
+    foreach (d[w]) d[w] = 32'h0;
+    d[DW_HEADER] = {16'hFFFF, 8'h00, DESC_VERSION};
+    d[DW_FLAGS]  = {12'b0, reduce_mask, node_mask, 8'b0};
+    d[DW_TILES]  = tile_counts;
+    for (int p = 0; p < 4; p++) begin
+      for (int n = 0; n < 8; n++) if (node_mask[n]) d[DW_ROUTE+p][4*n+:4] = {1'b1, 3'(n)};
+    end
+    d[DW_LOAD_W]     = stream_word0(1'b1, 1'b1, 1'b0);
+    d[DW_LOAD_W+3]   = 32'h0001_0001;
+    d[DW_LOAD_W+4]   = 32'h0000_0001;
+    d[DW_LOAD_I]     = stream_word0(1'b1, 1'b0, 1'b1);
+    d[DW_LOAD_I+3]   = 32'h0004_0010;
+    d[DW_LOAD_I+4]   = 32'h0000_0002;
+    d[DW_STORE]      = stream_word0(1'b1, 1'b0, 1'b1);
+    d[DW_STORE+3]    = 32'h0001_0008;
+    d[DW_STORE+4]    = 32'h0000_0001;
+    d[DW_PPU]        = 32'h8000_8000;  // clamp minimum -128, enable
+    d[DW_PPU+5]      = 32'h7F40_0000;  // clamp maximum 127, 64 channels
+    d[DW_CLUSTER+11] = 32'h0000_2020;  // releases of 32 entries
+    return d;
+  endfunction
+
+  task automatic put_desc(input logic [AXI_ADDR_W-1:0] addr, input desc_t d);
+    for (int w = 0; w < DESC_WORDS; w++) write_word(addr + AXI_ADDR_W'(4 * w), d[w]);
+  endtask
+
+  function automatic logic [14:0] sel(input cn_route_sel_e n, input cn_route_sel_e s, input cn_route_sel_e e,
+                                      input cn_route_sel_e w, input cn_route_sel_e l);
+    return {l, w, e, s, n};
+  endfunction
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  task automatic start_test(input string name);
+    $display("-- %s", name);
+    fault_log.delete();
+    ring_done_log.delete();
+    tile_log.delete();
+    load_log.delete();
+    store_log.delete();
+    fetch_log.delete();
+    fetch_time.delete();
+    load_error_job  = -1;
+    store_error_job = -1;
+    fault_node      = -1;
+    fault_tile      = -1;
+    layers_done     = 0;
+    tiles_done      = 0;
+    overruns        = 0;
+    discards        = 0;
+  endtask
+
+  task automatic test_nop_doorbells();
+    start_test("nop doorbells");
+    @(negedge clk);
+    for (int r = 0; r < NUM_RINGS; r++) csr.ring_size_log2[r] = 4'd4;
+    csr.enable = 1'b1;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      push_entry(r, ENTRY_NOP, 1'b1, '0);
+      push_entry(r, ENTRY_NOP, 1'b0, '0);
+      ring_doorbell(r);
+    end
+    wait_idle(2000, "NOP entries");
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      check(csr.ring_tail[r] == 12'd2, $sformatf("ring %0d tail after two NOPs", r));
+      check(csr.ring_state[r] == RING_IDLE, $sformatf("ring %0d back to IDLE", r));
+    end
+    check(ring_done_log.size() == 4, "one RING_DONE per entry with the IRQ flag");
+    check(fault_log.size() == 0 && layers_done == 0, "NOPs raise no fault and run no layer");
+    check(fetch_log.size() == 8, "one entry read per NOP");
+  endtask
+
+  task automatic test_priority();
+    start_test("priority between rings");
+    @(negedge clk);
+    csr.enable = 1'b0;
+    for (int i = 0; i < 3; i++) push_entry(2, ENTRY_NOP, 1'b1, '0);
+    for (int i = 0; i < 3; i++) push_entry(1, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(2);
+    ring_doorbell(1);
+    repeat (20) @(negedge clk);
+    check(fetch_log.size() == 0, "nothing fetched while disabled");
+    check(csr.idle, "idle while disabled");
+    csr.enable = 1'b1;
+    wait_idle(2000, "two rings of NOPs");
+    check(ring_done_log.size() == 6, "six entries completed");
+    if (ring_done_log.size() == 6) begin
+      check(ring_done_log[0] == 1 && ring_done_log[1] == 1 && ring_done_log[2] == 1, "ring 1 served first");
+      check(ring_done_log[3] == 2 && ring_done_log[4] == 2 && ring_done_log[5] == 2, "ring 2 served after");
+    end
+    // glb_ready and halt gate new entries
+    csr.glb_ready = 1'b0;
+    push_entry(0, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(0);
+    repeat (30) @(negedge clk);
+    check(csr.ring_tail[0] != head[0], "doorbell recorded but not served before GLB ready");
+    csr.halt      = 1'b1;
+    csr.glb_ready = 1'b1;
+    repeat (30) @(negedge clk);
+    check(csr.ring_tail[0] != head[0] && csr.idle, "halted instance starts no entry and is idle");
+    csr.halt = 1'b0;
+    wait_idle(500, "entry after halt released");
+    check(csr.ring_tail[0] == head[0], "entry served after halt released");
+  endtask
+
+  task automatic test_ring_wrap();
+    int first;
+    start_test("ring wrap");
+    @(negedge clk);
+    // ring 3 holds four entries; tail is at 2 from the first test
+    csr.ring_size_log2[3] = 4'd2;
+    head[3] = csr.ring_tail[3];
+    for (int i = 0; i < 3; i++) push_entry(3, ENTRY_NOP, 1'b0, '0);
+    ring_doorbell(3);
+    wait_idle(1000, "three entries");
+    for (int i = 0; i < 3; i++) push_entry(3, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(3);
+    wait_idle(1000, "three entries across the wrap");
+    check(csr.ring_tail[3] == head[3], "tail follows head across the wrap");
+    check(fetch_log.size() == 6, "six entries read");
+    first = 2;
+    for (int i = 0; i < fetch_log.size(); i++) begin
+      check(fetch_log[i] == entry_addr(3, (first + i) % 4), $sformatf("entry %0d address wraps modulo 4", i));
+    end
+  endtask
+
+  task automatic run_layer(input int ring, input desc_t d, input logic [AXI_ADDR_W-1:0] addr, input bit irq,
+                           input int limit);
+    put_desc(addr, d);
+    push_entry(ring, ENTRY_LAYER, irq, addr);
+    ring_doorbell(ring);
+    wait_idle(limit, $sformatf("layer at 0x%010h", addr));
+  endtask
+
+  task automatic check_fault(input cn_fault_e code, input int ring, input logic [AXI_ADDR_W-1:0] desc,
+                             input logic [AXI_ADDR_W-1:0] addr, input string what);
+    check(fault_log.size() == 1, $sformatf("%s: one fault reported (%0d)", what, fault_log.size()));
+    if (fault_log.size() != 0) begin
+      check(fault_log[0].code == code, $sformatf("%s: code %0d seen %0d", what, code, fault_log[0].code));
+      check(fault_log[0].ring == 2'(ring), $sformatf("%s: ring", what));
+      check(fault_log[0].desc == desc, $sformatf("%s: descriptor address %h", what, fault_log[0].desc));
+      check(fault_log[0].addr == addr, $sformatf("%s: fault address %h", what, fault_log[0].addr));
+    end
+    check(csr.ring_state[ring] == RING_FAULTED, $sformatf("%s: ring FAULTED", what));
+    check(csr.ring_tail[ring] == head[ring], $sformatf("%s: tail past the entry", what));
+  endtask
+
+  task automatic test_desc_fault();
+    desc_t d;
+    int commits;
+    start_test("descriptor fault");
+    commits = commits_compute;
+    d = base_desc(8'hFF, 4'h0, 32'h0);
+    d[DW_HEADER][7:0] = 8'd2;
+    run_layer(1, d, DESC_AREA + 40'h200, 1'b1, 2000);
+    check_fault(FAULT_DESC_INVALID, 1, DESC_AREA + 40'h200, '0, "version 2");
+    check(load_log.size() == 0 && tile_log.size() == 0 && commits_compute == commits, "no work for a bad descriptor");
+    check(ring_done_log.size() == 0, "no RING_DONE for a faulted entry");
+
+    // a FAULTED ring is skipped while the others go on
+    push_entry(1, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(1);
+    push_entry(2, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(2);
+    repeat (200) @(negedge clk);
+    check(csr.ring_tail[1] != head[1], "FAULTED ring not served");
+    check(csr.ring_tail[2] == head[2], "other ring served");
+    clear_ring(1);
+    wait_idle(500, "cleared ring");
+    check(csr.ring_tail[1] == head[1] && csr.ring_state[1] == RING_IDLE, "cleared ring served again");
+
+    // more checks at decode
+    for (int c = 0; c < 9; c++) begin
+      start_test($sformatf("descriptor check %0d", c));
+      d = base_desc(8'h0F, 4'h0, 32'h0);
+      case (c)
+        0: d[DW_FLAGS][1:0] = 2'd2;  // FP8
+        1: d[DW_FLAGS][3] = 1'b1;  // pooling
+        2: d[DW_FLAGS][22:20] = 3'd5;  // group of 32
+        3: d[DW_FLAGS][25:24] = 2'd1;  // drain destination 1
+        4: d[DW_ROUTE+2][4*5+:4] = 4'b1_000;  // destination outside the mask
+        5: d[DW_ROUTE+PLANE_PSUM] = {16'b0, 4'b1_001, 4'b1_000, 4'b0, 4'b1_001};  // source 1 twice
+        6: begin  // clamp maximum below minimum
+          d[DW_PPU][31:24]   = 8'h10;
+          d[DW_PPU+5][31:24] = 8'h0F;
+        end
+        7: d[DW_LOAD_I+3] = 32'h0004_0000;  // zero count
+        8: d[DW_STORE][1] = 1'b1;  // static store
+        default: ;
+      endcase
+      run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
+      check_fault(FAULT_DESC_INVALID, 0, DESC_AREA + 40'h400, '0, $sformatf("check %0d", c));
+      check(load_log.size() == 0 && tile_log.size() == 0, "no work for a bad descriptor");
+      clear_ring(0);
+    end
+
+    // an unsupported entry type
+    start_test("entry type");
+    push_entry(2, ENTRY_WAIT, 1'b1, '0);
+    ring_doorbell(2);
+    wait_idle(500, "WAIT entry");
+    check_fault(FAULT_DESC_INVALID, 2, entry_addr(2, int'(head[2]) - 1), '0, "WAIT entry");
+    clear_ring(2);
+  endtask
+
+  task automatic test_route_conflict();
+    desc_t d;
+    start_test("route conflict");
+    d = base_desc(8'hFF, 4'h0, 32'h0);
+    // iact plane 0: 0 -> 3 and 1 -> 2 both need the east output of node 1
+    d[DW_ROUTE+PLANE_I0] = '0;
+    d[DW_ROUTE+PLANE_I0][4*3+:4] = 4'b1_000;
+    d[DW_ROUTE+PLANE_I0][4*2+:4] = 4'b1_001;
+    run_layer(3, d, DESC_AREA + 40'h600, 1'b0, 2000);
+    check_fault(FAULT_ROUTE_CONFLICT, 3, DESC_AREA + 40'h600, '0, "route conflict");
+    check(load_log.size() == 0 && tile_log.size() == 0, "no work after a route conflict");
+    clear_ring(3);
+  endtask
+
+  task automatic test_fetch_error();
+    desc_t d;
+    logic [AXI_ADDR_W-1:0] bad;
+    start_test("descriptor fetch error");
+    d = base_desc(8'hFF, 4'h0, 32'h0);
+    bad = DESC_AREA + 40'h800 + 40'h140;
+    fetch_error_beat[bad] = 1'b1;
+    run_layer(2, d, DESC_AREA + 40'h800, 1'b1, 2000);
+    check_fault(FAULT_FETCH, 2, DESC_AREA + 40'h800, bad, "descriptor read error");
+    fetch_error_beat.delete(bad);
+    clear_ring(2);
+
+    start_test("entry fetch error");
+    bad = entry_addr(2, int'(head[2]));
+    fetch_error_beat[bad] = 1'b1;
+    push_entry(2, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(2);
+    wait_idle(500, "entry read error");
+    check_fault(FAULT_FETCH, 2, bad, bad, "entry read error");
+    fetch_error_beat.delete(bad);
+    clear_ring(2);
+  endtask
+
+  // three-pointer ordering of a finished or faulted layer
+  task automatic check_ordering(input int ring, input int tiles, input logic [31:0] counts,
+                                input logic [3:0] reduce_mask, input bit complete);
+    int tile_jobs[$];
+    int n;
+    int stores;
+    logic [7:0] index[4];
+    bit prologue_seen;
+    int prologue_done;
+
+    prologue_seen = 1'b0;
+    foreach (load_log[i]) begin
+      if (load_log[i].prologue) begin
+        check(i == 0 && !prologue_seen, "one prologue, ahead of every tile load");
+        prologue_seen = 1'b1;
+        prologue_done = load_log[i].done;
+      end else begin
+        tile_jobs.push_back(i);
+      end
+    end
+    check(prologue_seen, "prologue load issued");
+    if (complete) check(tile_jobs.size() == tiles, $sformatf("%0d tile loads (%0d)", tiles, tile_jobs.size()));
+    if (complete) check(tile_log.size() == tiles, $sformatf("%0d compute tiles (%0d)", tiles, tile_log.size()));
+
+    for (int l = 0; l < 4; l++) index[l] = 0;
+    n = 0;
+    stores = 0;
+    foreach (tile_log[t]) begin
+      bit first;
+      bit last;
+      first = 1'b1;
+      last  = 1'b1;
+      for (int l = 0; l < 4; l++) begin
+        if (reduce_mask[l] && index[l] != 0) first = 1'b0;
+        if (reduce_mask[l] && index[l] != counts[8*l+:8]) last = 1'b0;
+      end
+      check(tile_log[t].half == t[0], $sformatf("tile %0d half", t));
+      check(tile_log[t].first == first && tile_log[t].last == last, $sformatf("tile %0d first and last", t));
+      check(tile_log[t].started > prologue_done && prologue_done > 0, $sformatf("tile %0d after the prologue", t));
+      if (t < tile_jobs.size()) begin
+        load_job_t job;
+        job = load_log[tile_jobs[t]];
+        check(job.tile == {index[3], index[2], index[1], index[0]}, $sformatf("load %0d tile indices", t));
+        check(job.half == t[0] && job.ctx == 2'(ring), $sformatf("load %0d half and context", t));
+        check(job.done > 0 && tile_log[t].started > job.done, $sformatf("tile %0d starts after its load", t));
+      end else begin
+        check(1'b0, $sformatf("tile %0d started without a load", t));
+      end
+      if (t >= 1) begin
+        check(tile_log[t].started > tile_log[t-1].ended && tile_log[t-1].ended > 0, $sformatf(
+              "tile %0d starts after tile %0d ended", t, t - 1));
+      end
+      if (t >= 2 && tile_log[t-2].last) begin
+        // the store of tile t-2 is the one issued after every earlier last tile
+        int s;
+        s = 0;
+        for (int u = 0; u < t - 2; u++) if (tile_log[u].last) s++;
+        check(s < store_log.size() && store_log[s].read > 0 && tile_log[t].started > store_log[s].read, $sformatf(
+              "tile %0d starts after the store of tile %0d read its rows", t, t - 2));
+      end
+      if (tile_log[t].last && tile_log[t].ended > 0 && tile_log[t].aborted == '0) begin
+        check(stores < store_log.size(), $sformatf("store issued for last tile %0d", t));
+        if (stores < store_log.size()) begin
+          check(store_log[stores].tile == {index[3], index[2], index[1], index[0]} && store_log[stores].half == t[0],
+                $sformatf("store %0d tile and half", stores));
+          check(store_log[stores].accepted >= tile_log[t].ended, $sformatf("store %0d after its tile", stores));
+        end
+        stores++;
+      end
+      // next tile index
+      for (int l = 0; l < 4; l++) begin
+        if (index[l] == counts[8*l+:8]) begin
+          index[l] = 0;
+        end else begin
+          index[l]++;
+          break;
+        end
+      end
+    end
+    check(stores == store_log.size(), $sformatf("stores only for last tiles (%0d of %0d)", stores, store_log.size()));
+
+    // load n after compute n-2 ended
+    foreach (tile_jobs[k]) begin
+      if (k >= 2) begin
+        check(
+            k - 2 < tile_log.size() && tile_log[k-2].ended > 0 && load_log[tile_jobs[k]].accepted > tile_log[k-2].ended,
+            $sformatf("load %0d after tile %0d ended", k, k - 2));
+      end
+    end
+  endtask
+
+  task automatic test_three_pointer();
+    desc_t d;
+    logic [31:0] counts;
+    int last_ack;
+    int ring_done_at;
+    start_test("three-pointer tile loop");
+    tile_min = 5;
+    tile_max = 60;
+    load_latency = 60;
+    store_latency = 90;
+    counts = 32'h0000_0301;  // 2 x 4 tiles, level 0 reduces
+    d = base_desc(8'b1011_0110, 4'b0001, counts);
+    @(negedge clk);
+    csr.tile_limit = 32'd30;
+    run_layer(0, d, DESC_AREA + 40'hA00, 1'b1, 20000);
+    check(fault_log.size() == 0, "layer completes without fault");
+    check(layers_done == 1 && ring_done_log.size() == 1 && ring_done_log[0] == 0, "layer done and RING_DONE");
+    check(tiles_done == 8, "eight tiles counted");
+    check(tile_log.size() != 0 && tile_log[0].nodes == 8'b1011_0110, "start only to masked nodes");
+    check_ordering(0, 8, counts, 4'b0001, 1'b1);
+    last_ack = 0;
+    foreach (store_log[s]) if (store_log[s].acked > last_ack) last_ack = store_log[s].acked;
+    check(store_log.size() == 4 && last_ack > 0, "four stores acknowledged");
+    check(commits_load == commits_compute && commits_store == commits_compute, "three commit groups");
+    check(cfg_incomplete == 0, "every shadow word written before each commit");
+    begin
+      int expected_overruns;
+      expected_overruns = 0;
+      // duration counts from the start pulse to the last done pulse
+      foreach (tile_log[t]) if (tile_log[t].ended - 1 - tile_log[t].started > 30) expected_overruns++;
+      check(overruns == expected_overruns, $sformatf("tile overruns %0d expected %0d", overruns, expected_overruns));
+    end
+    csr.tile_limit = 32'd0;
+  endtask
+
+  task automatic test_load_error();
+    desc_t d;
+    start_test("load error mid-layer");
+    load_error_job = 4;  // prologue, then tile loads 0 to 3
+    d = base_desc(8'hFF, 4'b0000, 32'h0000_0007);
+    run_layer(1, d, DESC_AREA + 40'hC00, 1'b1, 20000);
+    check_fault(FAULT_LOAD_ERROR, 1, DESC_AREA + 40'hC00, LOAD_ERROR_ADDR, "load error");
+    check(discards == 1 && discard_ctx == 2'd1, "loads of the context discarded");
+    check(tile_log.size() <= 3, "tile with the failed load never starts");
+    begin
+      int late;
+      late = 0;
+      foreach (load_log[i]) if (load_log[i].accepted > load_error_at) late++;
+      check(late <= 1, $sformatf("only a load already on offer is taken after the error (%0d)", late));
+    end
+    check(ring_done_log.size() == 0 && layers_done == 0, "no completion for a faulted layer");
+    check(load.idle && store.idle, "engines idle at the fault report");
+    check_ordering(1, 8, 32'h7, 4'b0, 1'b0);
+    clear_ring(1);
+  endtask
+
+  task automatic test_watchdog();
+    desc_t d;
+    logic [RING_IDX_W-1:0] faulted_tail;
+    start_test("watchdog fault with abort");
+    fault_node = 5;
+    fault_tile = 1;
+    tile_min = 20;
+    tile_max = 30;
+    d = base_desc(8'hFF, 4'b0000, 32'h0000_0005);
+    // a NOP behind the layer is fetched early and must wait for the cleared fault
+    put_desc(DESC_AREA + 40'hE00, d);
+    push_entry(2, ENTRY_LAYER, 1'b0, DESC_AREA + 40'hE00);
+    faulted_tail = head[2];
+    push_entry(2, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(2);
+    wait_idle(20000, "watchdog layer");
+    check(fault_log.size() == 1 && fault_log[0].code == FAULT_WATCHDOG, "watchdog fault reported");
+    check(
+        fault_log.size() != 0 && fault_log[0].ring == 2'd2 && fault_log[0].desc == DESC_AREA + 40'hE00 &&
+          fault_log[0].addr == '0,
+        "watchdog fault record");
+    check(csr.ring_state[2] == RING_FAULTED && csr.ring_tail[2] == faulted_tail, "ring FAULTED past the layer");
+    check(ring_done_log.size() == 0, "entry behind the fault not run");
+    check(tile_log.size() == 2, $sformatf("no tile after the faulted one (%0d)", tile_log.size()));
+    if (tile_log.size() >= 2) begin
+      check(tile_log[1].aborted[5], "faulting node aborted");
+      check(tile_log[1].ended > 0 && tile_log[1].ended <= fault_log[0].at, "tile flushed before the fault report");
+    end
+    check(node_busy == '0, "every node idle after the flush");
+    check(discards == 1, "loads discarded");
+    clear_ring(2);
+    wait_idle(1000, "entry after the cleared fault");
+    check(ring_done_log.size() == 1 && csr.ring_tail[2] == head[2] && csr.ring_state[2] == RING_IDLE,
+          "entry behind the fault runs once cleared");
+  endtask
+
+  task automatic test_router_selects();
+    desc_t d;
+    logic [14:0] broadcast[8];
+    logic [14:0] psum[8];
+    start_test("router selects");
+    d = base_desc(8'hFF, 4'h0, 32'h0);
+    // weight 0: high bandwidth; weight 1: broadcast from node 0; psum: 1->0, 2->6, 0->7
+    d[DW_ROUTE+PLANE_W1] = {8{4'b1_000}};
+    d[DW_ROUTE+PLANE_I0] = '0;
+    d[DW_ROUTE+PLANE_I1] = '0;
+    d[DW_ROUTE+PLANE_PSUM] = '0;
+    d[DW_ROUTE+PLANE_PSUM][4*0+:4] = 4'b1_001;
+    d[DW_ROUTE+PLANE_PSUM][4*6+:4] = 4'b1_010;
+    d[DW_ROUTE+PLANE_PSUM][4*7+:4] = 4'b1_000;
+    run_layer(0, d, DESC_AREA + 40'h1000, 1'b0, 20000);
+    check(fault_log.size() == 0, "routing layer runs");
+
+    broadcast[0] = sel(SEL_NONE, SEL_LOCAL, SEL_LOCAL, SEL_NONE, SEL_LOCAL);
+    broadcast[1] = sel(SEL_NONE, SEL_WEST, SEL_WEST, SEL_NONE, SEL_WEST);
+    broadcast[2] = sel(SEL_NONE, SEL_WEST, SEL_WEST, SEL_NONE, SEL_WEST);
+    broadcast[3] = sel(SEL_NONE, SEL_WEST, SEL_NONE, SEL_NONE, SEL_WEST);
+    for (int n = 4; n < 8; n++) broadcast[n] = sel(SEL_NONE, SEL_NONE, SEL_NONE, SEL_NONE, SEL_NORTH);
+    psum[0] = sel(SEL_NONE, SEL_NONE, SEL_LOCAL, SEL_NONE, SEL_EAST);
+    psum[1] = sel(SEL_NONE, SEL_NONE, SEL_WEST, SEL_LOCAL, SEL_NONE);
+    psum[2] = sel(SEL_NONE, SEL_LOCAL, SEL_WEST, SEL_NONE, SEL_NONE);
+    psum[3] = sel(SEL_NONE, SEL_WEST, SEL_NONE, SEL_NONE, SEL_NONE);
+    psum[4] = '0;
+    psum[5] = '0;
+    psum[6] = sel(SEL_NONE, SEL_NONE, SEL_NONE, SEL_NONE, SEL_NORTH);
+    psum[7] = sel(SEL_NONE, SEL_NONE, SEL_NONE, SEL_NONE, SEL_NORTH);
+    for (int n = 0; n < 8; n++) begin
+      check(active[CFG_ROUTER_BASE+PLANE_W0*8+n] == 32'(sel(SEL_NONE, SEL_NONE, SEL_NONE, SEL_NONE, SEL_LOCAL)),
+            $sformatf("high-bandwidth select of node %0d: %h", n, active[CFG_ROUTER_BASE+PLANE_W0*8+n]));
+      check(active[CFG_ROUTER_BASE+PLANE_W1*8+n] == 32'(broadcast[n]), $sformatf(
+            "broadcast select of node %0d: %h", n, active[CFG_ROUTER_BASE+PLANE_W1*8+n]));
+      check(active[CFG_ROUTER_BASE+PLANE_I0*8+n] == 0, $sformatf("empty plane select of node %0d", n));
+      check(active[CFG_ROUTER_BASE+PLANE_PSUM*8+n] == 32'(psum[n]), $sformatf(
+            "psum select of node %0d: %h", n, active[CFG_ROUTER_BASE+PLANE_PSUM*8+n]));
+    end
+    for (int w = 0; w < DESC_WORDS; w++) begin
+      if (active[w] != d[w]) check(1'b0, $sformatf("descriptor word %0d on the configuration bus", w));
+    end
+    check(active[DW_ROUTE+PLANE_W1] == d[DW_ROUTE+PLANE_W1], "descriptor words broadcast");
+  endtask
+
+  task automatic test_prefetch();
+    desc_t d;
+    start_test("prefetch of the next layer");
+    tile_min = 40;
+    tile_max = 60;
+    d = base_desc(8'h0F, 4'h0, 32'h0000_0003);
+    put_desc(DESC_AREA + 40'h1200, d);
+    put_desc(DESC_AREA + 40'h1400, d);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h1200);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h1400);
+    ring_doorbell(0);
+    wait_idle(20000, "two layers");
+    check(layers_done == 2 && fault_log.size() == 0, "two layers complete");
+    check(tile_log.size() == 8, "four tiles each");
+    // the second descriptor was read while the first layer's tiles ran
+    check(fetch_log.size() == 6, "two entries and four descriptor reads");
+    if (fetch_time.size() == 6 && tile_log.size() == 8) begin
+      check(fetch_time[3] < tile_log[3].ended, "second entry read while the first layer runs");
+      check(fetch_time[5] < tile_log[3].ended, "second descriptor read while the first layer runs");
+      check(tile_log[4].started > tile_log[3].ended, "layers do not overlap");
+    end
+  endtask
+
+  task automatic test_store_error();
+    desc_t d;
+    start_test("store error");
+    store_error_job = 1;
+    d = base_desc(8'h3C, 4'b0000, 32'h0000_0003);
+    run_layer(3, d, DESC_AREA + 40'h1A00, 1'b1, 20000);
+    check_fault(FAULT_STORE_ERROR, 3, DESC_AREA + 40'h1A00, STORE_ERROR_ADDR, "store error");
+    check(ring_done_log.size() == 0 && layers_done == 0, "no completion after a store error");
+    check(store.idle && load.idle, "engines idle at the fault report");
+    clear_ring(3);
+  endtask
+
+  task automatic test_input_timeout();
+    desc_t d;
+    start_test("input timeout");
+    load_min = 300;
+    load_latency = 400;
+    @(negedge clk);
+    csr.watchdog_limit = 32'd50;
+    d = base_desc(8'hFF, 4'b0000, 32'h0000_0003);
+    run_layer(0, d, DESC_AREA + 40'h1C00, 1'b0, 20000);
+    check_fault(FAULT_INPUT_TIMEOUT, 0, DESC_AREA + 40'h1C00, '0, "input timeout");
+    check(tile_log.size() == 0, "no tile starts without its inputs");
+    check(discards == 1, "pending loads discarded");
+    foreach (load_log[i]) check(load_log[i].discarded, $sformatf("load %0d dropped by the discard", i));
+    load_min = 2;
+    load_latency = 20;
+    csr.watchdog_limit = 32'h0001_0000;
+    clear_ring(0);
+  endtask
+
+  task automatic test_priority_at_boundary();
+    desc_t d;
+    start_test("priority at an entry boundary");
+    tile_min = 60;
+    tile_max = 80;
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0003);
+    put_desc(DESC_AREA + 40'h1E00, d);
+    put_desc(DESC_AREA + 40'h2000, d);
+    push_entry(1, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h1E00);
+    ring_doorbell(1);
+    while (tile_log.size() == 0) @(negedge clk);
+    // ring 2 is fetched ahead while ring 1 runs, then ring 0 gets work
+    push_entry(2, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h2000);
+    ring_doorbell(2);
+    while (fetch_log.size() < 6) @(negedge clk);
+    repeat (20) @(negedge clk);
+    push_entry(0, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(0);
+    wait_idle(20000, "three rings");
+    check(ring_done_log.size() == 3, "three entries completed");
+    if (ring_done_log.size() == 3) begin
+      check(ring_done_log[0] == 1 && ring_done_log[1] == 0 && ring_done_log[2] == 2, $sformatf(
+            "ring 0 goes ahead of the fetched ring 2 entry (%0d %0d %0d)",
+            ring_done_log[0],
+            ring_done_log[1],
+            ring_done_log[2]
+            ));
+    end
+    check(layers_done == 2 && fault_log.size() == 0, "both layers complete");
+    check(cfg_incomplete == 0, "a dropped shadow write is rewritten before its commit");
+  endtask
+
+  task automatic test_halt();
+    desc_t d;
+    start_test("halt during a layer");
+    tile_min = 30;
+    tile_max = 40;
+    d = base_desc(8'hF0, 4'h0, 32'h0000_0003);
+    put_desc(DESC_AREA + 40'h2200, d);
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h2200);
+    push_entry(3, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(3);
+    while (tile_log.size() == 0) @(negedge clk);
+    csr.halt = 1'b1;
+    repeat (2000) @(negedge clk);
+    check(layers_done == 1 && tile_log.size() == 4, "entry in progress finishes under HALT");
+    check(ring_done_log.size() == 1 && csr.ring_tail[3] != head[3], "no new entry starts under HALT");
+    check(csr.idle, "idle once the entry in progress finished");
+    csr.halt = 1'b0;
+    wait_idle(1000, "entry after HALT");
+    check(ring_done_log.size() == 2 && csr.ring_tail[3] == head[3], "entry runs after HALT clears");
+  endtask
+
+  task automatic test_stream_mix();
+    desc_t d;
+    start_test("layer without loads");
+    d = base_desc(8'h81, 4'h0, 32'h0000_0102);
+    d[DW_LOAD_W] = '0;
+    d[DW_LOAD_I] = '0;
+    run_layer(1, d, DESC_AREA + 40'h2400, 1'b1, 20000);
+    check(layers_done == 1 && fault_log.size() == 0, "layer without loads completes");
+    check(load_log.size() == 0 && tile_log.size() == 6 && store_log.size() == 6, "six tiles and stores, no loads");
+    check(tile_log.size() != 0 && tile_log[0].nodes == 8'h81, "tiles on nodes 0 and 7");
+
+    start_test("layer without store or static stream");
+    d = base_desc(8'h18, 4'b0010, 32'h0000_0102);
+    d[DW_LOAD_W] = '0;
+    d[DW_STORE] = '0;
+    run_layer(1, d, DESC_AREA + 40'h2600, 1'b1, 20000);
+    check(layers_done == 1 && fault_log.size() == 0, "layer without store completes");
+    check(load_log.size() == 6 && tile_log.size() == 6 && store_log.size() == 0, "six loads and tiles, no store");
+    foreach (load_log[i]) check(!load_log[i].prologue, "no prologue without a static stream");
+    foreach (tile_log[t]) begin
+      check(tile_log[t].first == (t / 3 == 0) && tile_log[t].last == (t / 3 == 1), $sformatf(
+            "tile %0d reduces over level 1", t));
+    end
+  endtask
+
+  task automatic test_reset_mid_operation();
+    desc_t d;
+    start_test("reset in mid-operation");
+    tile_min = 30;
+    tile_max = 50;
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0009);
+    put_desc(DESC_AREA + 40'h1600, d);
+    push_entry(1, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h1600);
+    ring_doorbell(1);
+    while (tile_log.size() < 3) @(negedge clk);
+    repeat (7) @(negedge clk);
+    rst_n = 1'b0;
+    models_reset();
+    host_reset();
+    @(negedge clk);
+    check(!fetch.req_valid && !load.job_valid && !store.job_valid && !cfg.valid, "requests low in reset");
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      check(csr.ring_tail[r] == '0 && csr.ring_state[r] == RING_IDLE, "rings reset");
+    end
+    // first cycle after reset: a doorbell is already waiting
+    for (int r = 0; r < NUM_RINGS; r++) csr.ring_size_log2[r] = 4'd3;
+    csr.enable = 1'b1;
+    start_test("activity after reset");
+    push_entry(0, ENTRY_NOP, 1'b1, '0);
+    csr.ring_head[0] = head[0];
+    csr.doorbell[0] = 1'b1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    csr.doorbell = '0;
+    wait_idle(1000, "entry after reset");
+    check(csr.ring_tail[0] == 12'd1 && ring_done_log.size() == 1, "entry served after reset");
+    d = base_desc(8'h03, 4'h0, 32'h0000_0001);
+    run_layer(0, d, DESC_AREA + 40'h1800, 1'b1, 20000);
+    check(layers_done == 1 && fault_log.size() == 0, "layer after reset completes");
+  endtask
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+  initial begin
+    int seed;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    commits_load = 0;
+    commits_compute = 0;
+    commits_store = 0;
+    cfg_incomplete = 0;
+    foreach (written[a]) written[a] = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    host_reset();
+    models_reset();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_nop_doorbells();
+    test_priority();
+    test_ring_wrap();
+    test_desc_fault();
+    test_route_conflict();
+    test_fetch_error();
+    test_three_pointer();
+    test_load_error();
+    test_watchdog();
+    test_router_selects();
+    test_prefetch();
+    test_store_error();
+    test_input_timeout();
+    test_priority_at_boundary();
+    test_halt();
+    test_stream_mix();
+    ready_percent = 100;
+    test_three_pointer();
+    ready_percent = 40;
+    test_reset_mid_operation();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    repeat (200000) @(posedge clk);
+    $display("FAIL timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

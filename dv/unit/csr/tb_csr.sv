@@ -1,0 +1,785 @@
+module tb_csr;
+  import cn_pkg::*;
+
+  import "DPI-C" function int cn_reg_count();
+  import "DPI-C" function string cn_reg_name(input int index);
+  import "DPI-C" function int cn_reg_offset(input int index);
+  import "DPI-C" function int cn_reg_reset(input int index);
+  import "DPI-C" function int cn_reg_kind(input int index);
+  import "DPI-C" function int cn_reg_lookup(input string name);
+  import "DPI-C" function int cn_field_mask(input string name);
+
+  localparam logic [1:0] INSTANCE = 2'd2;
+
+  logic clk;
+  logic rst_n;
+  logic irq;
+  int   passed;
+  int   failed;
+
+  cn_axil_if axil ();
+  cn_csr_if ctl ();
+  cn_glb_status_if glb_status ();
+  cn_sem_if sem_tx ();
+  cn_sem_if sem_rx ();
+
+  cn_csr u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .instance_id(INSTANCE),
+      .axil       (axil),
+      .ctl        (ctl),
+      .glb_status (glb_status),
+      .sem_tx     (sem_tx),
+      .sem_rx     (sem_rx),
+      .irq        (irq)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // CHECKS
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endtask
+
+  task automatic check_eq(input logic [31:0] seen, input logic [31:0] expected, input string what);
+    check(seen === expected, $sformatf("%s: seen 0x%08h expected 0x%08h", what, seen, expected));
+  endtask
+
+  function automatic logic [11:0] reg_at(input string name);
+    int offset;
+    offset = cn_reg_lookup(name);
+    if (offset < 0) $fatal(1, "register %s missing from the header", name);
+    return 12'(offset);
+  endfunction
+
+  // ==========================================================================
+  // HOST SIDE
+  // ==========================================================================
+  // Every driver works on the falling edge, so a handshake is decided by the
+  // values seen there and takes place on the following rising edge.
+  int back_pressure = 50;  // percent of cycles with bready or rready low
+
+  task automatic drive_aw(input logic [11:0] addr);
+    repeat ($urandom_range(0, 2)) @(negedge clk);
+    axil.aw_valid = 1'b1;
+    axil.aw_addr  = addr;
+    while (!axil.aw_ready) @(negedge clk);
+    @(negedge clk);
+    axil.aw_valid = 1'b0;
+    axil.aw_addr  = 12'($urandom);
+  endtask
+
+  task automatic drive_w(input logic [31:0] data, input logic [3:0] strb);
+    repeat ($urandom_range(0, 2)) @(negedge clk);
+    axil.w_valid = 1'b1;
+    axil.w_data  = data;
+    axil.w_strb  = strb;
+    while (!axil.w_ready) @(negedge clk);
+    @(negedge clk);
+    axil.w_valid = 1'b0;
+    axil.w_data  = $urandom;
+  endtask
+
+  task automatic write_strb(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                            output logic [1:0] resp);
+    fork
+      drive_aw(addr);
+      drive_w(data, strb);
+    join
+    forever begin
+      axil.b_ready = ($urandom_range(0, 99) >= back_pressure);
+      if (axil.b_valid && axil.b_ready) begin
+        resp = axil.b_resp;
+        @(negedge clk);
+        axil.b_ready = 1'b0;
+        break;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic write(input logic [11:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    write_strb(addr, data, 4'hF, resp);
+    check(resp == AXI_RESP_OKAY, $sformatf("write 0x%03h answered OKAY", addr));
+  endtask
+
+  task automatic read_resp(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    repeat ($urandom_range(0, 2)) @(negedge clk);
+    axil.ar_valid = 1'b1;
+    axil.ar_addr  = addr;
+    while (!axil.ar_ready) @(negedge clk);
+    @(negedge clk);
+    axil.ar_valid = 1'b0;
+    forever begin
+      axil.r_ready = ($urandom_range(0, 99) >= back_pressure);
+      if (axil.r_valid && axil.r_ready) begin
+        data = axil.r_data;
+        resp = axil.r_resp;
+        @(negedge clk);
+        axil.r_ready = 1'b0;
+        break;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    read_resp(addr, data, resp);
+    check(resp == AXI_RESP_OKAY, $sformatf("read 0x%03h answered OKAY", addr));
+  endtask
+
+  task automatic expect_reg(input string name, input logic [31:0] expected);
+    logic [31:0] data;
+    read(reg_at(name), data);
+    check_eq(data, expected, name);
+  endtask
+
+  // ==========================================================================
+  // COMMAND PROCESSOR AND GLB SIDE
+  // ==========================================================================
+  task automatic idle_inputs();
+    axil.aw_valid                = 1'b0;
+    axil.aw_addr                 = '0;
+    axil.w_valid                 = 1'b0;
+    axil.w_data                  = '0;
+    axil.w_strb                  = '0;
+    axil.b_ready                 = 1'b0;
+    axil.ar_valid                = 1'b0;
+    axil.ar_addr                 = '0;
+    axil.r_ready                 = 1'b0;
+    ctl.ring_tail                = '0;
+    ctl.ring_state               = '{default: RING_IDLE};
+    ctl.commit                   = 1'b0;
+    ctl.idle                     = 1'b0;
+    ctl.fault_valid              = 1'b0;
+    ctl.fault_code               = FAULT_NONE;
+    ctl.fault_ring               = '0;
+    ctl.fault_desc               = '0;
+    ctl.fault_addr               = '0;
+    ctl.ring_done                = '0;
+    ctl.tile_overrun             = 1'b0;
+    ctl.layer_done               = 1'b0;
+    ctl.tile_done                = 1'b0;
+    ctl.cluster_busy             = '0;
+    glb_status.init_done         = 1'b0;
+    glb_status.ecc_corrected     = '0;
+    glb_status.ecc_uncorrectable = 1'b0;
+    glb_status.ecc_addr          = '0;
+    sem_tx.ready                 = 1'b0;
+    sem_rx.valid                 = 1'b0;
+    sem_rx.instance_id           = '0;
+    sem_rx.index                 = '0;
+  endtask
+
+  // pulse counters
+  int         doorbells[NUM_RINGS];
+  int         clears   [NUM_RINGS];
+  int         tx_count;
+  logic [1:0] tx_dest;
+  logic [3:0] tx_index;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (ctl.doorbell[r]) doorbells[r]++;
+        if (ctl.ring_clear[r]) clears[r]++;
+      end
+      if (sem_tx.valid && sem_tx.ready) begin
+        tx_count++;
+        tx_dest  = sem_tx.instance_id;
+        tx_index = sem_tx.index;
+      end
+    end
+  end
+
+  task automatic reset_dut(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (cycles) @(negedge clk);
+    check(!axil.aw_ready && !axil.w_ready && !axil.ar_ready && !sem_rx.ready, "slave readies low in reset");
+    check(!axil.b_valid && !axil.r_valid && !sem_tx.valid && !irq, "valids and irq low in reset");
+    rst_n = 1'b1;
+    #1;
+  endtask
+
+  // Waits for the falling edge tx_before the rising edge on which the DUT performs the pending write.
+  task automatic wait_write_fire();
+    while (!u_dut.write_fire) @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  task automatic test_reset_values();
+    int count;
+    logic [31:0] data;
+    logic [31:0] expected;
+    logic [1:0] resp;
+    count = cn_reg_count();
+    check(count == 25 + 32 + 18, "header lists every register");
+    for (int i = 0; i < count; i++) begin
+      read_resp(12'(cn_reg_offset(i)), data, resp);
+      check(resp == AXI_RESP_OKAY, $sformatf("%s at 0x%03h is mapped", cn_reg_name(i), cn_reg_offset(i)));
+      expected = cn_reg_kind(i) == 1 ? 32'(INSTANCE) : cn_reg_reset(i);
+      if (cn_reg_kind(i) == 2) begin
+        check(data != 0 && data < 32'd5000, $sformatf("%s counts from reset (0x%08h)", cn_reg_name(i), data));
+      end else begin
+        check_eq(data, expected, $sformatf("reset value of %s", cn_reg_name(i)));
+      end
+    end
+  endtask
+
+  task automatic test_first_cycle_access();
+    logic [31:0] data;
+    // address and data offered in the last reset cycle are taken on the first cycle after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    idle_inputs();
+    @(negedge clk);
+    axil.ar_valid = 1'b1;
+    axil.ar_addr  = reg_at("ID");
+    axil.aw_valid = 1'b1;
+    axil.aw_addr  = reg_at("IRQ_ENABLE");
+    axil.w_valid  = 1'b1;
+    axil.w_data   = 32'h0000_0155;
+    axil.w_strb   = 4'hF;
+    #1;
+    check(!axil.ar_ready && !axil.aw_ready && !axil.w_ready, "nothing accepted while rst_n is low");
+    rst_n = 1'b1;
+    #1;
+    check(axil.ar_ready && axil.aw_ready && axil.w_ready, "readies high in the first cycle after reset");
+    @(negedge clk);
+    axil.ar_valid = 1'b0;
+    axil.aw_valid = 1'b0;
+    axil.w_valid  = 1'b0;
+    axil.r_ready  = 1'b1;
+    axil.b_ready  = 1'b1;
+    begin
+      bit got_read;
+      bit got_write;
+      got_read  = 1'b0;
+      got_write = 1'b0;
+      while (!got_read || !got_write) begin
+        if (axil.r_valid && !got_read) begin
+          got_read = 1'b1;
+          check_eq(axil.r_data, 32'h434E_5055, "ID read in the first cycle after reset");
+        end
+        if (axil.b_valid && !got_write) begin
+          got_write = 1'b1;
+          check(axil.b_resp == AXI_RESP_OKAY, "first-cycle write answered OKAY");
+        end
+        @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    axil.r_ready = 1'b0;
+    axil.b_ready = 1'b0;
+    read(reg_at("IRQ_ENABLE"), data);
+    check_eq(data, 32'h155, "first-cycle write landed");
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    write(reg_at("CTRL"), 32'hFFFF_FFFF);
+    expect_reg("CTRL", 32'h3);
+    check(ctl.enable && ctl.halt, "CTRL drives enable and halt");
+    write(reg_at("CTRL"), 32'h1);
+    check(ctl.enable && !ctl.halt, "CTRL clears halt");
+    write(reg_at("IRQ_ENABLE"), 32'hFFFF_FFFF);
+    expect_reg("IRQ_ENABLE", 32'h7FF);
+    write(reg_at("IRQ_ENABLE"), 32'h0);
+
+    // byte strobes
+    write(reg_at("TILE_LIMIT"), 32'h1122_3344);
+    write_strb(reg_at("TILE_LIMIT"), 32'hAABB_CCDD, 4'b0101, resp);
+    check(resp == AXI_RESP_OKAY, "strobed write OKAY");
+    expect_reg("TILE_LIMIT", 32'h11BB_33DD);
+    write_strb(reg_at("TILE_LIMIT"), 32'h0, 4'b0000, resp);
+    expect_reg("TILE_LIMIT", 32'h11BB_33DD);
+
+    // read-only registers ignore writes
+    write(reg_at("ID"), 32'h0);
+    expect_reg("ID", 32'h434E_5055);
+    write(reg_at("VERSION"), 32'h0);
+    expect_reg("VERSION", 32'h0001_0000);
+    write(reg_at("INSTANCE"), 32'h0);
+    expect_reg("INSTANCE", 32'(INSTANCE));
+    read(reg_at("TILE_LIMIT_ACTIVE"), data);
+    write(reg_at("TILE_LIMIT_ACTIVE"), ~data);
+    expect_reg("TILE_LIMIT_ACTIVE", data);
+    write(reg_at("SEM_SIGNAL"), 32'h0000_0000);  // increments semaphore 0 of instance 0, another instance
+    read(reg_at("SEM_SIGNAL"), data);
+    check_eq(data, 0, "SEM_SIGNAL reads 0");
+    sem_tx.ready = 1'b1;
+    repeat (3) @(negedge clk);
+    sem_tx.ready = 1'b0;
+
+    // rings
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      string p;
+      p = $sformatf("RING%0d_", r);
+      write(reg_at({p, "BASE_LO"}), 32'hDEAD_BEEF + r);
+      expect_reg({p, "BASE_LO"}, (32'hDEAD_BEEF + r) & 32'hFFFF_FFE0);
+      write(reg_at({p, "BASE_HI"}), 32'h1234_5600 + r);
+      expect_reg({p, "BASE_HI"}, r);
+      check(ctl.ring_base[r] == {8'(r), (32'hDEAD_BEEF + r) & 32'hFFFF_FFE0}, "ring base to the command processor");
+      write(reg_at({p, "SAVE_LO"}), 32'h0000_1234);
+      write(reg_at({p, "SAVE_HI"}), 32'hFFFF_FF80);
+      expect_reg({p, "SAVE_LO"}, 32'h0000_1220);
+      expect_reg({p, "SAVE_HI"}, 32'h80);
+      check(ctl.ring_save[r] == 40'h80_0000_1220, "ring save area to the command processor");
+      write(reg_at({p, "SIZE"}), 32'hF);
+      expect_reg({p, "SIZE"}, 32'd12);
+      write(reg_at({p, "SIZE"}), 32'd3);
+      expect_reg({p, "SIZE"}, 32'd3);
+      check(ctl.ring_size_log2[r] == 4'd3, "ring size to the command processor");
+      write(reg_at({p, "HEAD"}), 32'd13);
+      expect_reg({p, "HEAD"}, 32'd5);
+      write(reg_at({p, "SIZE"}), 32'd12);
+      write(reg_at({p, "HEAD"}), 32'hFFFF_FFFF);
+      expect_reg({p, "HEAD"}, 32'hFFF);
+      check(ctl.ring_head[r] == 12'hFFF, "ring head to the command processor");
+      write(reg_at({p, "HEAD"}), 32'd0);
+    end
+  endtask
+
+  task automatic test_unmapped();
+    logic [11:0] holes[$] = '{
+        12'h01C,
+        12'h030,
+        12'h03C,
+        12'h054,
+        12'h05C,
+        12'h06C,
+        12'h098,
+        12'h0FC,
+        12'h248,
+        12'h24C,
+        12'h2FC,
+        12'h300,
+        12'hFFC,
+        12'h002,
+        12'h101
+    };
+    logic [31:0] data;
+    logic [1:0] resp;
+    foreach (holes[i]) begin
+      read_resp(holes[i], data, resp);
+      check(resp == AXI_RESP_SLVERR, $sformatf("read of 0x%03h answered SLVERR", holes[i]));
+      check_eq(data, 0, $sformatf("read of 0x%03h returns 0", holes[i]));
+      write_strb(holes[i], 32'hFFFF_FFFF, 4'hF, resp);
+      check(resp == AXI_RESP_SLVERR, $sformatf("write of 0x%03h answered SLVERR", holes[i]));
+    end
+    expect_reg("CTRL", 32'h1);
+    expect_reg("RING0_BASE_LO", 32'hDEAD_BEE0);
+  endtask
+
+  task automatic test_shadow();
+    write(reg_at("TILE_LIMIT"), 32'd4096);
+    write(reg_at("WATCHDOG"), 32'd777);
+    expect_reg("TILE_LIMIT_ACTIVE", 32'd0);
+    expect_reg("WATCHDOG_ACTIVE", 32'h0001_0000);
+    check(ctl.tile_limit == 0 && ctl.watchdog_limit == 32'h0001_0000, "active copies unchanged tx_before commit");
+    @(negedge clk);
+    ctl.commit = 1'b1;
+    @(negedge clk);
+    ctl.commit = 1'b0;
+    expect_reg("TILE_LIMIT_ACTIVE", 32'd4096);
+    expect_reg("WATCHDOG_ACTIVE", 32'd777);
+    expect_reg("TILE_LIMIT", 32'd4096);
+    check(ctl.tile_limit == 4096 && ctl.watchdog_limit == 777, "active copies drive the command processor");
+
+    // a commit in the cycle of a write takes the old shadow value
+    fork
+      write(reg_at("TILE_LIMIT"), 32'd100);
+      begin
+        wait_write_fire();
+        ctl.commit = 1'b1;
+        @(negedge clk);
+        ctl.commit = 1'b0;
+      end
+    join
+    expect_reg("TILE_LIMIT_ACTIVE", 32'd4096);
+    expect_reg("TILE_LIMIT", 32'd100);
+    @(negedge clk);
+    ctl.commit = 1'b1;
+    @(negedge clk);
+    ctl.commit = 1'b0;
+    expect_reg("TILE_LIMIT_ACTIVE", 32'd100);
+  endtask
+
+  task automatic test_ring_pulses();
+    int before_bell [NUM_RINGS];
+    int before_clear[NUM_RINGS];
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      before_bell[r]  = doorbells[r];
+      before_clear[r] = clears[r];
+    end
+    write(reg_at("RING2_HEAD"), 32'd7);
+    write(reg_at("RING2_HEAD"), 32'd8);
+    write(reg_at("RING1_STATE"), 32'h8000_0000);
+    write(reg_at("RING3_STATE"), 32'h0000_0004);
+    write(reg_at("RING0_TAIL"), 32'd3);
+    repeat (2) @(negedge clk);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      check(doorbells[r] - before_bell[r] == (r == 2 ? 2 : 0), $sformatf("doorbell pulses of ring %0d", r));
+      check(clears[r] - before_clear[r] == (r == 1 ? 1 : 0), $sformatf("clear pulses of ring %0d", r));
+    end
+
+    // tail and state come from the command processor
+    ctl.ring_tail  = '{12'h123, 12'h0FF, 12'h001, 12'hABC};
+    ctl.ring_state = '{RING_FAULTED, RING_RUNNING, RING_IDLE, RING_PREEMPTED};
+    expect_reg("RING0_TAIL", 32'hABC);
+    expect_reg("RING3_TAIL", 32'h123);
+    expect_reg("RING0_STATE", 32'd3);
+    expect_reg("RING2_STATE", 32'd1);
+    expect_reg("RING3_STATE", 32'd4);
+    ctl.ring_tail  = '0;
+    ctl.ring_state = '{default: RING_IDLE};
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    write(reg_at("IRQ_STATUS"), 32'h7FF);
+    expect_reg("IRQ_STATUS", 0);
+    check(!irq, "irq low with nothing pending");
+
+    @(negedge clk);
+    ctl.ring_done = 4'b0100;
+    @(negedge clk);
+    ctl.ring_done = 4'b0000;
+    expect_reg("IRQ_STATUS", 32'h4);
+    check(!irq, "irq stays low while the bit is disabled");
+    write(reg_at("IRQ_ENABLE"), 32'h4);
+    repeat (2) @(negedge clk);
+    check(irq, "irq high when an enabled bit is set");
+    write(reg_at("IRQ_STATUS"), 32'h3);
+    check(irq, "clearing other bits keeps irq");
+    write(reg_at("IRQ_STATUS"), 32'h4);
+    repeat (2) @(negedge clk);
+    check(!irq, "irq falls after W1C");
+    expect_reg("IRQ_STATUS", 0);
+
+    // set wins over clear in one cycle
+    @(negedge clk);
+    ctl.tile_overrun = 1'b1;
+    @(negedge clk);
+    ctl.tile_overrun = 1'b0;
+    fork
+      write(reg_at("IRQ_STATUS"), 32'h100);
+      begin
+        wait_write_fire();
+        ctl.tile_overrun = 1'b1;
+        @(negedge clk);
+        ctl.tile_overrun = 1'b0;
+      end
+    join
+    read(reg_at("IRQ_STATUS"), data);
+    check_eq(data & cn_field_mask("IRQ_TILE_OVERRUN"), cn_field_mask("IRQ_TILE_OVERRUN"), "set wins over clear");
+    write(reg_at("IRQ_STATUS"), 32'h100);
+    expect_reg("IRQ_STATUS", 0);
+
+    // every source
+    write(reg_at("IRQ_ENABLE"), 32'h7FF);
+    @(negedge clk);
+    ctl.ring_done = 4'b1001;
+    glb_status.ecc_uncorrectable = 1'b1;
+    glb_status.ecc_addr = 15'h5A5A;
+    @(negedge clk);
+    ctl.ring_done = 4'b0000;
+    glb_status.ecc_uncorrectable = 1'b0;
+    expect_reg("IRQ_STATUS", 32'h209);
+    check(irq, "irq from ring done and ECC");
+    write(reg_at("IRQ_STATUS"), 32'h7FF);
+    write(reg_at("IRQ_ENABLE"), 32'h0);
+  endtask
+
+  task automatic test_fault_record();
+    @(negedge clk);
+    ctl.fault_valid = 1'b1;
+    ctl.fault_code  = FAULT_LOAD_ERROR;
+    ctl.fault_ring  = 2'd3;
+    ctl.fault_desc  = 40'hAB_1234_5600;
+    ctl.fault_addr  = 40'hCD_8765_4320;
+    @(negedge clk);
+    ctl.fault_valid = 1'b0;
+    ctl.fault_code  = FAULT_NONE;
+    expect_reg("FAULT_INFO", 32'h8000_0304);
+    expect_reg("FAULT_DESC_LO", 32'h1234_5600);
+    expect_reg("FAULT_DESC_HI", 32'hAB);
+    expect_reg("FAULT_ADDR_LO", 32'h8765_4320);
+    expect_reg("FAULT_ADDR_HI", 32'hCD);
+    expect_reg("IRQ_STATUS", 32'h80);
+    write(reg_at("FAULT_INFO"), 32'h0);
+    expect_reg("FAULT_INFO", 32'h0000_0304);
+    expect_reg("FAULT_DESC_LO", 32'h1234_5600);
+    // a new fault overwrites the record
+    @(negedge clk);
+    ctl.fault_valid = 1'b1;
+    ctl.fault_code  = FAULT_DESC_INVALID;
+    ctl.fault_ring  = 2'd1;
+    ctl.fault_desc  = 40'h00_0000_0200;
+    ctl.fault_addr  = 40'h0;
+    @(negedge clk);
+    ctl.fault_valid = 1'b0;
+    expect_reg("FAULT_INFO", 32'h8000_0102);
+    expect_reg("FAULT_ADDR_HI", 32'h0);
+    expect_reg("IRQ_STATUS", 32'hA0);
+    write(reg_at("IRQ_STATUS"), 32'h7FF);
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] first;
+    logic [31:0] second;
+    int corrected;
+    int busy;
+
+    // ECC
+    corrected = 0;
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk);
+      glb_status.ecc_corrected = 5'($urandom_range(0, 31));
+      corrected += glb_status.ecc_corrected;
+    end
+    @(negedge clk);
+    glb_status.ecc_corrected = '0;
+    glb_status.ecc_uncorrectable = 1'b1;
+    glb_status.ecc_addr = 15'h1234;
+    @(negedge clk);
+    glb_status.ecc_uncorrectable = 1'b0;
+    expect_reg("ECC_CORRECTED", corrected);
+    expect_reg("ECC_UNCORRECTABLE", 2);
+    expect_reg("ECC_LAST_ROW", 32'h1234);
+
+    // events
+    busy = 0;
+    for (int i = 0; i < 30; i++) begin
+      @(negedge clk);
+      ctl.layer_done   = i % 10 == 0;
+      ctl.tile_done    = i % 3 == 0;
+      ctl.tile_overrun = i % 15 == 0;
+      ctl.cluster_busy = (i % 4 == 0) ? 8'h00 : 8'(1 << (i % 8));
+      if (ctl.cluster_busy != 0) busy++;
+    end
+    @(negedge clk);
+    ctl.layer_done   = 1'b0;
+    ctl.tile_done    = 1'b0;
+    ctl.tile_overrun = 1'b0;
+    ctl.cluster_busy = '0;
+    expect_reg("LAYERS_DONE", 3);
+    expect_reg("TILES_DONE", 10);
+    expect_reg("TILE_OVERRUNS", 4);  // two more from the interrupt test
+    expect_reg("BUSY_CYCLES", busy);
+    expect_reg("IRQ_STATUS", 32'h300);
+    write(reg_at("IRQ_STATUS"), 32'h7FF);
+
+    // cycle counter and snapshot across the 32-bit wrap
+    read(reg_at("CYCLE_LO"), first);
+    read(reg_at("CYCLE_LO"), second);
+    check(second > first, "cycle counter advances");
+    expect_reg("CYCLE_HI", 0);
+    @(negedge clk);
+    force u_dut.u_counters.cycle_low = 32'hFFFF_FF00;
+    @(negedge clk);
+    release u_dut.u_counters.cycle_low;
+    repeat (300) @(negedge clk);
+    read(reg_at("CYCLE_LO"), first);
+    check(first < 32'd1000, "cycle counter wrapped");
+    expect_reg("CYCLE_HI", 1);
+  endtask
+
+  task automatic test_semaphores();
+    logic [31:0] data;
+    int tx_before;
+
+    // port increments
+    for (int i = 0; i < 5; i++) begin
+      @(negedge clk);
+      sem_rx.valid = 1'b1;
+      sem_rx.index = 4'd3;
+      sem_rx.instance_id = 2'd1;
+      check(sem_rx.ready, "semaphore port always ready");
+    end
+    @(negedge clk);
+    sem_rx.valid = 1'b0;
+    expect_reg("SEM3_COUNT", 5);
+
+    // host signal to the own instance
+    write(reg_at("SEM_SIGNAL"), {24'b0, 4'd3, 2'b0, INSTANCE});
+    expect_reg("SEM3_COUNT", 6);
+    check(tx_count == 1, "own-instance signal stays local");
+
+    // host and port in one cycle are both counted
+    fork
+      write(reg_at("SEM_SIGNAL"), {24'b0, 4'd3, 2'b0, INSTANCE});
+      begin
+        wait_write_fire();
+        sem_rx.valid = 1'b1;
+        sem_rx.index = 4'd3;
+        @(negedge clk);
+        sem_rx.valid = 1'b0;
+      end
+    join
+    expect_reg("SEM3_COUNT", 8);
+
+    // signal to another instance with back-pressure
+    tx_before = tx_count;
+    write(reg_at("SEM_SIGNAL"), {24'b0, 4'd9, 2'b0, 2'd1});
+    check(sem_tx.valid && sem_tx.instance_id == 2'd1 && sem_tx.index == 4'd9, "remote signal offered");
+    fork
+      write(reg_at("SEM_SIGNAL"), {24'b0, 4'd10, 2'b0, 2'd3});
+      begin
+        repeat (20) @(negedge clk);
+        check(!axil.b_valid, "second remote signal waits for the port");
+        sem_tx.ready = 1'b1;
+        while (tx_count < tx_before + 2) @(negedge clk);
+        sem_tx.ready = 1'b0;
+      end
+    join
+    check(tx_count == tx_before + 2 && tx_dest == 2'd3 && tx_index == 4'd10, "both remote signals sent in order");
+    expect_reg("SEM9_COUNT", 0);
+
+    // saturation and fault
+    write(reg_at("IRQ_STATUS"), 32'h7FF);
+    for (int i = 0; i < 260; i++) begin
+      @(negedge clk);
+      sem_rx.valid = 1'b1;
+      sem_rx.index = 4'd15;
+    end
+    @(negedge clk);
+    sem_rx.valid = 1'b0;
+    read(reg_at("SEM15_COUNT"), data);
+    check_eq(data, 32'h1FF, "saturated semaphore with FAULTED");
+    read(reg_at("IRQ_STATUS"), data);
+    check_eq(data & cn_field_mask("IRQ_SEM_FAULT"), cn_field_mask("IRQ_SEM_FAULT"), "SEM_FAULT raised");
+    expect_reg("SEM3_COUNT", 8);
+    write(reg_at("SEM_CLEAR"), 32'h0000_8000);
+    expect_reg("SEM15_COUNT", 0);
+    expect_reg("SEM3_COUNT", 8);
+    write(reg_at("SEM_CLEAR"), 32'hFFFF_FFFF);
+    expect_reg("SEM3_COUNT", 0);
+    write(reg_at("IRQ_STATUS"), 32'h7FF);
+  endtask
+
+  task automatic test_status();
+    write(reg_at("CTRL"), 32'h1);
+    ctl.idle = 1'b0;
+    glb_status.init_done = 1'b0;
+    expect_reg("STATUS", 0);
+    check(!ctl.glb_ready, "glb_ready follows init_done low");
+    glb_status.init_done = 1'b1;
+    ctl.idle = 1'b1;
+    expect_reg("STATUS", 32'h3);
+    check(ctl.glb_ready, "glb_ready follows init_done high");
+    write(reg_at("CTRL"), 32'h3);
+    expect_reg("STATUS", 32'h7);
+    ctl.idle = 1'b0;
+    expect_reg("STATUS", 32'h2);
+    write(reg_at("CTRL"), 32'h0);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    // reset while a write waits for its response and a read is in flight
+    fork
+      begin
+        @(negedge clk);
+        axil.aw_valid = 1'b1;
+        axil.aw_addr  = reg_at("CTRL");
+        axil.w_valid  = 1'b1;
+        axil.w_data   = 32'h1;
+        axil.w_strb   = 4'hF;
+        axil.ar_valid = 1'b1;
+        axil.ar_addr  = reg_at("ID");
+        @(negedge clk);
+        axil.aw_valid = 1'b0;
+        axil.w_valid  = 1'b0;
+        axil.ar_valid = 1'b0;
+        sem_rx.valid  = 1'b1;
+        sem_rx.index  = 4'd1;
+        repeat (2) @(negedge clk);
+      end
+    join
+    check(axil.b_valid && axil.r_valid, "responses pending tx_before reset");
+    reset_dut(3);
+    @(negedge clk);
+    check(!axil.b_valid && !axil.r_valid, "pending responses abandoned by reset");
+    expect_reg("CTRL", 0);
+    expect_reg("SEM1_COUNT", 0);
+    expect_reg("WATCHDOG_ACTIVE", 32'h0001_0000);
+  endtask
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+  initial begin
+    int seed;
+    passed   = 0;
+    failed   = 0;
+    tx_count = 0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      doorbells[r] = 0;
+      clears[r] = 0;
+    end
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    idle_inputs();
+    reset_dut(4);
+
+    back_pressure = 50;
+    $display("-- reset_values");
+    test_reset_values();
+    $display("-- first_cycle_access");
+    test_first_cycle_access();
+    $display("-- read_write");
+    test_read_write();
+    $display("-- unmapped");
+    test_unmapped();
+    $display("-- shadow");
+    test_shadow();
+    $display("-- ring_pulses");
+    test_ring_pulses();
+    $display("-- irq");
+    test_irq();
+    $display("-- fault_record");
+    test_fault_record();
+    $display("-- counters");
+    test_counters();
+    $display("-- semaphores");
+    test_semaphores();
+    $display("-- status");
+    test_status();
+    back_pressure = 0;
+    $display("-- read_write");
+    test_read_write();
+    $display("-- reset_mid_traffic");
+    test_reset_mid_traffic();
+    back_pressure = 80;
+    $display("-- reset_values");
+    test_reset_values();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    repeat (200000) @(posedge clk);
+    $display("FAIL timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

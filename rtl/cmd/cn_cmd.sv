@@ -1,0 +1,225 @@
+// Command processor: ring scheduling, layer fetch and decode, and the tile loop.
+module cn_cmd
+  import cn_pkg::*;
+#(
+    parameter int unsigned NODES     = 8,
+    parameter int unsigned MESH_ROWS = 2,
+    parameter int unsigned MESH_COLS = 4
+) (
+    input logic            clk,
+    input logic            rst_n,
+          cn_csr_if.cmd    csr,
+          cn_fetch_if.cmd  fetch,
+          cn_load_if.cmd   load,
+          cn_store_if.cmd  store,
+          cn_cfg_if.master cfg,
+          cn_tile_if.cmd   tile [NODES]
+);
+
+  // ==========================================================================
+  // SCHEDULER
+  // ==========================================================================
+  logic                  serve;
+  logic                  pick_ready;
+  logic                  pick_valid;
+  logic [ RING_ID_W-1:0] pick_ring;
+  logic [RING_IDX_W-1:0] pick_index;
+  logic [ NUM_RINGS-1:0] work;
+  logic                  exec_valid;
+  logic [ RING_ID_W-1:0] exec_ring;
+  logic                  complete;
+  logic                  complete_fault;
+
+  assign serve = csr.enable && !csr.halt && csr.glb_ready;
+
+  cn_cmd_sched u_sched (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ring_head     (csr.ring_head),
+      .ring_size_log2(csr.ring_size_log2),
+      .ring_clear    (csr.ring_clear),
+      .serve         (serve),
+      .pick_ready    (pick_ready),
+      .pick_valid    (pick_valid),
+      .pick_ring     (pick_ring),
+      .pick_index    (pick_index),
+      .work          (work),
+      .exec_valid    (exec_valid),
+      .exec_ring     (exec_ring),
+      .complete      (complete),
+      .complete_fault(complete_fault),
+      .ring_tail     (csr.ring_tail),
+      .ring_state    (csr.ring_state)
+  );
+
+  // ==========================================================================
+  // FRONT END
+  // ==========================================================================
+  logic                             front_idle;
+  logic                             shadow_release;
+  logic                             entry_ready;
+  logic                             entry_accept;
+  logic      [  RING_ID_W-1:0]      entry_ring;
+  logic                             entry_irq;
+  logic                             entry_layer;
+  logic                             entry_fault;
+  cn_fault_e                        entry_fault_code;
+  logic      [ AXI_ADDR_W-1:0]      entry_desc_addr;
+  logic      [ AXI_ADDR_W-1:0]      entry_fault_addr;
+  logic      [  MAX_NODES-1:0]      entry_node_mask;
+  logic      [TILE_LEVELS-1:0]      entry_reduce_mask;
+  logic      [TILE_LEVELS-1:0][7:0] entry_tile_count_m1;
+  logic                             entry_static_load;
+  logic                             entry_tile_load;
+  logic                             entry_plain_load;
+  logic                             entry_store;
+
+  cn_cmd_front #(
+      .NODES    (NODES),
+      .MESH_ROWS(MESH_ROWS),
+      .MESH_COLS(MESH_COLS)
+  ) u_front (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .serve              (csr.enable && !csr.halt),
+      .ring_base          (csr.ring_base),
+      .ring_state         (csr.ring_state),
+      .work               (work),
+      .pick_ready         (pick_ready),
+      .pick_valid         (pick_valid),
+      .pick_ring          (pick_ring),
+      .pick_index         (pick_index),
+      .fetch              (fetch),
+      .cfg_valid          (cfg.valid),
+      .cfg_addr           (cfg.addr),
+      .cfg_data           (cfg.data),
+      .shadow_release     (shadow_release),
+      .ready              (entry_ready),
+      .accept             (entry_accept),
+      .entry_ring         (entry_ring),
+      .entry_irq          (entry_irq),
+      .entry_layer        (entry_layer),
+      .entry_fault        (entry_fault),
+      .entry_fault_code   (entry_fault_code),
+      .entry_desc_addr    (entry_desc_addr),
+      .entry_fault_addr   (entry_fault_addr),
+      .entry_node_mask    (entry_node_mask),
+      .entry_reduce_mask  (entry_reduce_mask),
+      .entry_tile_count_m1(entry_tile_count_m1),
+      .entry_static_load  (entry_static_load),
+      .entry_tile_load    (entry_tile_load),
+      .entry_plain_load   (entry_plain_load),
+      .entry_store        (entry_store),
+      .idle               (front_idle)
+  );
+
+  // ==========================================================================
+  // NODE CONTROL
+  // ==========================================================================
+  logic                      tile_start;
+  logic                      tile_half;
+  logic                      tile_first;
+  logic                      tile_last;
+  logic      [MAX_NODES-1:0] tile_abort;
+  logic      [MAX_NODES-1:0] tile_done;
+  logic      [MAX_NODES-1:0] tile_fault;
+  cn_fault_e [MAX_NODES-1:0] tile_fault_code;
+  logic      [MAX_NODES-1:0] tile_empty;
+  logic      [MAX_NODES-1:0] node_mask;
+  logic      [MAX_NODES-1:0] cluster_busy;
+
+  for (genvar n = 0; n < MAX_NODES; n++) begin : g_node
+    if (n < NODES) begin : g_present
+      assign tile[n].start          = tile_start && node_mask[n];
+      assign tile[n].half           = tile_half;
+      assign tile[n].first          = tile_first;
+      assign tile[n].last           = tile_last;
+      assign tile[n].abort          = tile_abort[n];
+      assign tile[n].watchdog_limit = csr.watchdog_limit;
+      assign tile_done[n]           = tile[n].done;
+      assign tile_fault[n]          = tile[n].fault;
+      assign tile_fault_code[n]     = tile[n].fault_code;
+      assign tile_empty[n]          = tile[n].empty;
+    end else begin : g_absent
+      assign tile_done[n]       = 1'b0;
+      assign tile_fault[n]      = 1'b0;
+      assign tile_fault_code[n] = FAULT_NONE;
+      assign tile_empty[n]      = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // LAYER SEQUENCER
+  // ==========================================================================
+  logic layer_idle;
+  logic commit_compute;
+
+  cn_cmd_layer #(
+      .NODES(NODES)
+  ) u_layer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tile_limit         (csr.tile_limit),
+      .watchdog_limit     (csr.watchdog_limit),
+      .entry_ready        (entry_ready),
+      .entry_accept       (entry_accept),
+      .entry_ring         (entry_ring),
+      .entry_irq          (entry_irq),
+      .entry_layer        (entry_layer),
+      .entry_fault        (entry_fault),
+      .entry_fault_code   (entry_fault_code),
+      .entry_desc_addr    (entry_desc_addr),
+      .entry_fault_addr   (entry_fault_addr),
+      .entry_node_mask    (entry_node_mask),
+      .entry_reduce_mask  (entry_reduce_mask),
+      .entry_tile_count_m1(entry_tile_count_m1),
+      .entry_static_load  (entry_static_load),
+      .entry_tile_load    (entry_tile_load),
+      .entry_plain_load   (entry_plain_load),
+      .entry_store        (entry_store),
+      .exec_valid         (exec_valid),
+      .exec_ring          (exec_ring),
+      .complete           (complete),
+      .complete_fault     (complete_fault),
+      .shadow_release     (shadow_release),
+      .commit_load        (cfg.commit_load),
+      .commit_compute     (commit_compute),
+      .commit_store       (cfg.commit_store),
+      .load               (load),
+      .store              (store),
+      .tile_start         (tile_start),
+      .tile_half          (tile_half),
+      .tile_first         (tile_first),
+      .tile_last          (tile_last),
+      .tile_abort         (tile_abort),
+      .tile_done          (tile_done),
+      .tile_fault         (tile_fault),
+      .tile_fault_code    (tile_fault_code),
+      .tile_empty         (tile_empty),
+      .node_mask          (node_mask),
+      .fault_valid        (csr.fault_valid),
+      .fault_code         (csr.fault_code),
+      .fault_desc         (csr.fault_desc),
+      .fault_addr         (csr.fault_addr),
+      .ring_done          (csr.ring_done),
+      .layer_done         (csr.layer_done),
+      .tile_done_pulse    (csr.tile_done),
+      .tile_overrun       (csr.tile_overrun),
+      .cluster_busy       (cluster_busy),
+      .idle               (layer_idle)
+  );
+
+  assign cfg.commit_compute = commit_compute;
+  assign csr.commit         = commit_compute;
+  assign csr.fault_ring     = exec_ring;
+  assign csr.cluster_busy   = cluster_busy;
+
+  // ==========================================================================
+  // IDLE
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) csr.idle <= 1'b1;
+    else csr.idle <= front_idle && layer_idle && !pick_valid && load.idle && store.idle;
+  end
+
+endmodule

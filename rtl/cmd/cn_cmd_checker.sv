@@ -1,0 +1,107 @@
+// Handshake and sequencing assertions for cn_cmd, attached with bind.
+module cn_cmd_checker
+  import cn_pkg::*;
+#(
+    parameter int unsigned NODES = 8
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    // fetch
+    input logic                       fetch_req_valid,
+    input logic                       fetch_req_ready,
+    input logic      [AXI_ADDR_W-1:0] fetch_req_addr,
+    input logic      [           3:0] fetch_req_beats,
+    input logic                       fetch_req_id,
+    // load
+    input logic                       load_job_valid,
+    input logic                       load_job_ready,
+    input logic                       load_job_prologue,
+    input logic      [          31:0] load_job_tile,
+    input logic                       load_job_half,
+    input logic                       load_idle,
+    // store
+    input logic                       store_job_valid,
+    input logic                       store_job_ready,
+    input logic      [          31:0] store_job_tile,
+    input logic                       store_job_half,
+    input logic                       store_idle,
+    // nodes
+    input logic      [ MAX_NODES-1:0] tile_start,
+    input logic      [ MAX_NODES-1:0] tile_abort,
+    input logic      [ MAX_NODES-1:0] tile_done,
+    input logic      [ MAX_NODES-1:0] tile_empty,
+    // configuration
+    input logic                       cfg_valid,
+    input logic                       commit_load,
+    input logic                       commit_compute,
+    input logic                       commit_store,
+    // status
+    input logic                       fault_valid,
+    input cn_fault_e                  fault_code
+);
+
+  localparam logic [MAX_NODES-1:0] NODE_PRESENT = MAX_NODES'((1 << NODES) - 1);
+
+  // FETCH REQUESTS
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_req_valid && !fetch_req_ready |=> fetch_req_valid &&
+      $stable(
+      fetch_req_addr
+  ) && $stable(
+      fetch_req_beats
+  ) && $stable(
+      fetch_req_id
+  ))
+  else $error("fetch request dropped or changed before ready");
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_req_valid |-> fetch_req_beats inside {[4'd1 : 4'd8]} &&
+      fetch_req_addr[4:0] == '0 && {1'b0, fetch_req_addr[11:5]} + 8'(fetch_req_beats) <= 8'd128)
+  else $error("fetch request not aligned, too long or crossing 4 KiB");
+
+  // LOAD AND STORE JOBS
+  assert property (@(posedge clk) disable iff (!rst_n) load_job_valid && !load_job_ready |=> load_job_valid && $stable(
+      load_job_prologue
+  ) && $stable(
+      load_job_tile
+  ) && $stable(
+      load_job_half
+  ))
+  else $error("load job dropped or changed before ready");
+  assert property (@(posedge clk) disable iff (!rst_n) store_job_valid && !store_job_ready |=> store_job_valid &&
+      $stable(
+      store_job_tile
+  ) && $stable(
+      store_job_half
+  ))
+  else $error("store job dropped or changed before ready");
+
+  // CONFIGURATION COMMITS
+  assert property (@(posedge clk) disable iff (!rst_n) commit_load |-> load_idle)
+  else $error("load configuration committed while the load engine is busy");
+  assert property (@(posedge clk) disable iff (!rst_n) commit_store |-> store_idle)
+  else $error("store configuration committed while the store engine is busy");
+  assert property (@(posedge clk) disable iff (!rst_n) commit_compute |-> (tile_empty | ~NODE_PRESENT) == '1)
+  else $error("compute configuration committed while a node is not empty");
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_valid |-> !commit_load && !commit_compute && !commit_store)
+  else $error("shadow written in the cycle of a commit");
+
+  // COMPUTE TILES
+  logic [MAX_NODES-1:0] running;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= '0;
+    else running <= (running | tile_start) & ~tile_done;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (tile_start & running) == '0)
+  else $error("tile started on a node that still runs one");
+  assert property (@(posedge clk) disable iff (!rst_n) (tile_abort & ~running) == '0)
+  else $error("abort sent to a node that runs no tile");
+  assert property (@(posedge clk) disable iff (!rst_n) (tile_start & ~NODE_PRESENT) == '0)
+  else $error("tile started on an absent node");
+  assert property (@(posedge clk) disable iff (!rst_n) tile_start != '0 |-> !commit_compute)
+  else $error("compute commit in the cycle of a tile start");
+
+  // FAULTS
+  assert property (@(posedge clk) disable iff (!rst_n) fault_valid |-> fault_code != FAULT_NONE)
+  else $error("fault reported without a code");
+
+endmodule

@@ -1,0 +1,584 @@
+// Layer sequencer: configuration commit, the three-pointer tile loop and fault flush.
+module cn_cmd_layer
+  import cn_pkg::*;
+#(
+    parameter int unsigned NODES = 8
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic           [           31:0]      tile_limit,
+    input  logic           [           31:0]      watchdog_limit,
+    // entry from the front end
+    input  logic                                  entry_ready,
+    output logic                                  entry_accept,
+    input  logic           [  RING_ID_W-1:0]      entry_ring,
+    input  logic                                  entry_irq,
+    input  logic                                  entry_layer,
+    input  logic                                  entry_fault,
+    input  cn_fault_e                             entry_fault_code,
+    input  logic           [ AXI_ADDR_W-1:0]      entry_desc_addr,
+    input  logic           [ AXI_ADDR_W-1:0]      entry_fault_addr,
+    input  logic           [  MAX_NODES-1:0]      entry_node_mask,
+    input  logic           [TILE_LEVELS-1:0]      entry_reduce_mask,
+    input  logic           [TILE_LEVELS-1:0][7:0] entry_tile_count_m1,
+    input  logic                                  entry_static_load,
+    input  logic                                  entry_tile_load,
+    input  logic                                  entry_plain_load,
+    input  logic                                  entry_store,
+    // ring scheduler
+    output logic                                  exec_valid,
+    output logic           [  RING_ID_W-1:0]      exec_ring,
+    output logic                                  complete,
+    output logic                                  complete_fault,
+    output logic                                  shadow_release,
+    // configuration commit
+    output logic                                  commit_load,
+    output logic                                  commit_compute,
+    output logic                                  commit_store,
+    // DMA engines
+           cn_load_if.cmd                         load,
+           cn_store_if.cmd                        store,
+    // nodes
+    output logic                                  tile_start,
+    output logic                                  tile_half,
+    output logic                                  tile_first,
+    output logic                                  tile_last,
+    output logic           [  MAX_NODES-1:0]      tile_abort,
+    input  logic           [  MAX_NODES-1:0]      tile_done,
+    input  logic           [  MAX_NODES-1:0]      tile_fault,
+    input  cn_fault_e      [  MAX_NODES-1:0]      tile_fault_code,
+    input  logic           [  MAX_NODES-1:0]      tile_empty,
+    output logic           [  MAX_NODES-1:0]      node_mask,
+    // status
+    output logic                                  fault_valid,
+    output cn_fault_e                             fault_code,
+    output logic           [ AXI_ADDR_W-1:0]      fault_desc,
+    output logic           [ AXI_ADDR_W-1:0]      fault_addr,
+    output logic           [  NUM_RINGS-1:0]      ring_done,
+    output logic                                  layer_done,
+    output logic                                  tile_done_pulse,
+    output logic                                  tile_overrun,
+    output logic           [  MAX_NODES-1:0]      cluster_busy,
+    output logic                                  idle
+);
+
+  typedef enum logic [2:0] {
+    B_IDLE,
+    B_COMMIT,
+    B_RUN,
+    B_FLUSH,
+    B_DRAIN,
+    B_END
+  } layer_state_e;
+
+  typedef logic [TILE_LEVELS-1:0][7:0] tile_index_t;
+
+  localparam int unsigned STORE_QUEUE = 2;
+  localparam int unsigned STORE_JOB_W = TILE_LEVELS * 8 + 1;
+  localparam int unsigned ACK_W = 8;
+  localparam logic [MAX_NODES-1:0] NODE_PRESENT = MAX_NODES'((1 << NODES) - 1);
+
+  layer_state_e                   state;
+  logic         [  RING_ID_W-1:0] ring;
+  logic                           irq_flag;
+  logic                           is_layer;
+  logic         [TILE_LEVELS-1:0] reduce_mask;
+  tile_index_t                    count_m1;
+  logic                           has_static;
+  logic                           has_tile_load;
+  logic                           has_plain_load;  // a per-tile stream with one copy
+  logic                           has_store;
+  logic         [ AXI_ADDR_W-1:0] desc_addr;
+
+  logic                           faulted;
+  cn_fault_e                      fault_code_q;
+  logic         [ AXI_ADDR_W-1:0] fault_addr_q;
+  logic                           new_fault;
+  cn_fault_e                      new_fault_code;
+  logic         [ AXI_ADDR_W-1:0] new_fault_addr;
+  logic         [ AXI_ADDR_W-1:0] load_error_addr;
+  logic                           load_error_seen;
+
+  logic                           committed_load;
+  logic                           committed_compute;
+  logic                           committed_store;
+  logic                           nodes_empty;
+
+  assign exec_valid   = state != B_IDLE || complete;
+  assign exec_ring    = ring;
+  assign entry_accept = state == B_IDLE && entry_ready && !complete;
+  assign nodes_empty  = &(tile_empty | ~NODE_PRESENT);
+
+  // ==========================================================================
+  // TILE INDEX COUNTERS
+  // ==========================================================================
+  function automatic tile_index_t next_index(input tile_index_t index, input tile_index_t last);
+    tile_index_t next;
+    logic carry;
+    next  = index;
+    carry = 1'b1;
+    for (int l = 0; l < TILE_LEVELS; l++) begin
+      if (carry) begin
+        if (index[l] == last[l]) begin
+          next[l] = '0;
+        end else begin
+          next[l] = index[l] + 1'b1;
+          carry   = 1'b0;
+        end
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic logic is_final(input tile_index_t index, input tile_index_t last);
+    return index == last;
+  endfunction
+
+  // ==========================================================================
+  // LOAD POINTER
+  // ==========================================================================
+  tile_index_t       load_index;
+  logic              load_half;
+  logic              loads_issued_all;
+  logic              prologue_issued;
+  logic              prologue_done;
+  logic        [1:0] load_lead;  // tile loads issued whose compute has not ended
+  logic        [1:0] loads_ready;  // tile loads done whose compute has not started
+  logic              load_issue;
+  logic              load_fire;
+  logic              load_done_here;
+  logic              compute_start;
+  logic              compute_end;
+
+  assign load_fire = load.job_valid && load.job_ready;
+  assign load_done_here = load.done && load.done_ctx == ring && state != B_IDLE;
+  assign load_issue     = state == B_RUN && !faulted && !new_fault && !load.job_valid &&
+      (!has_static || prologue_issued) && has_tile_load && !loads_issued_all && load_lead != (has_plain_load ? 2'd1 : 2'd2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load.job_valid    <= 1'b0;
+      load.job_prologue <= 1'b0;
+      load.job_tile     <= '0;
+      load.job_half     <= 1'b0;
+      load.job_ctx      <= '0;
+      load_index        <= '0;
+      load_half         <= 1'b0;
+      loads_issued_all  <= 1'b0;
+      prologue_issued   <= 1'b0;
+    end else begin
+      if (load_fire) load.job_valid <= 1'b0;
+
+      if (state == B_COMMIT) begin
+        load_index       <= '0;
+        load_half        <= 1'b0;
+        loads_issued_all <= 1'b0;
+        prologue_issued  <= 1'b0;
+      end else if (state == B_RUN && !faulted && !new_fault && !load.job_valid && has_static && !prologue_issued) begin
+        load.job_valid    <= 1'b1;
+        load.job_prologue <= 1'b1;
+        load.job_tile     <= '0;
+        load.job_half     <= 1'b0;
+        load.job_ctx      <= ring;
+        prologue_issued   <= 1'b1;
+      end else if (load_issue) begin
+        load.job_valid    <= 1'b1;
+        load.job_prologue <= 1'b0;
+        load.job_tile     <= load_index;
+        load.job_half     <= load_half;
+        load.job_ctx      <= ring;
+        load_index        <= next_index(load_index, count_m1);
+        load_half         <= !load_half;
+        loads_issued_all  <= is_final(load_index, count_m1);
+      end
+    end
+  end
+
+  // job accounting; the load engine finishes its jobs in order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prologue_done <= 1'b0;
+      load_lead     <= '0;
+      loads_ready   <= '0;
+    end else if (state == B_COMMIT) begin
+      prologue_done <= 1'b0;
+      load_lead     <= '0;
+      loads_ready   <= '0;
+    end else begin
+      load_lead <= load_lead + 2'(load_issue) - 2'(compute_end && has_tile_load);
+      if (load_done_here && has_static && !prologue_done) begin
+        prologue_done <= 1'b1;
+        loads_ready   <= loads_ready - 2'(compute_start && has_tile_load);
+      end else begin
+        loads_ready <= loads_ready + 2'(load_done_here) - 2'(compute_start && has_tile_load);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // STORE POINTER
+  // ==========================================================================
+  logic                   store_push;
+  logic [STORE_JOB_W-1:0] store_push_data;
+  logic [STORE_JOB_W-1:0] store_head;
+  logic                   store_queue_empty;
+  // Two entries cover every store job that can wait, so the queue never fills.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   store_queue_full;
+  logic [            1:0] store_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   store_fire;
+  logic [            1:0] stores_unread;
+  logic [      ACK_W-1:0] stores_unacked;
+
+  assign store_fire = store.job_valid && store.job_ready;
+
+  cn_fifo #(
+      .WIDTH(STORE_JOB_W),
+      .DEPTH(STORE_QUEUE)
+  ) u_store_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (store_push),
+      .push_data(store_push_data),
+      .full     (store_queue_full),
+      .pop      (store_fire),
+      .pop_data (store_head),
+      .empty    (store_queue_empty),
+      .count    (store_queue_count)
+  );
+
+  assign store.job_valid = !store_queue_empty;
+  assign store.job_tile  = store_head[STORE_JOB_W-1:1];
+  assign store.job_half  = store_head[0];
+  assign store.job_ctx   = ring;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stores_unread  <= '0;
+      stores_unacked <= '0;
+    end else if (state == B_COMMIT) begin
+      stores_unread  <= '0;
+      stores_unacked <= '0;
+    end else begin
+      stores_unread  <= stores_unread + 2'(store_push) - 2'(store.read_done);
+      stores_unacked <= stores_unacked + ACK_W'(store_push) - ACK_W'(store.ack_done);
+    end
+  end
+
+  // ==========================================================================
+  // COMPUTE POINTER
+  // ==========================================================================
+  tile_index_t                 compute_index;
+  tile_index_t                 run_index;
+  logic                        compute_half;
+  logic                        computes_started_all;
+  logic                        tile_running;
+  logic                        previous_last;  // the tile before the next one stores
+  logic        [MAX_NODES-1:0] busy;
+  logic        [MAX_NODES-1:0] busy_next;
+  logic                        inputs_ready;
+  logic                        store_clear;
+  logic                        compute_blocked_by_load;
+  logic        [         31:0] tile_cycles;
+  logic                        tile_over;
+  logic        [         31:0] wait_cycles;
+  logic                        input_timeout;
+  logic                        tile_first_next;
+  logic                        tile_last_next;
+
+  assign inputs_ready = (!has_static || prologue_done) && (!has_tile_load || loads_ready != '0);
+  assign store_clear = stores_unread <= 2'(previous_last);
+  assign compute_start = state == B_RUN && !faulted && !new_fault && !tile_running && !computes_started_all &&
+      inputs_ready && store_clear;
+  assign compute_blocked_by_load = state == B_RUN && !faulted && !tile_running && !computes_started_all &&
+      store_clear && !inputs_ready;
+  assign busy_next = busy & ~tile_done;
+  assign compute_end = tile_running && busy_next == '0 && state == B_RUN;
+
+  always_comb begin
+    tile_first_next = 1'b1;
+    tile_last_next  = 1'b1;
+    for (int l = 0; l < TILE_LEVELS; l++) begin
+      if (reduce_mask[l] && compute_index[l] != '0) tile_first_next = 1'b0;
+      if (reduce_mask[l] && compute_index[l] != count_m1[l]) tile_last_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compute_index        <= '0;
+      run_index            <= '0;
+      compute_half         <= 1'b0;
+      computes_started_all <= 1'b0;
+      tile_running         <= 1'b0;
+      previous_last        <= 1'b0;
+      busy                 <= '0;
+      tile_start           <= 1'b0;
+      tile_half            <= 1'b0;
+      tile_first           <= 1'b0;
+      tile_last            <= 1'b0;
+      tile_done_pulse      <= 1'b0;
+    end else begin
+      tile_start      <= 1'b0;
+      tile_done_pulse <= 1'b0;
+      busy            <= busy_next;
+      if (state == B_COMMIT) begin
+        compute_index        <= '0;
+        compute_half         <= 1'b0;
+        computes_started_all <= 1'b0;
+        tile_running         <= 1'b0;
+        previous_last        <= 1'b0;
+      end else if (compute_start) begin
+        tile_start           <= 1'b1;
+        tile_half            <= compute_half;
+        tile_first           <= tile_first_next;
+        tile_last            <= tile_last_next;
+        run_index            <= compute_index;
+        busy                 <= node_mask;
+        tile_running         <= 1'b1;
+        compute_index        <= next_index(compute_index, count_m1);
+        compute_half         <= !compute_half;
+        computes_started_all <= is_final(compute_index, count_m1);
+      end else if (compute_end) begin
+        tile_running    <= 1'b0;
+        tile_done_pulse <= 1'b1;
+        previous_last   <= tile_last && has_store;
+      end else if (tile_running && busy_next == '0) begin
+        tile_running <= 1'b0;
+      end
+    end
+  end
+
+  assign store_push      = compute_end && tile_last && has_store;
+  assign store_push_data = {run_index, tile_half};
+  assign cluster_busy    = busy;
+
+  // tile length against the active limit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_cycles  <= '0;
+      tile_over    <= 1'b0;
+      tile_overrun <= 1'b0;
+    end else begin
+      tile_overrun <= compute_end && tile_over;
+      if (compute_start) begin
+        tile_cycles <= '0;
+        tile_over   <= 1'b0;
+      end else if (tile_running) begin
+        if (tile_cycles != '1) tile_cycles <= tile_cycles + 1'b1;
+        if (tile_limit != '0 && tile_cycles == tile_limit && busy_next != '0) tile_over <= 1'b1;
+      end
+    end
+  end
+
+  // input wait against the watchdog limit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_cycles   <= '0;
+      input_timeout <= 1'b0;
+    end else begin
+      input_timeout <= 1'b0;
+      if (!compute_blocked_by_load) begin
+        wait_cycles <= '0;
+      end else begin
+        if (wait_cycles != '1) wait_cycles <= wait_cycles + 1'b1;
+        if (watchdog_limit != '0 && wait_cycles == watchdog_limit) input_timeout <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // FAULT DETECTION
+  // ==========================================================================
+  always_comb begin
+    new_fault      = 1'b0;
+    new_fault_code = FAULT_NONE;
+    new_fault_addr = '0;
+    if (load.error && load.error_ctx == ring) begin
+      new_fault      = 1'b1;
+      new_fault_code = FAULT_LOAD_ERROR;
+      new_fault_addr = load.error_addr;
+    end else if (load_done_here && load.done_error) begin
+      new_fault      = 1'b1;
+      new_fault_code = FAULT_LOAD_ERROR;
+      new_fault_addr = load_error_seen ? load_error_addr : '0;
+    end else if (store.ack_done && store.ack_error) begin
+      new_fault      = 1'b1;
+      new_fault_code = FAULT_STORE_ERROR;
+      new_fault_addr = store.error_addr;
+    end else if (input_timeout) begin
+      new_fault      = 1'b1;
+      new_fault_code = FAULT_INPUT_TIMEOUT;
+    end else begin
+      for (int n = MAX_NODES - 1; n >= 0; n--) begin
+        if (tile_fault[n] && node_mask[n] && tile_running) begin
+          new_fault      = 1'b1;
+          new_fault_code = tile_fault_code[n];
+        end
+      end
+    end
+    if (state != B_RUN) new_fault = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_error_seen <= 1'b0;
+      load_error_addr <= '0;
+    end else if (state == B_COMMIT) begin
+      load_error_seen <= 1'b0;
+    end else if (load.error && load.error_ctx == ring && !load_error_seen) begin
+      load_error_seen <= 1'b1;
+      load_error_addr <= load.error_addr;
+    end
+  end
+
+  // ==========================================================================
+  // LAYER STATE MACHINE
+  // ==========================================================================
+  logic layer_complete;
+  logic flush_clear;
+
+  assign layer_complete = computes_started_all && !tile_running && store_queue_empty && stores_unacked == '0 &&
+      !load.job_valid;
+  assign flush_clear = busy == '0 && load.idle && store.idle && store_queue_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state             <= B_IDLE;
+      ring              <= '0;
+      irq_flag          <= 1'b0;
+      is_layer          <= 1'b0;
+      node_mask         <= '0;
+      reduce_mask       <= '0;
+      count_m1          <= '0;
+      has_static        <= 1'b0;
+      has_tile_load     <= 1'b0;
+      has_plain_load    <= 1'b0;
+      has_store         <= 1'b0;
+      desc_addr         <= '0;
+      faulted           <= 1'b0;
+      fault_code_q      <= FAULT_NONE;
+      fault_addr_q      <= '0;
+      committed_load    <= 1'b0;
+      committed_compute <= 1'b0;
+      committed_store   <= 1'b0;
+      commit_load       <= 1'b0;
+      commit_compute    <= 1'b0;
+      commit_store      <= 1'b0;
+      shadow_release    <= 1'b0;
+      tile_abort        <= '0;
+      load.discard      <= 1'b0;
+      load.discard_ctx  <= '0;
+      complete          <= 1'b0;
+      complete_fault    <= 1'b0;
+      fault_valid       <= 1'b0;
+      fault_code        <= FAULT_NONE;
+      fault_desc        <= '0;
+      fault_addr        <= '0;
+      ring_done         <= '0;
+      layer_done        <= 1'b0;
+    end else begin
+      commit_load    <= 1'b0;
+      commit_compute <= 1'b0;
+      commit_store   <= 1'b0;
+      shadow_release <= 1'b0;
+      tile_abort     <= '0;
+      load.discard   <= 1'b0;
+      complete       <= 1'b0;
+      complete_fault <= 1'b0;
+      fault_valid    <= 1'b0;
+      ring_done      <= '0;
+      layer_done     <= 1'b0;
+
+      if (new_fault && !faulted) begin
+        faulted      <= 1'b1;
+        fault_code_q <= new_fault_code;
+        fault_addr_q <= new_fault_addr;
+      end
+
+      unique case (state)
+        // The ring scheduler sees a fault one cycle after complete, so nothing is taken in that cycle.
+        B_IDLE: begin
+          if (entry_ready && !complete) begin
+            ring              <= entry_ring;
+            irq_flag          <= entry_irq;
+            is_layer          <= entry_layer && !entry_fault;
+            node_mask         <= entry_node_mask & NODE_PRESENT;
+            reduce_mask       <= entry_reduce_mask;
+            count_m1          <= entry_tile_count_m1;
+            has_static        <= entry_static_load;
+            has_tile_load     <= entry_tile_load;
+            has_plain_load    <= entry_plain_load;
+            has_store         <= entry_store;
+            desc_addr         <= entry_desc_addr;
+            faulted           <= entry_fault;
+            fault_code_q      <= entry_fault_code;
+            fault_addr_q      <= entry_fault_addr;
+            committed_load    <= 1'b0;
+            committed_compute <= 1'b0;
+            committed_store   <= 1'b0;
+            state             <= (entry_layer && !entry_fault) ? B_COMMIT : B_END;
+          end
+        end
+
+        // Each group commits once its own engine is quiet.
+        B_COMMIT: begin
+          if (!committed_load && load.idle) begin
+            commit_load    <= 1'b1;
+            committed_load <= 1'b1;
+          end
+          if (!committed_compute && nodes_empty) begin
+            commit_compute    <= 1'b1;
+            committed_compute <= 1'b1;
+          end
+          if (!committed_store && store.idle) begin
+            commit_store    <= 1'b1;
+            committed_store <= 1'b1;
+          end
+          if (committed_load && committed_compute && committed_store) begin
+            shadow_release <= 1'b1;
+            state          <= B_RUN;
+          end
+        end
+
+        B_RUN: begin
+          if (faulted || new_fault) state <= B_FLUSH;
+          else if (layer_complete) state <= B_END;
+        end
+
+        // Wait for a load job on offer to be taken, then flush the tile and the loads.
+        B_FLUSH: begin
+          if (!load.job_valid) begin
+            tile_abort       <= busy_next;
+            load.discard     <= 1'b1;
+            load.discard_ctx <= ring;
+            state            <= B_DRAIN;
+          end
+        end
+
+        B_DRAIN: begin
+          if (flush_clear && tile_abort == '0 && !load.discard) state <= B_END;
+        end
+
+        B_END: begin
+          complete        <= 1'b1;
+          complete_fault  <= faulted;
+          fault_valid     <= faulted;
+          fault_code      <= fault_code_q;
+          fault_desc      <= desc_addr;
+          fault_addr      <= fault_addr_q;
+          ring_done[ring] <= irq_flag && !faulted;
+          layer_done      <= is_layer && !faulted;
+          state           <= B_IDLE;
+        end
+
+        default: state <= B_IDLE;
+      endcase
+    end
+  end
+
+  assign idle = state == B_IDLE && !complete;
+
+endmodule

@@ -1,0 +1,530 @@
+// AXI4-Lite register file of one Cenote-NPU instance.
+module cn_csr
+  import cn_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                [1:0] instance_id,
+           cn_axil_if.slave           axil,
+           cn_csr_if.csr              ctl,
+           cn_glb_status_if.csr       glb_status,
+           cn_sem_if.sender           sem_tx,
+           cn_sem_if.receiver         sem_rx,
+    output logic                      irq
+);
+
+  // ==========================================================================
+  // REGISTER MAP (word index = byte offset / 4)
+  // ==========================================================================
+  localparam int unsigned REG_INDEX_W = AXIL_ADDR_W - 2;
+  typedef logic [REG_INDEX_W-1:0] reg_index_t;
+
+  localparam reg_index_t REG_ID = 10'h000;
+  localparam reg_index_t REG_VERSION = 10'h001;
+  localparam reg_index_t REG_CTRL = 10'h002;
+  localparam reg_index_t REG_STATUS = 10'h003;
+  localparam reg_index_t REG_IRQ_STATUS = 10'h004;
+  localparam reg_index_t REG_IRQ_ENABLE = 10'h005;
+  localparam reg_index_t REG_INSTANCE = 10'h006;
+  localparam reg_index_t REG_TILE_LIMIT = 10'h008;
+  localparam reg_index_t REG_TILE_LIMIT_ACTIVE = 10'h009;
+  localparam reg_index_t REG_WATCHDOG = 10'h00A;
+  localparam reg_index_t REG_WATCHDOG_ACTIVE = 10'h00B;
+  localparam reg_index_t REG_FAULT_INFO = 10'h010;
+  localparam reg_index_t REG_FAULT_DESC_LO = 10'h011;
+  localparam reg_index_t REG_FAULT_DESC_HI = 10'h012;
+  localparam reg_index_t REG_FAULT_ADDR_LO = 10'h013;
+  localparam reg_index_t REG_FAULT_ADDR_HI = 10'h014;
+  localparam reg_index_t REG_ECC_CORRECTED = 10'h018;
+  localparam reg_index_t REG_ECC_UNCORRECTABLE = 10'h019;
+  localparam reg_index_t REG_ECC_LAST_ROW = 10'h01A;
+  localparam reg_index_t REG_CYCLE_LO = 10'h020;
+  localparam reg_index_t REG_CYCLE_HI = 10'h021;
+  localparam reg_index_t REG_LAYERS_DONE = 10'h022;
+  localparam reg_index_t REG_TILES_DONE = 10'h023;
+  localparam reg_index_t REG_TILE_OVERRUNS = 10'h024;
+  localparam reg_index_t REG_BUSY_CYCLES = 10'h025;
+  localparam reg_index_t REG_RING_FIRST = 10'h040;  // eight words per ring
+  localparam reg_index_t REG_SEM_COUNT_FIRST = 10'h080;  // one word per semaphore
+  localparam reg_index_t REG_SEM_SIGNAL = 10'h090;
+  localparam reg_index_t REG_SEM_CLEAR = 10'h091;
+
+  // words within a ring block
+  localparam logic [2:0] RING_BASE_LO = 3'd0;
+  localparam logic [2:0] RING_BASE_HI = 3'd1;
+  localparam logic [2:0] RING_SIZE = 3'd2;
+  localparam logic [2:0] RING_HEAD = 3'd3;
+  localparam logic [2:0] RING_TAIL = 3'd4;
+  localparam logic [2:0] RING_STATE = 3'd5;
+  localparam logic [2:0] RING_SAVE_LO = 3'd6;
+  localparam logic [2:0] RING_SAVE_HI = 3'd7;
+
+  localparam logic [31:0] ID_VALUE = 32'h434E_5055;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] WATCHDOG_RESET = 32'h0001_0000;
+
+  localparam int unsigned IRQ_BITS = 11;
+  localparam int unsigned IRQ_RING_DONE = 0;
+  localparam int unsigned IRQ_RING_FAULT = 4;
+  localparam int unsigned IRQ_TILE_OVERRUN = 8;
+  localparam int unsigned IRQ_ECC = 9;
+  localparam int unsigned IRQ_SEM_FAULT = 10;
+
+  localparam int unsigned RING_CLEAR_BIT = 31;
+  localparam logic [3:0] RING_SIZE_MAX = 4'(RING_MAX_LOG2);
+
+  // ==========================================================================
+  // AXI4-LITE WRITE CHANNEL
+  // ==========================================================================
+  logic                         aw_held;
+  reg_index_t                   aw_index;
+  logic                         aw_aligned;
+  logic                         w_held;
+  logic       [AXIL_DATA_W-1:0] w_data;
+  logic       [            3:0] w_strb;
+  logic                         b_pending;
+  logic                         write_fire;
+  logic                         write_stall;
+  logic                         write_mapped;
+  logic       [AXIL_DATA_W-1:0] write_mask;
+
+  assign axil.aw_ready = rst_n && !aw_held;
+  assign axil.w_ready  = rst_n && !w_held;
+  assign write_fire    = aw_held && w_held && !b_pending && !write_stall;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held    <= 1'b0;
+      aw_index   <= '0;
+      aw_aligned <= 1'b0;
+      w_held     <= 1'b0;
+      w_data     <= '0;
+      w_strb     <= '0;
+    end else begin
+      if (axil.aw_valid && axil.aw_ready) begin
+        aw_held    <= 1'b1;
+        aw_index   <= axil.aw_addr[AXIL_ADDR_W-1:2];
+        aw_aligned <= axil.aw_addr[1:0] == 2'b00;
+      end else if (write_fire) begin
+        aw_held <= 1'b0;
+      end
+
+      if (axil.w_valid && axil.w_ready) begin
+        w_held <= 1'b1;
+        w_data <= axil.w_data;
+        w_strb <= axil.w_strb;
+      end else if (write_fire) begin
+        w_held <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) write_mask[8*b+:8] = {8{w_strb[b]}};
+  end
+
+  // write response
+  // Response valids are also gated with rst_n so that they drop in the first cycle of a reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_pending   <= 1'b0;
+      axil.b_resp <= AXI_RESP_OKAY;
+    end else if (write_fire) begin
+      b_pending   <= 1'b1;
+      axil.b_resp <= write_mapped ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+    end else if (axil.b_ready) begin
+      b_pending <= 1'b0;
+    end
+  end
+
+  assign axil.b_valid = b_pending && rst_n;
+
+  // ==========================================================================
+  // AXI4-LITE READ CHANNEL
+  // ==========================================================================
+  logic                         ar_held;
+  reg_index_t                   ar_index;
+  logic                         ar_aligned;
+  logic                         r_pending;
+  logic                         read_fire;
+  logic                         read_mapped;
+  logic       [AXIL_DATA_W-1:0] read_value;
+
+  assign axil.ar_ready = rst_n && !ar_held;
+
+  // A write that executes in this cycle holds the read back one cycle, so a
+  // read and a write accepted together are handled write first.
+  assign read_fire     = ar_held && !r_pending && !write_fire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_held    <= 1'b0;
+      ar_index   <= '0;
+      ar_aligned <= 1'b0;
+    end else if (axil.ar_valid && axil.ar_ready) begin
+      ar_held    <= 1'b1;
+      ar_index   <= axil.ar_addr[AXIL_ADDR_W-1:2];
+      ar_aligned <= axil.ar_addr[1:0] == 2'b00;
+    end else if (read_fire) begin
+      ar_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_pending   <= 1'b0;
+      axil.r_data <= '0;
+      axil.r_resp <= AXI_RESP_OKAY;
+    end else if (read_fire) begin
+      r_pending   <= 1'b1;
+      axil.r_data <= read_mapped ? read_value : '0;
+      axil.r_resp <= read_mapped ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+    end else if (axil.r_ready) begin
+      r_pending <= 1'b0;
+    end
+  end
+
+  assign axil.r_valid = r_pending && rst_n;
+
+  // ==========================================================================
+  // WRITE DECODE
+  // ==========================================================================
+  logic                   write_ring;
+  logic [  RING_ID_W-1:0] write_ring_id;
+  logic [            2:0] write_ring_word;
+  logic                   write_sem_signal;
+  logic                   write_sem_clear;
+  logic [AXIL_DATA_W-1:0] write_value;  // new bits where strobed, zero elsewhere
+  logic                   sem_signal_remote;
+  logic                   sem_tx_busy;
+
+  assign write_ring        = aw_index[REG_INDEX_W-1:5] == REG_RING_FIRST[REG_INDEX_W-1:5];
+  assign write_ring_id     = aw_index[4:3];
+  assign write_ring_word   = aw_index[2:0];
+  assign write_sem_signal  = aw_index == REG_SEM_SIGNAL;
+  assign write_sem_clear   = aw_index == REG_SEM_CLEAR;
+  assign write_value       = w_data & write_mask;
+
+  // A host signal to another instance waits here while the previous one is still offered on the port.
+  assign sem_signal_remote = write_value[1:0] != instance_id;
+  assign write_stall       = write_sem_signal && w_strb[0] && sem_signal_remote && sem_tx_busy;
+
+  always_comb begin
+    write_mapped = aw_aligned;
+    if (aw_aligned) begin
+      unique case (aw_index)
+        REG_ID, REG_VERSION, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_INSTANCE,
+        REG_TILE_LIMIT, REG_TILE_LIMIT_ACTIVE, REG_WATCHDOG, REG_WATCHDOG_ACTIVE,
+        REG_FAULT_INFO, REG_FAULT_DESC_LO, REG_FAULT_DESC_HI, REG_FAULT_ADDR_LO, REG_FAULT_ADDR_HI,
+        REG_ECC_CORRECTED, REG_ECC_UNCORRECTABLE, REG_ECC_LAST_ROW,
+        REG_CYCLE_LO, REG_CYCLE_HI, REG_LAYERS_DONE, REG_TILES_DONE, REG_TILE_OVERRUNS, REG_BUSY_CYCLES,
+        REG_SEM_SIGNAL, REG_SEM_CLEAR:
+        write_mapped = 1'b1;
+        default: write_mapped = write_ring || aw_index[REG_INDEX_W-1:4] == REG_SEM_COUNT_FIRST[REG_INDEX_W-1:4];
+      endcase
+    end
+  end
+
+  function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] new_value,
+                                        input logic [31:0] mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
+  // ==========================================================================
+  // CONTROL REGISTERS
+  // ==========================================================================
+  logic                ctrl_enable;
+  logic                ctrl_halt;
+  logic [IRQ_BITS-1:0] irq_status;
+  logic [IRQ_BITS-1:0] irq_enable;
+  logic [IRQ_BITS-1:0] irq_set;
+  logic [IRQ_BITS-1:0] irq_clear;
+  logic [        31:0] tile_limit_shadow;
+  logic [        31:0] tile_limit_active;
+  logic [        31:0] watchdog_shadow;
+  logic [        31:0] watchdog_active;
+  logic                sem_fault;
+  logic                do_write;
+
+  assign do_write = write_fire && write_mapped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_enable <= 1'b0;
+      ctrl_halt   <= 1'b0;
+      irq_enable  <= '0;
+    end else if (do_write && aw_index == REG_CTRL) begin
+      if (w_strb[0]) begin
+        ctrl_enable <= w_data[0];
+        ctrl_halt   <= w_data[1];
+      end
+    end else if (do_write && aw_index == REG_IRQ_ENABLE) begin
+      irq_enable <= IRQ_BITS'(merge(32'(irq_enable), w_data, write_mask));
+    end
+  end
+
+  // interrupt status, set wins over clear
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_RING_DONE+:NUM_RINGS] = ctl.ring_done;
+    if (ctl.fault_valid) irq_set[IRQ_RING_FAULT+int'(ctl.fault_ring)] = 1'b1;
+    irq_set[IRQ_TILE_OVERRUN] = ctl.tile_overrun;
+    irq_set[IRQ_ECC] = glb_status.ecc_uncorrectable;
+    irq_set[IRQ_SEM_FAULT] = sem_fault;
+    irq_clear = (do_write && aw_index == REG_IRQ_STATUS) ? IRQ_BITS'(write_value) : '0;
+  end
+
+  logic irq_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status  <= '0;
+      irq_pending <= 1'b0;
+    end else begin
+      irq_status  <= (irq_status & ~irq_clear) | irq_set;
+      irq_pending <= |(irq_status & irq_enable);
+    end
+  end
+
+  assign irq = irq_pending && rst_n;
+
+  // shadowed limits; a commit takes the shadow value from before a write in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_limit_shadow <= '0;
+      tile_limit_active <= '0;
+      watchdog_shadow   <= WATCHDOG_RESET;
+      watchdog_active   <= WATCHDOG_RESET;
+    end else begin
+      if (do_write && aw_index == REG_TILE_LIMIT) begin
+        tile_limit_shadow <= merge(tile_limit_shadow, w_data, write_mask);
+      end
+      if (do_write && aw_index == REG_WATCHDOG) begin
+        watchdog_shadow <= merge(watchdog_shadow, w_data, write_mask);
+      end
+      if (ctl.commit) begin
+        tile_limit_active <= tile_limit_shadow;
+        watchdog_active   <= watchdog_shadow;
+      end
+    end
+  end
+
+  assign ctl.enable         = ctrl_enable;
+  assign ctl.halt           = ctrl_halt;
+  assign ctl.glb_ready      = glb_status.init_done;
+  assign ctl.tile_limit     = tile_limit_active;
+  assign ctl.watchdog_limit = watchdog_active;
+
+  // ==========================================================================
+  // FAULT RECORD
+  // ==========================================================================
+  logic                       fault_record_valid;
+  cn_fault_e                  fault_record_code;
+  logic      [ RING_ID_W-1:0] fault_record_ring;
+  logic      [AXI_ADDR_W-1:0] fault_record_desc;
+  logic      [AXI_ADDR_W-1:0] fault_record_addr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_record_valid <= 1'b0;
+      fault_record_code  <= FAULT_NONE;
+      fault_record_ring  <= '0;
+      fault_record_desc  <= '0;
+      fault_record_addr  <= '0;
+    end else if (ctl.fault_valid) begin
+      fault_record_valid <= 1'b1;
+      fault_record_code  <= ctl.fault_code;
+      fault_record_ring  <= ctl.fault_ring;
+      fault_record_desc  <= ctl.fault_desc;
+      fault_record_addr  <= ctl.fault_addr;
+    end else if (do_write && aw_index == REG_FAULT_INFO) begin
+      fault_record_valid <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // RINGS
+  // ==========================================================================
+  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_base;
+  logic [NUM_RINGS-1:0][           3:0] ring_size;
+  logic [NUM_RINGS-1:0][RING_IDX_W-1:0] ring_head;
+  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_save;
+  logic [NUM_RINGS-1:0]                 doorbell;
+  logic [NUM_RINGS-1:0]                 ring_clear;
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
+    logic                  selected;
+    logic [AXI_ADDR_W-1:5] base_q;
+    logic [AXI_ADDR_W-1:5] save_q;
+    // Merged words are 32 bits wide and only the field bits are kept.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [          31:0] base_lo;
+    logic [          31:0] base_hi;
+    logic [          31:0] size_word;
+    logic [          31:0] head_word;
+    logic [          31:0] save_lo;
+    logic [          31:0] save_hi;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [RING_IDX_W-1:0] head_mask;
+
+    assign selected  = do_write && write_ring && write_ring_id == RING_ID_W'(r);
+    assign base_lo   = merge({base_q[31:5], 5'b0}, w_data, write_mask);
+    assign base_hi   = merge({24'b0, base_q[AXI_ADDR_W-1:32]}, w_data, write_mask);
+    assign size_word = merge({28'b0, ring_size[r]}, w_data, write_mask);
+    assign head_word = merge({20'b0, ring_head[r]}, w_data, write_mask);
+    assign save_lo   = merge({save_q[31:5], 5'b0}, w_data, write_mask);
+    assign save_hi   = merge({24'b0, save_q[AXI_ADDR_W-1:32]}, w_data, write_mask);
+    assign head_mask = RING_IDX_W'((1 << ring_size[r]) - 1);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        base_q        <= '0;
+        save_q        <= '0;
+        ring_size[r]  <= '0;
+        ring_head[r]  <= '0;
+        doorbell[r]   <= 1'b0;
+        ring_clear[r] <= 1'b0;
+      end else begin
+        doorbell[r]   <= selected && write_ring_word == RING_HEAD;
+        ring_clear[r] <= selected && write_ring_word == RING_STATE && write_value[RING_CLEAR_BIT];
+        if (selected) begin
+          unique case (write_ring_word)
+            RING_BASE_LO: base_q[31:5] <= base_lo[31:5];
+            RING_BASE_HI: base_q[AXI_ADDR_W-1:32] <= base_hi[AXI_ADDR_W-33:0];
+            RING_SIZE: ring_size[r] <= (size_word[3:0] > RING_SIZE_MAX) ? RING_SIZE_MAX : size_word[3:0];
+            RING_HEAD: ring_head[r] <= head_word[RING_IDX_W-1:0] & head_mask;
+            RING_SAVE_LO: save_q[31:5] <= save_lo[31:5];
+            RING_SAVE_HI: save_q[AXI_ADDR_W-1:32] <= save_hi[AXI_ADDR_W-33:0];
+            default: ;
+          endcase
+        end
+      end
+    end
+
+    assign ring_base[r] = {base_q, 5'b0};
+    assign ring_save[r] = {save_q, 5'b0};
+  end
+
+  assign ctl.ring_base      = ring_base;
+  assign ctl.ring_size_log2 = ring_size;
+  assign ctl.ring_head      = ring_head;
+  assign ctl.doorbell       = doorbell;
+  assign ctl.ring_clear     = ring_clear;
+  assign ctl.ring_save      = ring_save;
+
+  // ==========================================================================
+  // SEMAPHORES AND COUNTERS
+  // ==========================================================================
+  logic [  NUM_SEMS-1:0][7:0] sem_count;
+  logic [  NUM_SEMS-1:0]      sem_faulted;
+  logic [          31:0]      ecc_corrected;
+  logic [          31:0]      ecc_uncorrectable;
+  logic [GLB_GROW_W-1:0]      ecc_last_row;
+  logic [          31:0]      cycle_low;
+  logic [          31:0]      cycle_snapshot;
+  logic [          31:0]      layers_done;
+  logic [          31:0]      tiles_done;
+  logic [          31:0]      tile_overruns;
+  logic [          31:0]      busy_cycles;
+
+  cn_csr_sem u_sem (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .instance_id(instance_id),
+      .host_signal(do_write && write_sem_signal && w_strb[0]),
+      .host_dest  (write_value[1:0]),
+      .host_index (write_value[7:4]),
+      .host_clear ((do_write && write_sem_clear) ? write_value[NUM_SEMS-1:0] : '0),
+      .sem_tx     (sem_tx),
+      .sem_rx     (sem_rx),
+      .tx_busy    (sem_tx_busy),
+      .count      (sem_count),
+      .faulted    (sem_faulted),
+      .fault      (sem_fault)
+  );
+
+  cn_csr_counters u_counters (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ecc_corrected_in    (glb_status.ecc_corrected),
+      .ecc_uncorrectable_in(glb_status.ecc_uncorrectable),
+      .ecc_addr            (glb_status.ecc_addr),
+      .layer_done          (ctl.layer_done),
+      .tile_done           (ctl.tile_done),
+      .tile_overrun        (ctl.tile_overrun),
+      .cluster_busy        (ctl.cluster_busy),
+      .snapshot            (read_fire && ar_index == REG_CYCLE_LO),
+      .ecc_corrected       (ecc_corrected),
+      .ecc_uncorrectable   (ecc_uncorrectable),
+      .ecc_last_row        (ecc_last_row),
+      .cycle_low           (cycle_low),
+      .cycle_snapshot      (cycle_snapshot),
+      .layers_done         (layers_done),
+      .tiles_done          (tiles_done),
+      .tile_overruns       (tile_overruns),
+      .busy_cycles         (busy_cycles)
+  );
+
+  // ==========================================================================
+  // READ MUX
+  // ==========================================================================
+  logic [RING_ID_W-1:0] read_ring_id;
+  logic                 read_ring;
+  logic                 read_sem;
+
+  assign read_ring_id = ar_index[4:3];
+  assign read_ring    = ar_index[REG_INDEX_W-1:5] == REG_RING_FIRST[REG_INDEX_W-1:5];
+  assign read_sem     = ar_index[REG_INDEX_W-1:4] == REG_SEM_COUNT_FIRST[REG_INDEX_W-1:4];
+
+  always_comb begin
+    read_value  = '0;
+    read_mapped = ar_aligned;
+    unique case (ar_index)
+      REG_ID: read_value = ID_VALUE;
+      REG_VERSION: read_value = VERSION_VALUE;
+      REG_CTRL: read_value = {30'b0, ctrl_halt, ctrl_enable};
+      REG_STATUS: read_value = {29'b0, ctrl_halt && ctl.idle, glb_status.init_done, ctl.idle};
+      REG_IRQ_STATUS: read_value = 32'(irq_status);
+      REG_IRQ_ENABLE: read_value = 32'(irq_enable);
+      REG_INSTANCE: read_value = {30'b0, instance_id};
+      REG_TILE_LIMIT: read_value = tile_limit_shadow;
+      REG_TILE_LIMIT_ACTIVE: read_value = tile_limit_active;
+      REG_WATCHDOG: read_value = watchdog_shadow;
+      REG_WATCHDOG_ACTIVE: read_value = watchdog_active;
+      REG_FAULT_INFO: read_value = {fault_record_valid, 21'b0, fault_record_ring, fault_record_code};
+      REG_FAULT_DESC_LO: read_value = fault_record_desc[31:0];
+      REG_FAULT_DESC_HI: read_value = {24'b0, fault_record_desc[AXI_ADDR_W-1:32]};
+      REG_FAULT_ADDR_LO: read_value = fault_record_addr[31:0];
+      REG_FAULT_ADDR_HI: read_value = {24'b0, fault_record_addr[AXI_ADDR_W-1:32]};
+      REG_ECC_CORRECTED: read_value = ecc_corrected;
+      REG_ECC_UNCORRECTABLE: read_value = ecc_uncorrectable;
+      REG_ECC_LAST_ROW: read_value = 32'(ecc_last_row);
+      REG_CYCLE_LO: read_value = cycle_low;
+      REG_CYCLE_HI: read_value = cycle_snapshot;
+      REG_LAYERS_DONE: read_value = layers_done;
+      REG_TILES_DONE: read_value = tiles_done;
+      REG_TILE_OVERRUNS: read_value = tile_overruns;
+      REG_BUSY_CYCLES: read_value = busy_cycles;
+      REG_SEM_SIGNAL, REG_SEM_CLEAR: read_value = '0;
+      default: begin
+        if (read_ring) begin
+          unique case (ar_index[2:0])
+            RING_BASE_LO: read_value = ring_base[read_ring_id][31:0];
+            RING_BASE_HI: read_value = {24'b0, ring_base[read_ring_id][AXI_ADDR_W-1:32]};
+            RING_SIZE: read_value = {28'b0, ring_size[read_ring_id]};
+            RING_HEAD: read_value = {20'b0, ring_head[read_ring_id]};
+            RING_TAIL: read_value = {20'b0, ctl.ring_tail[read_ring_id]};
+            RING_STATE: read_value = {29'b0, ctl.ring_state[read_ring_id]};
+            RING_SAVE_LO: read_value = ring_save[read_ring_id][31:0];
+            default: read_value = {24'b0, ring_save[read_ring_id][AXI_ADDR_W-1:32]};
+          endcase
+        end else if (read_sem) begin
+          read_value = {23'b0, sem_faulted[ar_index[3:0]], sem_count[ar_index[3:0]]};
+        end else begin
+          read_mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+// Semaphore counters and the semaphore transmit port.
+module cn_csr_sem
+  import cn_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic              [         1:0]      instance_id,
+    input  logic                                  host_signal,  // SEM_SIGNAL write
+    input  logic              [         1:0]      host_dest,
+    input  logic              [         3:0]      host_index,
+    input  logic              [NUM_SEMS-1:0]      host_clear,   // SEM_CLEAR write mask
+           cn_sem_if.sender                       sem_tx,
+           cn_sem_if.receiver                     sem_rx,
+    output logic                                  tx_busy,
+    output logic              [NUM_SEMS-1:0][7:0] count,
+    output logic              [NUM_SEMS-1:0]      faulted,
+    output logic                                  fault         // pulse, an increment overflowed
+);
+
+  localparam logic [7:0] COUNT_MAX = 8'hFF;
+
+  logic                host_local;
+  logic                tx_pending;
+  logic [NUM_SEMS-1:0] overflow;
+
+  assign host_local   = host_signal && host_dest == instance_id;
+  assign sem_rx.ready = rst_n;
+  assign tx_busy      = tx_pending;
+
+  // TRANSMIT
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_pending         <= 1'b0;
+      sem_tx.instance_id <= '0;
+      sem_tx.index       <= '0;
+    end else if (host_signal && !host_local) begin
+      tx_pending         <= 1'b1;
+      sem_tx.instance_id <= host_dest;
+      sem_tx.index       <= host_index;
+    end else if (sem_tx.ready) begin
+      tx_pending <= 1'b0;
+    end
+  end
+
+  assign sem_tx.valid = tx_pending && rst_n;
+
+  // COUNTERS
+  // A clear and a port increment in one cycle leave the count at that increment.
+  for (genvar i = 0; i < NUM_SEMS; i++) begin : g_sem
+    logic [1:0] increments;
+    logic [8:0] sum;
+
+    assign increments = 2'(sem_rx.valid && sem_rx.index == 4'(i)) + 2'(host_local && host_index == 4'(i));
+    assign sum = (host_clear[i] ? 9'd0 : {1'b0, count[i]}) + 9'(increments);
+    assign overflow[i] = sum > 9'(COUNT_MAX);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count[i]   <= '0;
+        faulted[i] <= 1'b0;
+      end else begin
+        count[i]   <= overflow[i] ? COUNT_MAX : sum[7:0];
+        faulted[i] <= (faulted[i] && !host_clear[i]) || overflow[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fault <= 1'b0;
+    else fault <= |overflow;
+  end
+
+endmodule
