@@ -15,10 +15,12 @@ full_F := rtl/cn_top.f
 full_TOP := cn_top
 layout_1x2_F := rtl/cn_top_1x2.f
 layout_1x2_TOP := cn_top
+layout_1x2_VLT := rtl/cn_reduced.vlt
 formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
+formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint elab test unit cases model-check onnx-check clean FORCE $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test unit cases model-check onnx-check clean FORCE
 
 all: lint test elab
 
@@ -27,7 +29,7 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall -f $($*_F) --top-module $($*_TOP) 2>&1 | tee $(BUILD)/lint/$*.verilator.log
+	$(VERILATOR) --lint-only -Wall $($*_VLT) -f $($*_F) --top-module $($*_TOP) 2>&1 | tee $(BUILD)/lint/$*.verilator.log
 	slang -q --top $($*_TOP) -f $($*_F) 2>&1 | tee $(BUILD)/lint/$*.slang.log
 	@! grep -qE '%(Warning|Error)|error:|warning:' $(BUILD)/lint/$*.verilator.log $(BUILD)/lint/$*.slang.log
 
