@@ -36,7 +36,7 @@ module cn_secded_dec (
   end
 
   assign data_hit = |flip;
-  assign check_hit = $onehot(syndrome);
+  assign check_hit = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
   assign data = code[31:0] ^ flip;
   assign corrected = data_hit || check_hit;
   assign uncorrectable = (syndrome != '0) && !corrected;

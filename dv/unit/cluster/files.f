@@ -1,0 +1,19 @@
+rtl/common/cn_pkg.sv
+rtl/common/cn_cfg_if.sv
+rtl/common/cn_tile_if.sv
+rtl/common/cn_noc_port_if.sv
+rtl/common/cn_psum_in_if.sv
+rtl/common/cn_drain_if.sv
+rtl/common/cn_fifo.sv
+rtl/common/cn_loop_nest.sv
+rtl/mac/cn_mac.sv
+rtl/cluster/cn_pe_rf.sv
+rtl/cluster/cn_pe.sv
+rtl/cluster/cn_cluster_cfg.sv
+rtl/cluster/cn_cluster_fill.sv
+rtl/cluster/cn_cluster_seq.sv
+rtl/cluster/cn_cluster_drain.sv
+rtl/cluster/cn_cluster.sv
+rtl/cluster/cn_pe_rf_checker.sv
+rtl/cluster/cn_cluster_checker.sv
+dv/unit/cluster/tb_cluster.sv

@@ -1,0 +1,306 @@
+// Cluster drain: PE drain queues, group adder tree, psum-in adds and the two-word output.
+module cn_cluster_drain
+  import cn_pkg::*;
+#(
+    parameter  int unsigned PES          = PES_PER_CLUSTER,
+    parameter  int unsigned DRAIN_DEPTH  = 4,
+    localparam int unsigned GROUP_LEVELS = $clog2(PES),
+    localparam int unsigned PE_W         = $clog2(PES),
+    localparam int unsigned GROUP_W      = $clog2(GROUP_LEVELS + 1),
+    localparam int unsigned LANE_W       = PSUM_WORD_W / LANES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,   // drop every word held
+    input logic discard, // pop the psum-in buffer unread, returning its credits
+
+    // CONFIGURATION
+    input logic [PES-1:0] pe_enable,
+    input logic [    2:0] group_log2,
+    input logic           net_in,      // add the next psum network word
+    input logic           glb_in,      // add the next GLB psum word
+
+    // PE WORDS
+    input  logic                            push,
+    input  logic [PES-1:0][PSUM_WORD_W-1:0] push_data,
+    output logic                            step_pop,
+
+    // PSUM NETWORK PORT
+    input  logic                   net_valid,
+    input  logic [PSUM_WORD_W-1:0] net_data,
+    output logic                   net_credit,
+    output logic                   net_empty,
+
+    // GLB PSUM READER
+    input  logic                   glb_valid,
+    input  logic [PSUM_WORD_W-1:0] glb_data,
+    output logic                   glb_ready,
+
+    // OUTPUT
+    output logic                        out_valid,
+    output logic [1:0]                  out_word_valid,
+    output logic [1:0][PSUM_WORD_W-1:0] out_data,
+    input  logic                        out_ready,
+    output logic                        idle
+);
+
+  localparam int unsigned QUEUE_COUNT_W = $clog2(DRAIN_DEPTH + 1);
+  localparam int unsigned NET_COUNT_W = $clog2(NOC_BUF_DEPTH + 1);
+
+  function automatic logic [PSUM_WORD_W-1:0] add_lanes(input logic [PSUM_WORD_W-1:0] a,
+                                                       input logic [PSUM_WORD_W-1:0] b);
+    logic [PSUM_WORD_W-1:0] sum;
+    for (int i = 0; i < LANES; i++) sum[i*LANE_W+:LANE_W] = a[i*LANE_W+:LANE_W] + b[i*LANE_W+:LANE_W];
+    return sum;
+  endfunction
+
+  logic [PES-1:0][PSUM_WORD_W-1:0] queue_head;
+  logic [PES-1:0] queue_empty;
+  logic [PES-1:0] queue_full;
+  logic [PES-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic [GROUP_W-1:0] group;
+  logic [GROUP_LEVELS:0][PES-1:0][PSUM_WORD_W-1:0] level_word;
+  logic [GROUP_LEVELS:0] level_valid;
+  logic [GROUP_LEVELS:0] level_ready;  // the next stage takes the word of this level
+  logic [PES-1:0][PSUM_WORD_W-1:0] group_word;
+  logic group_valid;
+  logic [PES-1:0] group_mask;
+  logic [PES-1:0] emitted;
+  logic [PES-1:0] remaining;
+  logic [PES-1:0] remaining_after;
+  logic [PE_W-1:0] first_index;
+  logic [PE_W-1:0] second_index;
+  logic has_first;
+  logic has_second;
+  logic pair_mode;
+  logic emit;
+  logic emit_pair;
+  logic group_done;
+  logic serial_valid;
+  logic [1:0] serial_word_valid;
+  logic [1:0][PSUM_WORD_W-1:0] serial_data;
+  logic serial_ready;
+  logic net_add_valid;
+  logic [1:0] net_add_word_valid;
+  logic [1:0][PSUM_WORD_W-1:0] net_add_data;
+  logic net_add_ready;
+  logic net_add_take;
+  logic glb_add_ready;
+  logic glb_add_take;
+  logic [PSUM_WORD_W-1:0] net_head;
+  logic net_head_valid;
+  logic net_full;
+  logic [NET_COUNT_W-1:0] net_count;
+  logic net_pop;
+
+  // PE DRAIN QUEUES
+  // Every queue is pushed at the same drain step and popped together, so
+  // the queues stay in lockstep and queue 0 speaks for all of them.
+  for (genvar p = 0; p < PES; p++) begin : g_queue
+    cn_fifo #(
+        .WIDTH(PSUM_WORD_W),
+        .DEPTH(DRAIN_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (flush),
+        .push     (push),
+        .push_data(push_data[p]),
+        .full     (queue_full[p]),
+        .pop      (step_pop),
+        .pop_data (queue_head[p]),
+        .empty    (queue_empty[p]),
+        .count    (queue_count[p])
+    );
+    assign level_word[0][p] = pe_enable[p] ? queue_head[p] : '0;
+  end
+
+  assign level_valid[0] = !queue_empty[0];
+  assign step_pop = level_valid[0] && level_ready[0];
+  assign group = (group_log2 > 3'(GROUP_LEVELS)) ? GROUP_W'(GROUP_LEVELS) : GROUP_W'(group_log2);
+
+  // GROUP ADDER TREE
+  // Levels above the group size are bypassed, so the tree adds one stage per
+  // level of the group and the depth is fixed for a layer.
+  for (genvar k = 1; k <= GROUP_LEVELS; k++) begin : g_level
+    localparam int unsigned WORDS = PES >> k;
+    logic [WORDS-1:0][PSUM_WORD_W-1:0] sum_q;
+    logic valid_q;
+    logic take;
+
+    assign take = (GROUP_W'(k) <= group) && level_valid[k-1] && level_ready[k-1];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        valid_q <= 1'b0;
+      end else if (take) begin
+        valid_q <= 1'b1;
+      end else if (level_ready[k]) begin
+        valid_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take) begin
+        for (int j = 0; j < WORDS; j++) sum_q[j] <= add_lanes(level_word[k-1][2*j], level_word[k-1][2*j+1]);
+      end
+    end
+
+    assign level_word[k]  = (PES * PSUM_WORD_W)'(sum_q);
+    assign level_valid[k] = valid_q;
+  end
+
+  always_comb begin
+    level_ready = '0;
+    for (int k = GROUP_LEVELS; k >= 0; k--) begin
+      if (GROUP_W'(k) == group) level_ready[k] = group_valid && group_done;
+      else if (GROUP_W'(k) < group) level_ready[k] = !level_valid[k+1] || level_ready[k+1];
+    end
+  end
+
+  assign group_word  = level_word[group];
+  assign group_valid = level_valid[group];
+
+  // GROUP SELECT
+  always_comb begin
+    group_mask = '0;
+    for (int p = 0; p < PES; p++) begin
+      if (pe_enable[p]) group_mask[PE_W'(p)>>group] = 1'b1;
+    end
+  end
+
+  assign pair_mode = !net_in && !glb_in;
+  assign remaining = group_mask & ~emitted;
+
+  always_comb begin
+    first_index  = '0;
+    second_index = '0;
+    has_first    = 1'b0;
+    has_second   = 1'b0;
+    for (int j = PES - 1; j >= 0; j--) begin
+      if (remaining[j]) begin
+        second_index = first_index;
+        has_second   = has_first;
+        first_index  = PE_W'(j);
+        has_first    = 1'b1;
+      end
+    end
+    emit_pair = pair_mode && has_second;
+    remaining_after = remaining;
+    remaining_after[first_index] = 1'b0;
+    if (emit_pair) remaining_after[second_index] = 1'b0;
+  end
+
+  // A level word whose groups are all disabled leaves without output.
+  assign emit = group_valid && has_first && serial_ready;
+  assign group_done = !has_first || (emit && remaining_after == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      emitted <= '0;
+    end else if (group_valid && group_done) begin
+      emitted <= '0;
+    end else if (emit) begin
+      emitted <= ~remaining_after & group_mask;
+    end
+  end
+
+  // SERIAL STAGE
+  assign serial_ready = !serial_valid || net_add_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      serial_valid <= 1'b0;
+    end else if (emit) begin
+      serial_valid <= 1'b1;
+    end else if (net_add_take) begin
+      serial_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      serial_word_valid <= {emit_pair, 1'b1};
+      serial_data[0] <= group_word[first_index];
+      serial_data[1] <= emit_pair ? group_word[second_index] : '0;
+    end
+  end
+
+  // PSUM NETWORK ADD
+  cn_fifo #(
+      .WIDTH(PSUM_WORD_W),
+      .DEPTH(NOC_BUF_DEPTH)
+  ) u_net_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (net_valid),
+      .push_data(net_data),
+      .full     (net_full),
+      .pop      (net_pop),
+      .pop_data (net_head),
+      .empty    (net_empty),
+      .count    (net_count)
+  );
+
+  assign net_head_valid = !net_empty;
+  assign net_add_ready = !net_add_valid || glb_add_take;
+  assign net_add_take = serial_valid && net_add_ready && (!net_in || net_head_valid);
+  assign net_pop = net_head_valid && (discard || (net_add_take && net_in));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      net_credit <= 1'b0;
+    end else begin
+      net_credit <= net_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      net_add_valid <= 1'b0;
+    end else if (net_add_take) begin
+      net_add_valid <= 1'b1;
+    end else if (glb_add_take) begin
+      net_add_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (net_add_take) begin
+      net_add_word_valid <= serial_word_valid;
+      net_add_data[0] <= net_in ? add_lanes(serial_data[0], net_head) : serial_data[0];
+      net_add_data[1] <= serial_data[1];
+    end
+  end
+
+  // GLB PSUM ADD
+  assign glb_add_ready = !out_valid || out_ready;
+  assign glb_add_take = net_add_valid && glb_add_ready && (!glb_in || glb_valid);
+  assign glb_ready = net_add_valid && glb_add_ready && glb_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out_valid <= 1'b0;
+    end else if (glb_add_take) begin
+      out_valid <= 1'b1;
+    end else if (out_ready) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (glb_add_take) begin
+      out_word_valid <= net_add_word_valid;
+      out_data[0] <= glb_in ? add_lanes(net_add_data[0], glb_data) : net_add_data[0];
+      out_data[1] <= net_add_data[1];
+    end
+  end
+
+  assign idle = !(|level_valid || serial_valid || net_add_valid || out_valid);
+
+  // Queue and buffer occupancy is observed by the bound checker.
+  logic unused_status;
+  assign unused_status = ^{queue_empty[PES-1:1], queue_full, queue_count, net_full, net_count};
+
+endmodule
