@@ -761,7 +761,9 @@ it, for every level k whose inner levels are all at their last index, the
 iact head of every PE advances by ``iact_release[k]`` entries and the weight
 head by ``weight_release[k]``. Releases of several levels at one step add.
 A register-file entry is 64 bits; the iact and weight files hold 32 entries
-each and the psum file 16 words of eight 32-bit lanes.
+each and the psum file 16 words of eight 32-bit lanes. Psum entry addresses are
+taken modulo 16. An iact or weight offset at or beyond the file depth can
+never be satisfied and ends in WATCHDOG.
 
 MAC arithmetic
 ~~~~~~~~~~~~~~
@@ -785,10 +787,16 @@ leave in group order, skipping groups with no enabled PE. Then, in order:
 * if the tile is not first, or descriptor bit 27 is set, the next word of
   the psum reader's nest is added.
 
-The result goes, in order of preference: onto the psum network if this node
+Any psum-in add lowers the drain to one word per cycle. The result goes, in
+order of preference: onto the psum network if this node
 is a source in the psum table; to the psum writer's next address if the tile
 is not last or the final destination is the GLB; otherwise to the
 post-processor.
+
+The cluster watchdog counts cycles of a running tile without a sequencer
+step or a drained word. It faults the tile when the count reaches
+WATCHDOG_ACTIVE. Words that reach a cluster while no tile runs there are
+dropped and their credits returned.
 
 Post-processor
 ~~~~~~~~~~~~~~
