@@ -225,7 +225,7 @@ commits, so a layer always runs under one setting. Both copies can be read.
      - ECC_CORRECTED
      - RO
      - 0
-     - count of corrected 32-bit lanes, saturating
+     - count of reads with at least one corrected lane, saturating
    * - 0x064
      - ECC_UNCORRECTABLE
      - RO

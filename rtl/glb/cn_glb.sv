@@ -1,0 +1,238 @@
+// One node's global-buffer slice: two ECC-protected banks with fixed-priority arbitration.
+module cn_glb #(
+    // The slice does not depend on its position; NODE names it for the top level.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned NODE = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+          cn_glb_slice_if.slice fabric,
+          cn_glb_port_if.glb    port  [cn_pkg::GLB_COMPUTE_PORTS]
+);
+
+  import cn_pkg::*;
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned PORTS = GLB_COMPUTE_PORTS;
+  localparam int unsigned SRC_DMA = PORTS;  // after every compute port
+  localparam int unsigned SRC_MAINT = PORTS + 1;  // lowest priority: init sweep, later scrub
+  localparam int unsigned SOURCES = PORTS + 2;
+  localparam int unsigned READERS = PORTS + 1;  // sources that can read
+
+  // ==========================================================================
+  // REQUEST COLLECTION
+  // ==========================================================================
+  logic [PORTS-1:0]                   port_req;
+  logic [PORTS-1:0]                   port_gnt;
+  logic [PORTS-1:0]                   port_we;
+  logic [PORTS-1:0]                   port_bank;
+  logic [PORTS-1:0][   GLB_ROW_W-1:0] port_row;
+  logic [PORTS-1:0][GLB_ROW_BITS-1:0] port_wdata;
+  logic [PORTS-1:0][   GLB_LANES-1:0] port_lane_we;
+  logic [PORTS-1:0]                   port_rvalid;
+
+  for (genvar i = 0; i < PORTS; i++) begin : g_port
+    assign port_req[i]     = port[i].req;
+    assign port_we[i]      = port[i].we;
+    assign port_bank[i]    = port[i].addr[GLB_BANK_BIT];
+    assign port_row[i]     = port[i].addr[GLB_ROW_W-1:0];
+    assign port_wdata[i]   = port[i].wdata;
+    assign port_lane_we[i] = port[i].lane_we;
+    assign port[i].gnt     = port_gnt[i];
+  end
+
+  // ==========================================================================
+  // INITIALIZATION SWEEP
+  // ==========================================================================
+  // The sweep owns the maintenance slot of both banks until every row holds
+  // zero with valid check bits. Its row counter is the walker scrub will use.
+  logic                 init_done;
+  logic                 sweeping;
+  logic [GLB_ROW_W-1:0] sweep_row;
+  logic [    BANKS-1:0] sweep_gnt;
+
+  assign sweeping = !init_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+      sweep_row <= '0;
+    end else if (&sweep_gnt) begin
+      sweep_row <= sweep_row + 1'b1;
+      if (sweep_row == GLB_ROW_W'(GLB_BANK_ROWS - 1)) init_done <= 1'b1;
+    end
+  end
+
+  assign fabric.init_done = init_done;
+
+  // ==========================================================================
+  // BANKS
+  // ==========================================================================
+  logic [BANKS-1:0][     SOURCES-1:0] bank_req;
+  logic [BANKS-1:0][     SOURCES-1:0] bank_gnt;
+  logic [BANKS-1:0]                   bank_read;
+  logic [BANKS-1:0][     READERS-1:0] read_owner;  // at the decode register
+  logic [BANKS-1:0]                   read_valid;
+  logic [BANKS-1:0][GLB_ROW_BITS-1:0] read_data;
+  logic [BANKS-1:0]                   read_corrected;
+  logic [BANKS-1:0]                   read_uncorrectable;
+  logic [BANKS-1:0]                   stage_uncorrectable;
+  logic [BANKS-1:0][   GLB_ROW_W-1:0] stage_row;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [     SOURCES-1:0]                   eligible;
+    logic [     SOURCES-1:0][   GLB_ROW_W-1:0] src_row;
+    logic [     SOURCES-1:0][GLB_ROW_BITS-1:0] src_wdata;
+    logic [     SOURCES-1:0][   GLB_LANES-1:0] src_lane_we;
+    logic [     SOURCES-1:0]                   src_we;
+    logic                                      access;
+    logic                                      sel_we;
+    logic [   GLB_ROW_W-1:0]                   sel_row;
+    logic [GLB_ROW_BITS-1:0]                   sel_wdata;
+    logic [   GLB_LANES-1:0]                   sel_lane_we;
+    logic [   GLB_LANES-1:0][  ECC_CODE_W-1:0] wcode;
+    logic [   GLB_LANES-1:0][  ECC_CODE_W-1:0] rcode;
+    logic [   GLB_LANES-1:0][            31:0] lane_data;
+    logic [   GLB_LANES-1:0]                   lane_corrected;
+    logic [   GLB_LANES-1:0]                   lane_uncorrectable;
+    logic                                      stage_valid;
+    logic [     READERS-1:0]                   stage_owner;
+
+    // ---- arbitration ------------------------------------------------------
+    for (genvar i = 0; i < PORTS; i++) begin : g_src
+      assign bank_req[b][i] = port_req[i] && (port_bank[i] == 1'(b));
+      assign src_row[i]     = port_row[i];
+      assign src_wdata[i]   = port_wdata[i];
+      assign src_lane_we[i] = port_lane_we[i];
+      assign src_we[i]      = port_we[i];
+    end
+
+    assign bank_req[b][SRC_DMA]   = fabric.req[b];
+    assign src_row[SRC_DMA]       = fabric.addr[b];
+    assign src_wdata[SRC_DMA]     = fabric.wdata[b];
+    assign src_lane_we[SRC_DMA]   = fabric.lane_we[b];
+    assign src_we[SRC_DMA]        = fabric.we[b];
+
+    assign bank_req[b][SRC_MAINT] = sweeping;
+    assign src_row[SRC_MAINT]     = sweep_row;
+    assign src_wdata[SRC_MAINT]   = '0;
+    assign src_lane_we[SRC_MAINT] = '1;
+    assign src_we[SRC_MAINT]      = 1'b1;
+
+    // Nothing but the sweep is eligible before init_done, and the grant is
+    // gated with rst_n because registered state is stale in the first reset cycle.
+    assign eligible               = init_done ? bank_req[b] : (bank_req[b] & SOURCES'(1 << SRC_MAINT));
+    assign bank_gnt[b]            = rst_n ? (eligible & (~eligible + 1'b1)) : '0;
+    assign sweep_gnt[b]           = bank_gnt[b][SRC_MAINT];
+    assign access                 = |bank_gnt[b];
+
+    always_comb begin
+      sel_we      = 1'b0;
+      sel_row     = '0;
+      sel_wdata   = '0;
+      sel_lane_we = '0;
+      for (int s = 0; s < SOURCES; s++) begin
+        sel_we |= bank_gnt[b][s] & src_we[s];
+        sel_row |= {GLB_ROW_W{bank_gnt[b][s]}} & src_row[s];
+        sel_wdata |= {GLB_ROW_BITS{bank_gnt[b][s]}} & src_wdata[s];
+        sel_lane_we |= {GLB_LANES{bank_gnt[b][s]}} & src_lane_we[s];
+      end
+    end
+
+    assign bank_read[b] = access && !sel_we;
+
+    // ---- lanes ------------------------------------------------------------
+    for (genvar l = 0; l < GLB_LANES; l++) begin : g_lane
+      cn_secded_enc u_enc (
+          .data(sel_wdata[32*l+:32]),
+          .code(wcode[l])
+      );
+
+      cn_ram_sp #(
+          .WIDTH(ECC_CODE_W),
+          .DEPTH(GLB_BANK_ROWS)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (access && (!sel_we || sel_lane_we[l])),
+          .we   (sel_we),
+          .addr (sel_row),
+          .wdata(wcode[l]),
+          .rdata(rcode[l])
+      );
+
+      cn_secded_dec u_dec (
+          .code         (rcode[l]),
+          .data         (lane_data[l]),
+          .corrected    (lane_corrected[l]),
+          .uncorrectable(lane_uncorrectable[l])
+      );
+    end
+
+    // ---- read pipeline ----------------------------------------------------
+    // grant, RAM access at the next edge, decode into the output register
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage_valid   <= 1'b0;
+        read_valid[b] <= 1'b0;
+      end else begin
+        stage_valid   <= bank_read[b];
+        read_valid[b] <= stage_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      stage_owner  <= bank_gnt[b][READERS-1:0];
+      stage_row[b] <= sel_row;
+      if (stage_valid) begin
+        read_owner[b]         <= stage_owner;
+        read_data[b]          <= lane_data;
+        read_corrected[b]     <= |lane_corrected;
+        read_uncorrectable[b] <= |lane_uncorrectable;
+      end
+    end
+
+    assign stage_uncorrectable[b]      = stage_valid && |lane_uncorrectable;
+
+    // ---- fabric return ----------------------------------------------------
+    assign fabric.gnt[b]               = bank_gnt[b][SRC_DMA];
+    assign fabric.rvalid[b]            = read_valid[b] && read_owner[b][SRC_DMA];
+    assign fabric.rdata[b]             = read_data[b];
+    assign fabric.rerr[b]              = read_uncorrectable[b];
+    assign fabric.ecc_corrected[b]     = read_valid[b] && read_corrected[b];
+    assign fabric.ecc_uncorrectable[b] = read_valid[b] && read_uncorrectable[b];
+  end
+
+  // ==========================================================================
+  // COMPUTE RETURN
+  // ==========================================================================
+  for (genvar i = 0; i < PORTS; i++) begin : g_return
+    logic from_bank0;
+
+    assign port_gnt[i]    = bank_gnt[0][i] || bank_gnt[1][i];
+    assign from_bank0     = read_valid[0] && read_owner[0][i];
+    assign port_rvalid[i] = from_bank0 || (read_valid[1] && read_owner[1][i]);
+    assign port[i].rvalid = port_rvalid[i];
+    assign port[i].rdata  = from_bank0 ? read_data[0] : read_data[1];
+    assign port[i].rerr   = from_bank0 ? read_uncorrectable[0] : read_uncorrectable[1];
+  end
+
+  // ==========================================================================
+  // ERROR REPORT
+  // ==========================================================================
+  // Bank 0 wins the row register when both banks fail in one cycle.
+  logic [GLB_ROW_W-1:0] ecc_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_row <= '0;
+    end else if (stage_uncorrectable[0]) begin
+      ecc_row <= stage_row[0];
+    end else if (stage_uncorrectable[1]) begin
+      ecc_row <= stage_row[1];
+    end
+  end
+
+  assign fabric.ecc_row = ecc_row;
+
+endmodule

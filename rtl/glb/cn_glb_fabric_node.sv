@@ -1,0 +1,189 @@
+// Per-node end of the DMA access fabric: bank queues, DMA request selection and read return.
+module cn_glb_fabric_node #(
+    parameter int unsigned NODE     = 0,
+    parameter int unsigned WR_DEPTH = 6,
+    parameter int unsigned RD_DEPTH = 16,
+    parameter int unsigned TAG_W    = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    // writes from the fabric output stage
+    input logic [1:0] wr_valid,
+    input logic [1:0][cn_pkg::GLB_GROW_W-1:0] wr_addr,
+    input logic [1:0][cn_pkg::GLB_ROW_BITS-1:0] wr_data,
+    input logic [1:0][cn_pkg::GLB_LANES-1:0] wr_lane_we,
+    output logic [1:0] wr_release,  // per bank, a queued write was granted
+    // reads from the fabric output stage
+    input logic rd_valid,
+    input logic [1:0] rd_row_valid,
+    input logic [1:0][cn_pkg::GLB_GROW_W-1:0] rd_addr,
+    input logic [TAG_W-1:0] rd_tag,
+    output logic [1:0] ret_valid,  // per bank
+    output logic [1:0][TAG_W-1:0] ret_tag,
+    output logic [1:0] ret_row,  // row 0 or 1 of its request
+    output logic [1:0][cn_pkg::GLB_ROW_BITS-1:0] ret_data,
+    output logic [1:0] ret_err,
+    // slice health, registered
+    output logic init_done,
+    output logic [1:0] ecc_corrected,
+    output logic [1:0] ecc_uncorrectable,
+    output logic [cn_pkg::GLB_ROW_W-1:0] ecc_row,
+    cn_glb_slice_if.fabric slice
+);
+
+  import cn_pkg::*;
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned NODE_LSB = GLB_BANK_BIT + 1;
+
+  typedef struct packed {
+    logic [GLB_ROW_W-1:0]    row;
+    logic [GLB_LANES-1:0]    lane_we;
+    logic [GLB_ROW_BITS-1:0] data;
+  } write_entry_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]     tag;
+    logic                 second;
+    logic [GLB_ROW_W-1:0] row;
+  } read_entry_t;
+
+  logic [1:0] wr_here;
+  logic [1:0] rd_here;
+
+  for (genvar l = 0; l < 2; l++) begin : g_decode
+    assign wr_here[l] = wr_valid[l] && (wr_addr[l][GLB_GROW_W-1:NODE_LSB] == NODE_ID_W'(NODE));
+    assign rd_here[l] = rd_valid && rd_row_valid[l] && (rd_addr[l][GLB_GROW_W-1:NODE_LSB] == NODE_ID_W'(NODE));
+  end
+
+  // ==========================================================================
+  // BANKS
+  // ==========================================================================
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic         [               1:0] wr_push;
+    write_entry_t [               1:0] wr_push_data;
+    write_entry_t                      wr_head;
+    logic                              wr_empty;
+    logic                              wr_pop;
+    logic         [               1:0] rd_push;
+    read_entry_t  [               1:0] rd_push_data;
+    read_entry_t                       rd_head;
+    logic                              rd_empty;
+    logic                              rd_pop;
+    logic                              hold;
+    logic                              held_read;
+    logic                              last_read;
+    logic                              pick_read;
+    logic                              sel_read;
+    read_entry_t  [GLB_RD_LATENCY-1:0] pipe_entry;
+
+    // ---- queues -----------------------------------------------------------
+    for (genvar l = 0; l < 2; l++) begin : g_lane
+      assign wr_push[l]              = wr_here[l] && (wr_addr[l][GLB_BANK_BIT] == 1'(b));
+      assign wr_push_data[l].row     = wr_addr[l][GLB_ROW_W-1:0];
+      assign wr_push_data[l].lane_we = wr_lane_we[l];
+      assign wr_push_data[l].data    = wr_data[l];
+      assign rd_push[l]              = rd_here[l] && (rd_addr[l][GLB_BANK_BIT] == 1'(b));
+      assign rd_push_data[l].tag     = rd_tag;
+      assign rd_push_data[l].second  = 1'(l);
+      assign rd_push_data[l].row     = rd_addr[l][GLB_ROW_W-1:0];
+    end
+
+    cn_glb_queue #(
+        .WIDTH($bits(write_entry_t)),
+        .DEPTH(WR_DEPTH)
+    ) u_write_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (wr_push),
+        .push_data(wr_push_data),
+        .pop      (wr_pop),
+        .pop_data (wr_head),
+        .empty    (wr_empty)
+    );
+
+    cn_glb_queue #(
+        .WIDTH($bits(read_entry_t)),
+        .DEPTH(RD_DEPTH)
+    ) u_read_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (rd_push),
+        .push_data(rd_push_data),
+        .pop      (rd_pop),
+        .pop_data (rd_head),
+        .empty    (rd_empty)
+    );
+
+    // ---- request selection ------------------------------------------------
+    // Reads and writes alternate when both wait. A request that was not
+    // granted keeps its selection, so the slice sees it held and stable.
+    assign pick_read = !rd_empty && (wr_empty || !last_read);
+    assign sel_read  = hold ? held_read : pick_read;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold      <= 1'b0;
+        held_read <= 1'b0;
+        last_read <= 1'b0;
+      end else begin
+        hold      <= slice.req[b] && !slice.gnt[b];
+        held_read <= sel_read;
+        if (slice.gnt[b]) last_read <= sel_read;
+      end
+    end
+
+    assign slice.req[b]     = sel_read ? !rd_empty : !wr_empty;
+    assign slice.we[b]      = !sel_read;
+    assign slice.addr[b]    = sel_read ? rd_head.row : wr_head.row;
+    assign slice.wdata[b]   = wr_head.data;
+    assign slice.lane_we[b] = wr_head.lane_we;
+
+    assign wr_pop           = slice.gnt[b] && !sel_read;
+    assign rd_pop           = slice.gnt[b] && sel_read;
+
+    // ---- read tags --------------------------------------------------------
+    // Tags ride beside the slice's fixed read latency.
+    always_ff @(posedge clk) begin
+      pipe_entry <= {pipe_entry[GLB_RD_LATENCY-2:0], rd_head};
+    end
+
+    // ---- return stage -----------------------------------------------------
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wr_release[b] <= 1'b0;
+        ret_valid[b]  <= 1'b0;
+      end else begin
+        wr_release[b] <= wr_pop;
+        ret_valid[b]  <= slice.rvalid[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (slice.rvalid[b]) begin
+        ret_tag[b]  <= pipe_entry[GLB_RD_LATENCY-1].tag;
+        ret_row[b]  <= pipe_entry[GLB_RD_LATENCY-1].second;
+        ret_data[b] <= slice.rdata[b];
+        ret_err[b]  <= slice.rerr[b];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // HEALTH
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done         <= 1'b0;
+      ecc_corrected     <= '0;
+      ecc_uncorrectable <= '0;
+      ecc_row           <= '0;
+    end else begin
+      init_done         <= slice.init_done;
+      ecc_corrected     <= slice.ecc_corrected;
+      ecc_uncorrectable <= slice.ecc_uncorrectable;
+      ecc_row           <= slice.ecc_row;
+    end
+  end
+
+endmodule
