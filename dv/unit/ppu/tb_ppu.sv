@@ -1,0 +1,645 @@
+module tb_ppu;
+  import cn_pkg::*;
+  import tb_ppu_ref_pkg::*;
+
+  localparam int unsigned TB_NODE = 3;
+  localparam int unsigned MEM_ROWS = 1 << GLB_LOCAL_W;
+  localparam int unsigned DONE_TIMEOUT = 4000;
+
+  // ==========================================================================
+  // CLOCK, RESET AND DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = !clk;
+
+  cn_cfg_if cfg ();
+  cn_tile_if tile ();
+  cn_drain_if drain ();
+  cn_glb_port_if param_port ();
+  cn_glb_port_if out_port ();
+
+  cn_ppu #(
+      .NODE(TB_NODE)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .tile      (tile),
+      .drain     (drain),
+      .param_port(param_port),
+      .out_port  (out_port)
+  );
+
+  // ==========================================================================
+  // RESULTS
+  // ==========================================================================
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // TEST CONFIGURATION
+  // ==========================================================================
+  // steps of the current tile
+  bit        [ 12:0] step_addr                                                           [       $];
+  bit        [  5:0] step_chan                                                           [       $];
+
+  tile_cfg_t         tc;
+  channel_t          channels                                                            [      64];
+  bit                tile_half;
+  bit                tile_last;
+
+  // ==========================================================================
+  // GLOBAL-BUFFER MODEL
+  // ==========================================================================
+  logic      [127:0] mem                                                                 [MEM_ROWS];
+  bit                error_row                                                           [MEM_ROWS];
+  int                param_grant_percent = 100;
+  int                out_grant_percent = 100;
+  logic              param_roll;
+  logic              out_roll;
+  logic              read_valid_1;
+  logic      [ 11:0] read_addr_1;
+  write_t            expected_writes                                                     [       $];
+  int                writes_seen;
+  bit                writes_open;  // an aborted tile may write any prefix of its outputs
+  int                param_reads;
+
+  assign param_port.gnt = param_port.req && param_roll && rst_n;
+  assign out_port.gnt = out_port.req && out_roll && rst_n;
+  assign out_port.rvalid = 1'b0;
+  assign out_port.rdata = '0;
+  assign out_port.rerr = 1'b0;
+
+  always @(negedge clk) begin
+    param_roll <= ($urandom % 100) < param_grant_percent;
+    out_roll   <= ($urandom % 100) < out_grant_percent;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_1 <= 1'b0;
+      param_port.rvalid <= 1'b0;
+      param_port.rerr <= 1'b0;
+    end else begin
+      read_valid_1 <= param_port.req && param_port.gnt;
+      read_addr_1 <= param_port.addr;
+      param_port.rvalid <= read_valid_1;
+      param_port.rdata <= read_valid_1 ? mem[read_addr_1] : 'x;
+      param_port.rerr <= read_valid_1 && error_row[read_addr_1];
+      if (param_port.req && param_port.gnt) param_reads++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && out_port.req && out_port.gnt) begin
+      write_t got;
+      got.row   = out_port.addr;
+      got.lanes = out_port.lane_we;
+      got.data  = out_port.wdata;
+      writes_seen++;
+      for (int l = 0; l < 4; l++) begin
+        if (got.lanes[l]) mem[got.row][32*l+:32] = got.data[32*l+:32];
+      end
+      if (expected_writes.size() == 0) begin
+        check(writes_open, $sformatf("unexpected write row %03h lanes %b", got.row, got.lanes));
+      end else begin
+        write_t want;
+        bit data_ok;
+        want = expected_writes.pop_front();
+        data_ok = 1'b1;
+        for (int l = 0; l < 4; l++) begin
+          if (want.lanes[l] && got.data[32*l+:32] != want.data[32*l+:32]) data_ok = 1'b0;
+        end
+        check(got.row == want.row && got.lanes == want.lanes && data_ok, $sformatf(
+              "write row %03h lanes %b data %032h, expected row %03h lanes %b data %032h",
+              got.row,
+              got.lanes,
+              got.data,
+              want.row,
+              want.lanes,
+              want.data
+              ));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // DRAIN SOURCE
+  // ==========================================================================
+  psum_word_t drain_queue                                                                                 [$];
+  int         drain_valid_percent = 100;
+  int         drain_two_percent = 100;
+  int         drain_overrun_percent = 0;  // a spare second word with the final one, which must be dropped
+  int         words_accepted;
+  int         ready_while_idle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain.valid <= 1'b0;
+      drain.word_valid <= 2'b00;
+    end else if (tile.abort) begin
+      // the cluster flushes its drain on abort
+      drain.valid <= 1'b0;
+      drain.word_valid <= 2'b00;
+      drain_queue.delete();
+    end else begin
+      bit keep;
+      keep = drain.valid && !drain.ready;
+      if (drain.valid && drain.ready) begin
+        void'(drain_queue.pop_front());
+        words_accepted++;
+        if (drain.word_valid[1]) begin
+          if (drain_queue.size() > 0) void'(drain_queue.pop_front());
+          words_accepted++;
+        end
+      end
+      if (!keep) begin
+        if (drain_queue.size() > 0 && ($urandom % 100) < drain_valid_percent) begin
+          bit two;
+          two = drain_queue.size() > 1 && ($urandom % 100) < drain_two_percent ||
+              drain_queue.size() == 1 && ($urandom % 100) < drain_overrun_percent;
+          drain.valid <= 1'b1;
+          drain.word_valid <= two ? 2'b11 : 2'b01;
+          drain.data[0] <= drain_queue[0];
+          drain.data[1] <= (drain_queue.size() > 1) ? drain_queue[1] : psum_word_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+        end else begin
+          drain.valid <= 1'b0;
+          drain.word_valid <= 2'b00;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) check(!drain.ready, "drain ready during reset");
+  end
+
+  // ==========================================================================
+  // STIMULUS HELPERS
+  // ==========================================================================
+  task automatic load_params(input bit half);
+    for (int k = 0; k < int'(tc.param_channels); k++) begin
+      bit [11:0] row;
+      bit [63:0] record;
+      row = tc.param_base + 12'(k / 2);
+      if (half && tc.param_streaming) row = row ^ 12'h800;
+      record = {8'($urandom), 2'($urandom), channels[k].shift, channels[k].multiplier, channels[k].bias};
+      mem[row][64*(k%2)+:64] = record;
+    end
+  endtask
+
+  task automatic commit_cfg();
+    bit [31:0] words[8];
+    int        addrs[8];
+    addrs = '{DW_FLAGS, DW_ROUTE + PLANE_PSUM, DW_PPU, DW_PPU + 1, DW_PPU + 2, DW_PPU + 3, DW_PPU + 4, DW_PPU + 5};
+    words[0] = {6'd0, tc.drain_dest, 8'd0, tc.node_mask, 8'd0};
+    words[1] = tc.psum_route;
+    words[2] = {tc.clamp_min, tc.zero_point, tc.enable, 1'b0, tc.out_streaming, tc.out_base};
+    words[3] = tc.count_m1;
+    words[4] = {tc.out_stride[1], tc.out_stride[0]};
+    words[5] = {tc.out_stride[3], tc.out_stride[2]};
+    words[6] = {2'd0, tc.chan_step, tc.chan_base};
+    words[7] = {tc.clamp_max, 1'b0, tc.param_channels, 3'd0, tc.param_streaming, tc.param_base};
+    for (int w = 0; w < 8; w++) begin
+      cfg.valid <= 1'b1;
+      cfg.addr  <= 8'(addrs[w]);
+      cfg.data  <= words[w];
+      @(posedge clk);
+    end
+    cfg.valid <= 1'b0;
+    cfg.commit_compute <= 1'b1;
+    @(posedge clk);
+    cfg.commit_compute <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // TILE RUNNER
+  // ==========================================================================
+  int tiles_run = 0;
+  int aborts_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && tile.abort) aborts_seen++;
+  end
+
+  // psum_mode 0 random, 1 exact ties, 2 large magnitudes
+  task automatic run_tile(input int psum_mode, input int abort_after, input bit expect_fault);
+    psum_word_t words         [$];
+    bit         active;
+    bit         fault_seen;
+    bit         done_seen;
+    int         cycles;
+    int         reads_before;
+    int         limit;
+    int         aborts_before;
+    active = tile_is_active(tc, tile_last, TB_NODE);
+    walk_nest(tc, tile_half, step_addr, step_chan);
+    if (active) begin
+      load_params(tile_half);
+      for (int j = 0; j < step_addr.size(); j++) begin
+        psum_word_t w;
+        for (int i = 0; i < 8; i++) begin
+          channel_t ch;
+          ch = channel_of(tc, channels, (int'(step_chan[j]) + i) % 64);
+          case (psum_mode)
+            1: w[i] = ($urandom % 4 == 0) ? random_psum() : tie_psum(ch);
+            2: w[i] = ($urandom % 2 == 1) ? 32'h7FFF_0000 + $urandom % 65536 : 32'h8000_0000 + $urandom % 65536;
+            default: w[i] = random_psum();
+          endcase
+        end
+        words.push_back(w);
+      end
+      expect_outputs(tc, channels, step_addr, step_chan, words, expected_writes);
+      foreach (words[j]) drain_queue.push_back(words[j]);
+    end
+    writes_open = abort_after >= 0;
+    writes_seen = 0;
+    reads_before = param_reads;
+    ready_while_idle = 0;
+
+    tile.half  <= tile_half;
+    tile.first <= 1'b1;
+    tile.last  <= tile_last;
+    tile.start <= 1'b1;
+    @(posedge clk);
+    tile.start <= 1'b0;
+
+    fault_seen = 1'b0;
+    done_seen = 1'b0;
+    cycles = 0;
+    limit = DONE_TIMEOUT + 40 * step_addr.size();
+    aborts_before = aborts_seen;
+    while (!done_seen && cycles < limit) begin
+      tile.abort <= cycles == abort_after;
+      @(posedge clk);
+      cycles++;
+      if (!active && drain.ready) ready_while_idle++;
+      if (tile.fault) begin
+        fault_seen = 1'b1;
+        check(tile.fault_code == FAULT_ECC, "fault code is not ECC");
+        // the command processor answers a fault with an abort
+        if (abort_after < 0) begin
+          abort_after = cycles + 1 + $urandom % 4;
+          writes_open = 1'b1;
+        end
+      end
+      done_seen = tile.done;
+      check(tile.empty === 1'b1, "tile empty low");
+    end
+    tile.abort <= 1'b0;
+    tiles_run++;
+    check(aborts_seen - aborts_before == int'(abort_after >= 0 && abort_after < cycles),
+          "abort pulse reached the post-processor");
+    check(done_seen, $sformatf("tile %0d done within %0d cycles", tiles_run, limit));
+    check(fault_seen == expect_fault, $sformatf("fault %0d, expected %0d", fault_seen, expect_fault));
+
+    if (!active) begin
+      check(cycles <= 2, $sformatf("empty tile took %0d cycles", cycles));
+      check(param_reads == reads_before && writes_seen == 0, "empty tile touched the global buffer");
+      check(ready_while_idle == 0, "drain ready in an empty tile");
+    end else if (abort_after < 0) begin
+      check(expected_writes.size() == 0, $sformatf("%0d expected writes missing", expected_writes.size()));
+      check(drain_queue.size() == 0, $sformatf("%0d drain words not taken", drain_queue.size()));
+      check(param_reads - reads_before == (int'(tc.param_channels) + 1) / 2, "parameter row count");
+    end
+
+    // nothing may move once the tile is done
+    repeat (4) begin
+      @(posedge clk);
+      check(!out_port.req && !param_port.req, "global-buffer request after tile done");
+    end
+    drain_queue.delete();
+    expected_writes.delete();
+    writes_open = 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // SCENARIOS
+  // ==========================================================================
+  task automatic randomize_channels();
+    for (int k = 0; k < 64; k++) channels[k] = random_channel();
+  endtask
+
+  task automatic scenario_dense(input int tiles);
+    repeat (tiles) begin
+      tc = random_cfg(TB_NODE);
+      randomize_channels();
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(0, -1, 1'b0);
+    end
+  endtask
+
+  task automatic scenario_ties();
+    repeat (6) begin
+      tc = random_cfg(TB_NODE);
+      tc.clamp_min = 8'h80;
+      tc.clamp_max = 8'h7F;
+      tc.zero_point = 8'($signed($urandom % 16) - 8);
+      for (int k = 0; k < 64; k++) begin
+        int s;
+        s = (k % 4 == 0) ? 1 : (k % 4 == 1) ? 2 : 1 + $urandom % 40;
+        channels[k].shift = 6'(s);
+        channels[k].multiplier = 16'(1 << ((s - 1 > 15) ? 15 : s - 1));
+        channels[k].bias = 32'd0;
+      end
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(1, -1, 1'b0);
+    end
+  endtask
+
+  task automatic scenario_extremes();
+    // shift 0 and 63, saturation at both ends, bias wrap, ReLU
+    repeat (6) begin
+      tc = random_cfg(TB_NODE);
+      for (int k = 0; k < 64; k++) begin
+        channels[k] = random_channel();
+        case (k % 4)
+          0: channels[k].shift = 6'd0;
+          1: channels[k].shift = 6'd63;
+          2: channels[k].bias = 32'h7FFF_FFF0 + 32'($urandom % 64);
+          default: channels[k].multiplier = 16'hFFFF;
+        endcase
+      end
+      tc.zero_point = 8'($urandom);
+      tc.clamp_min  = tc.zero_point;  // ReLU
+      tc.clamp_max  = ($signed(tc.zero_point) > 100) ? tc.zero_point : 8'd100;
+      if ($urandom % 2 == 1) begin
+        tc.clamp_min = 8'h80;
+        tc.clamp_max = 8'h7F;
+      end
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(2, -1, 1'b0);
+      commit_cfg();
+      run_tile(0, -1, 1'b0);
+    end
+  endtask
+
+  task automatic scenario_layouts();
+    // merging, both halves, reverse pairs, stride 2, stride 0, channel wrap
+    for (int kind = 0; kind < 8; kind++) begin
+      tc = random_cfg(TB_NODE);
+      randomize_channels();
+      tc.count_m1 = {8'(1 + $urandom % 6), 8'd0, 8'($urandom % 4), 8'($urandom % 3)};  // level 3 first
+      tc.out_base[0] = kind[0];
+      case (kind / 2)
+        0: tc.out_stride = {16'd1, 16'd0, 16'd32, 16'd8};
+        1: tc.out_stride = {16'hFFFF, 16'd0, 16'd7, 16'hFFF0};
+        2: tc.out_stride = {16'd2, 16'd0, 16'd0, 16'd1};
+        default: tc.out_stride = {16'd0, 16'd0, 16'd1, 16'd3};
+      endcase
+      tc.chan_base = 6'd60 + 6'($urandom % 4);
+      tc.chan_step = {6'd8, 6'd0, 6'h38, 6'd8};
+      if (kind == 7) tc.param_channels = 7'(1 + $urandom % 63);
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(0, -1, 1'b0);
+    end
+  endtask
+
+  task automatic scenario_empty_tiles();
+    for (int kind = 0; kind < 6; kind++) begin
+      tc = random_cfg(TB_NODE);
+      randomize_channels();
+      tile_last = 1'b1;
+      tile_half = 1'($urandom);
+      case (kind)
+        0: tc.enable = 1'b0;
+        1: tc.node_mask[TB_NODE] = 1'b0;
+        2: tc.drain_dest = 2'd2;
+        3: tile_last = 1'b0;
+        4: tc.psum_route = 32'h8 | 32'(TB_NODE) | (32'hF << 20);
+        default: tc.psum_route = {4'h0, 4'h9, 4'h0, 4'hA, 4'h0, 4'h0, 4'h0, 4'hD};
+      endcase
+      commit_cfg();
+      // a stray word offered in an empty tile is never taken
+      if (kind != 5) drain_queue.push_back(psum_word_t'(0));
+      run_tile(0, -1, 1'b0);
+      if (kind != 5) begin
+        bit done_seen;
+        // an abort of an idle post-processor still answers with done
+        tile.abort <= 1'b1;
+        @(posedge clk);
+        tile.abort <= 1'b0;
+        done_seen = 1'b0;
+        repeat (4) begin
+          @(posedge clk);
+          done_seen |= tile.done;
+        end
+        check(done_seen, "done after an abort while idle");
+      end
+    end
+  endtask
+
+  task automatic scenario_abort();
+    repeat (12) begin
+      tc = random_cfg(TB_NODE);
+      tc.count_m1 = {8'd3, 8'd3, 8'd1, 8'd3};
+      randomize_channels();
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(0, ($urandom % 2 == 1) ? $urandom % 60 : 60 + $urandom % 400, 1'b0);
+      // the next tile runs cleanly
+      tc.count_m1 = {8'd0, 8'd1, 8'd2, 8'd3};
+      commit_cfg();
+      run_tile(0, -1, 1'b0);
+    end
+  endtask
+
+  task automatic scenario_ecc();
+    repeat (3) begin
+      bit [11:0] row;
+      tc = random_cfg(TB_NODE);
+      randomize_channels();
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      row = tc.param_base + 12'($urandom % 32);
+      if (tile_half && tc.param_streaming) row = row ^ 12'h800;
+      error_row[row] = 1'b1;
+      commit_cfg();
+      run_tile(0, -1, 1'b1);
+      error_row[row] = 1'b0;
+      commit_cfg();
+      run_tile(0, -1, 1'b0);
+    end
+  endtask
+
+  task automatic scenario_throughput();
+    int start_count;
+    int cycles;
+    tc = random_cfg(TB_NODE);
+    randomize_channels();
+    tc.count_m1 = {8'd15, 8'd15, 8'd3, 8'd0};  // level 3 first
+    tc.out_base[0] = 1'b0;
+    tc.out_stride = {16'd1, 16'd16, 16'd256, 16'd0};
+    tile_half = 1'b0;
+    tile_last = 1'b1;
+    commit_cfg();
+    param_grant_percent = 100;
+    out_grant_percent = 100;
+    drain_valid_percent = 100;
+    drain_two_percent = 100;
+    start_count = words_accepted;
+    fork
+      run_tile(0, -1, 1'b0);
+      begin
+        cycles = 0;
+        while (words_accepted == start_count && cycles < DONE_TIMEOUT) begin
+          @(posedge clk);
+          cycles++;
+        end
+        cycles = 0;
+        while (words_accepted - start_count < 1024 && cycles < DONE_TIMEOUT) begin
+          @(posedge clk);
+          cycles++;
+        end
+      end
+    join
+    $display("throughput: 1024 words in %0d cycles", cycles);
+    check(cycles * 19 <= 1024 * 10 + 40, $sformatf("sustained drain rate below 1.9 words per cycle (%0d cycles)", cycles
+          ));
+  endtask
+
+  task automatic scenario_long(input int tiles);
+    // deep nests with full queues behind a slow output port
+    repeat (tiles) begin
+      tc = random_cfg(TB_NODE);
+      randomize_channels();
+      for (int l = 0; l < 4; l++) tc.count_m1[l] = 8'($urandom % 8);
+      tc.count_m1[3] = 8'($urandom % 24);
+      tc.out_stride[3] = 16'($urandom % 3);
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile($urandom % 3, -1, 1'b0);
+    end
+  endtask
+
+  task automatic scenario_reset();
+    int cut;
+    tc = random_cfg(TB_NODE);
+    tc.count_m1 = {8'd3, 8'd3, 8'd3, 8'd3};
+    randomize_channels();
+    tile_half = 1'b0;
+    tile_last = 1'b1;
+    commit_cfg();
+    walk_nest(tc, tile_half, step_addr, step_chan);
+    load_params(tile_half);
+    for (int j = 0; j < step_addr.size(); j++) begin
+      drain_queue.push_back(psum_word_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+                            }));
+    end
+    writes_open = 1'b1;
+    tile.start <= 1'b1;
+    @(posedge clk);
+    tile.start <= 1'b0;
+    cut = 20 + $urandom % 80;
+    repeat (cut) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    drain_queue.delete();
+    repeat (3) begin
+      @(posedge clk);
+      check(!param_port.req && !out_port.req && !tile.done && !drain.ready, "quiet in reset");
+    end
+    rst_n <= 1'b1;
+    writes_open = 1'b0;
+    // configuration written in the first cycle after reset
+    tc = random_cfg(TB_NODE);
+    randomize_channels();
+    tile_half = 1'($urandom);
+    commit_cfg();
+    run_tile(0, -1, 1'b0);
+  endtask
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+  // a hang still ends with a result line
+  initial begin
+    #(20_000_000);
+    check(1'b0, "simulation time limit");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    cfg.valid = 1'b0;
+    cfg.addr = '0;
+    cfg.data = '0;
+    cfg.commit_load = 1'b0;
+    cfg.commit_compute = 1'b0;
+    cfg.commit_store = 1'b0;
+    tile.start = 1'b0;
+    tile.abort = 1'b0;
+    tile.half = 1'b0;
+    tile.first = 1'b0;
+    tile.last = 1'b0;
+    tile.watchdog_limit = '0;
+    for (int r = 0; r < MEM_ROWS; r++) begin
+      mem[r] = {$urandom, $urandom, $urandom, $urandom};
+      error_row[r] = 1'b0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    scenario_dense(40);
+    scenario_ties();
+    scenario_extremes();
+    scenario_layouts();
+    scenario_empty_tiles();
+    scenario_throughput();
+    scenario_long(4);
+
+    // back-pressure and sparse drain from here on
+    param_grant_percent = 40;
+    out_grant_percent   = 35;
+    drain_valid_percent = 60;
+    drain_two_percent   = 50;
+    scenario_dense(40);
+    scenario_ties();
+    scenario_extremes();
+    scenario_layouts();
+    scenario_abort();
+    scenario_ecc();
+    scenario_reset();
+    out_grant_percent   = 10;
+    drain_valid_percent = 100;
+    drain_two_percent   = 100;
+    scenario_long(4);
+    scenario_abort();
+    out_grant_percent = 90;
+    drain_two_percent = 90;
+    drain_overrun_percent = 50;
+    scenario_dense(40);
+    scenario_layouts();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,69 @@
+// Eight post-processor lanes of one drain word and the word's output record.
+module cn_ppu_word
+  import cn_pkg::*;
+  import cn_ppu_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            flush,
+    input  logic                            in_valid,
+    input  logic          [LANES-1:0][31:0] psum,
+    input  cn_ppu_param_t [LANES-1:0]       param,
+    input  cn_ppu_meta_t                    in_meta,
+    input  logic signed   [      7:0]       zero_point,
+    input  logic signed   [      7:0]       clamp_min,
+    input  logic signed   [      7:0]       clamp_max,
+    output logic                            out_valid,
+    output cn_ppu_entry_t                   out_entry
+);
+
+  // ==========================================================================
+  // LANES
+  // ==========================================================================
+  // Each lane keeps its own valid chain for its register enables. The record
+  // valid below is the one that is flushed, and the checker compares the two.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] lane_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0][7:0] lane_result;
+
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    cn_ppu_lane u_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (in_valid),
+        .psum      (psum[i]),
+        .param     (param[i]),
+        .zero_point(zero_point),
+        .clamp_min (clamp_min),
+        .clamp_max (clamp_max),
+        .out_valid (lane_valid[i]),
+        .result    (lane_result[i])
+    );
+  end
+
+  // ==========================================================================
+  // OUTPUT RECORD
+  // ==========================================================================
+  cn_ppu_meta_t [LANE_LATENCY-1:0] meta_pipe;
+  logic         [LANE_LATENCY-1:0] meta_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) meta_valid <= '0;
+    else meta_valid <= {meta_valid[LANE_LATENCY-2:0], in_valid};
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) meta_pipe[0] <= in_meta;
+    for (int s = 1; s < LANE_LATENCY; s++) begin
+      if (meta_valid[s-1]) meta_pipe[s] <= meta_pipe[s-1];
+    end
+  end
+
+  always_comb begin
+    out_valid = meta_valid[LANE_LATENCY-1];
+    out_entry.meta = meta_pipe[LANE_LATENCY-1];
+    out_entry.data = lane_result;
+  end
+
+endmodule
