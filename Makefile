@@ -20,7 +20,7 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint elab test unit cases model-check onnx-check clean FORCE
+.PHONY: all lint elab test unit cases model-check onnx-check top clean FORCE
 
 all: lint test elab
 
@@ -70,6 +70,22 @@ model-check: cases
 onnx-check: cases
 	$(PYTHON) dv/model/check_onnx.py --cases $(BUILD)/cases > $(BUILD)/onnx_check.log 2>&1 || true
 	@scripts/check_result.sh $(BUILD)/onnx_check.log
+
+# INSTANCE TESTS
+# script-only cases live in dv/tests/cases/NAME/, layer cases are generated from dv/tests/cases/NAME.json
+TB := $(BUILD)/tb/Vtb
+TOP_CASES = $(sort $(wildcard dv/tests/cases/*/)) \
+	$(addprefix $(BUILD)/cases/,$(basename $(notdir $(wildcard dv/tests/cases/*.json))))
+
+$(TB): FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR) --binary $(VFLAGS) --Mdir $(@D)/obj -o ../Vtb --top tb_top -f dv/tb/files.f \
+		> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+top: cases $(TB)
+	scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
+
+test: unit model-check onnx-check top
 
 .PRECIOUS: $(BUILD)/unit/%/Vtb
 

@@ -318,7 +318,8 @@ commits, so a layer always runs under one setting. Both copies can be read.
      - WO
      - 0
      - [1:0] destination instance, [7:4] semaphore index. Sends one
-       increment on the semaphore port
+       increment on the semaphore port, or, when the destination is this
+       instance, increments the local semaphore without using the port
    * - 0x244
      - SEM_CLEAR
      - WO

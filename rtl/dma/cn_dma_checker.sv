@@ -108,7 +108,7 @@ module cn_dma_checker
   assert property (@(posedge clk) disable iff (!rst_n) r_valid && r_ready |-> id_busy[r_id])
   else $error("R beat for an ID with no read in flight");
   assert property (@(posedge clk) disable iff (!rst_n) fetch_req_valid && fetch_req_ready |=> ar_valid &&
-      ar_id == (fetch_req_id ? AXI_FETCH_ID1 : AXI_FETCH_ID0))
+      ar_id == ($past(fetch_req_id) ? AXI_FETCH_ID1 : AXI_FETCH_ID0))
   else $error("command fetch did not take the AR channel");
 
   // ARIDs 62 and 63 carry command fetches and nothing else
