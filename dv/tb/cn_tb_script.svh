@@ -612,6 +612,16 @@ class cn_tb_script;
         else marks[words[1]] = cycle;
       end
 
+      // a register value kept as a mark, for windows counted by the design
+      "mark_reg": begin
+        if (words.size() < 3) syntax_ok = 1'b0;
+        if (syntax_ok) begin
+          host.read(reg_arg(2), data, resp);
+          check(resp == RESP_OKAY, $sformatf("%s: read %s RRESP %0d", where, words[2], resp));
+          marks[words[1]] = longint'(data);
+        end
+      end
+
       "report_util": begin
         longint unsigned start;
         longint unsigned stop;
