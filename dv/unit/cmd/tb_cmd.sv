@@ -883,6 +883,33 @@ module tb_cmd;
     csr.tile_limit = 32'd0;
   endtask
 
+  // A per-tile stream with one copy must not be reloaded while the tile before uses it.
+  task automatic test_plain_stream();
+    desc_t d;
+    logic [31:0] counts;
+    int loads[$];
+    start_test("per-tile stream without halves");
+    tile_min = 20;
+    tile_max = 60;
+    load_latency = 5;
+    store_latency = 10;
+    counts = 32'h0000_0005;  // six tiles, no reduction
+    d = base_desc(8'b0000_0011, 4'b0000, counts);
+    d[DW_LOAD_P]   = stream_word0(1'b1, 1'b0, 1'b0);
+    d[DW_LOAD_P+3] = 32'h0001_0008;
+    d[DW_LOAD_P+4] = 32'h0000_0001;
+    run_layer(2, d, DESC_AREA + 40'h2800, 1'b0, 20000);
+    check(fault_log.size() == 0, "layer with a plain stream completes");
+    check_ordering(2, 6, counts, 4'b0000, 1'b1);
+    foreach (load_log[i]) if (!load_log[i].prologue) loads.push_back(i);
+    foreach (loads[k]) begin
+      if (k >= 1) begin
+        check(tile_log[k-1].ended > 0 && load_log[loads[k]].accepted > tile_log[k-1].ended, $sformatf(
+              "plain load %0d after tile %0d ended", k, k - 1));
+      end
+    end
+  endtask
+
   task automatic test_load_error();
     desc_t d;
     start_test("load error mid-layer");
@@ -1181,6 +1208,7 @@ module tb_cmd;
     test_route_conflict();
     test_fetch_error();
     test_three_pointer();
+    test_plain_stream();
     test_load_error();
     test_watchdog();
     test_router_selects();
