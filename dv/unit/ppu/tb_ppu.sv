@@ -143,6 +143,7 @@ module tb_ppu;
   int         drain_overrun_percent = 0;  // a spare second word with the final one, which must be dropped
   int         words_accepted;
   int         ready_while_idle;
+  int         ready_after_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -280,11 +281,13 @@ module tb_ppu;
     cycles = 0;
     limit = DONE_TIMEOUT + 40 * step_addr.size();
     aborts_before = aborts_seen;
+    ready_after_last = 0;
     while (!done_seen && cycles < limit) begin
       tile.abort <= cycles == abort_after;
       @(posedge clk);
       cycles++;
       if (!active && drain.ready) ready_while_idle++;
+      if (active && abort_after < 0 && drain_queue.size() == 0 && drain.ready) ready_after_last++;
       if (tile.fault) begin
         fault_seen = 1'b1;
         check(tile.fault_code == FAULT_ECC, "fault code is not ECC");
@@ -311,6 +314,7 @@ module tb_ppu;
     end else if (abort_after < 0) begin
       check(expected_writes.size() == 0, $sformatf("%0d expected writes missing", expected_writes.size()));
       check(drain_queue.size() == 0, $sformatf("%0d drain words not taken", drain_queue.size()));
+      check(ready_after_last == 0, $sformatf("drain ready in %0d cycles after the last step", ready_after_last));
       check(param_reads - reads_before == (int'(tc.param_channels) + 1) / 2, "parameter row count");
     end
 
