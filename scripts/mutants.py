@@ -165,14 +165,44 @@ def run(args):
     if os.path.exists("dv/mutants/waivers.csv"):
         with open("dv/mutants/waivers.csv") as handle:
             waived = {row["id"] for row in csv.DictReader(handle)}
+    equivalent = set()
+    if os.path.exists("dv/mutants/equivalent.csv"):
+        with open("dv/mutants/equivalent.csv") as handle:
+            equivalent = {row["id"] for row in csv.DictReader(handle) if row["result"] == "PASS"}
     failures = 0
     for row in rows:
         outcome = run_one(row, args.build)
-        accepted = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+        accepted = outcome == "killed" or (outcome == "survived" and row["id"] in waived | equivalent)
         failures += 0 if accepted else 1
         print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome:<9} {row['file']}:{row['line']}")
     print(f"{len(rows) - failures} passed, {failures} failed")
     return 1 if failures else 0
+
+
+def prove(args):
+    row = next(r for r in read_table() if r["id"] == args.id)
+    work = os.path.abspath(os.path.join(args.build, "mutants", f"eqy{row['id']}"))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    with open(row["file"]) as handle:
+        lines = handle.readlines()
+    top = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
+    index = int(row["line"]) - 1
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    gold, gate = os.path.join(work, "gold.sv"), os.path.join(work, "gate.sv")
+    shutil.copy(row["file"], gold)
+    lines[index] = indent + row["new"] + "\n"
+    with open(gate, "w") as handle:
+        handle.writelines(lines)
+    packages = " ".join(os.path.abspath(p) for p in ["rtl/common/cn_pkg.sv", "rtl/dma/cn_dma_pkg.sv",
+                                                     "rtl/ppu/cn_ppu_pkg.sv"])
+    with open(os.path.join(work, "mutant.eqy"), "w") as handle:
+        for name, source in (("gold", gold), ("gate", gate)):
+            handle.write(f"[{name}]\nread_slang {packages} {source} --top {top}\nprep -top {top}\n\n")
+        handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True, text=True)
+    print(result.stdout.splitlines()[-1] if result.stdout else result.stderr)
+    return result.returncode
 
 
 def main():
@@ -184,8 +214,11 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build")
     run_parser.add_argument("units", nargs="+")
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("--build", default="build")
+    prove_parser.add_argument("id")
     args = parser.parse_args()
-    sys.exit(draw(args) if args.command == "draw" else run(args))
+    sys.exit({"draw": draw, "run": run, "prove": prove}[args.command](args))
 
 
 if __name__ == "__main__":

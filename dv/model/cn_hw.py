@@ -585,7 +585,8 @@ class LayerRun:
         while pending:
             ready = [n for n in pending if psum_table[n] is None or psum_table[n] in network]
             if not ready:
-                raise ModelError("psum chain has a cycle")
+                # every cluster of the cycle waits for its psum-in word, so none drains
+                raise LayerFault(FAULT_WATCHDOG)
             for node in ready:
                 pending.remove(node)
                 words = drained[node]

@@ -1026,6 +1026,16 @@ module tb_noc_mesh
     run_tile(1'b0, 1'b1, 1'b1, 1'b1);
     check(!inject_error, "error injection never reached a read");
 
+    // UNCORRECTABLE PSUM READ
+    random_config(40, 1'b1);
+    desc[DW_PSUM_RD][15] = 1'b1;
+    load_config();
+    error_node   = $urandom_range(NODES - 1);
+    error_port   = GLB_REQ_PSUM_RD;
+    inject_error = 1'b1;
+    run_tile(1'b0, 1'b0, 1'b1, 1'b1);
+    check(!inject_error, "psum error injection never reached a read");
+
     finished = 1'b1;
   end
 
