@@ -80,13 +80,21 @@ def pack_params(bias, multiplier, shift, channels):
 def pack_fc_weights(w, tiles, nodes, pes):
     """(N, K) int8 to entry pairs (k, k+1) of eight-output blocks, 16 bytes each.
 
-    Within a tile the pairs run in (k pair, PE, node) order with the node
-    innermost. Consecutive 16-byte rows then land in different nodes, which
-    lets the DMA write two GLB rows per cycle.
+    Within a tile the pairs run in (k pair, PE pair, node, PE) order, so a
+    32-byte beat fills two rows of one node and the next beat goes to another
+    node. The DMA walks one run per cycle and writes one row per bank per
+    cycle, and only runs of a whole beat into alternating banks keep it at a
+    beat per cycle.
     """
     n, k = w.shape
-    blocks = w.reshape(tiles, nodes, pes, 8, k // 2, 2)
-    return np.ascontiguousarray(blocks.transpose(0, 4, 2, 1, 5, 3)).tobytes()
+    blocks = w.reshape(tiles, nodes, pes // 2, 2, 8, k // 2, 2)
+    return np.ascontiguousarray(blocks.transpose(0, 5, 2, 1, 3, 6, 4)).tobytes()
+
+
+def pack_fc_params(records, tiles, nodes):
+    """Parameter records of a tile in 32-byte pieces, (piece, node) order, as the weights."""
+    pieces = np.frombuffer(records, dtype=np.uint8).reshape(tiles, nodes, -1, 32)
+    return np.ascontiguousarray(pieces.transpose(0, 2, 1, 3)).tobytes()
 
 
 # MAPPING RESULT
@@ -273,7 +281,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     p_base = glb.take("params", 4, False)
     i_base = glb.take("iacts", rows_in * row_rows, True)
     packed_output = m_total % 8 == 0
-    out_units_per_pixel = 1 if packed_output else 2
+    # One pixel per GLB row, so that a store run can start at every pixel of every node.
+    out_units_per_pixel = 2
     o_base = glb.take("output", (rows_per_tile * q_out * out_units_per_pixel + 1) // 2, True)
     words = strip * rows_per_tile * strips
     if split > 1:
@@ -281,6 +290,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
+    # Plane 1 reads its own copy of the input in node 1, because two sources on one bank each get half its rate.
+    iact1_source = 1 if nodes > 1 else 0
     node_mask = (1 << nodes) - 1
     d.node_mask = node_mask
     d.tile_counts = [split, tiles, 1, 1]
@@ -289,7 +300,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         d.routes[cn_desc.PLANE_WEIGHT0][n] = n
         d.routes[cn_desc.PLANE_IACT0][n] = 0
         if rows_per_tile == 2:
-            d.routes[cn_desc.PLANE_IACT1][n] = 0
+            d.routes[cn_desc.PLANE_IACT1][n] = iact1_source
 
     # LOAD STREAMS
     wl = d.loads[0]
@@ -311,6 +322,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     il.origin2, il.extent2 = -top, h
     il.coord2 = [0, rows_per_tile * stride, 0, 0]
     il.tile_stride = [ct, rows_per_tile * stride * w * c, 0, 0]
+    if rows_per_tile == 2 and iact1_source:
+        il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
 
     pl = d.loads[2]
     pl.enable, pl.static, pl.elem_bytes = True, True, 8
@@ -323,9 +336,11 @@ def map_conv(name, shape, mapping, tensors, dram):
     st.glb_base = o_base
     st.dram_base = y_addr
     if packed_output:
+        # Walk the nodes of one pixel innermost, so the eight-byte elements fill whole DRAM beats and bursts.
+        # Node-major order puts every element in its own burst, and B latency then bounds the store.
         st.elem_bytes = 8
-        st.count1, st.stride1 = rows_per_tile * q_out, m_total
-        st.count3, st.stride3, st.glb_stride3 = nodes, 8, NODE_ROW_STEP
+        st.count2, st.stride2, st.glb_stride2 = nodes, 8, NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = rows_per_tile * q_out, m_total, 1
     else:
         st.elem_bytes = m_total
         st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
@@ -420,7 +435,8 @@ def map_fc(name, shape, mapping, tensors, dram):
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch * k_in)
     w_bytes = pack_fc_weights(tensors["w"], tiles, nodes, pes)
     w_addr = dram.take(len(w_bytes))
-    p_bytes = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], n_out)
+    p_bytes = pack_fc_params(pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], n_out),
+                             tiles, nodes)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch * n_out)
     mp = Mapping(name, Descriptor())
@@ -452,9 +468,9 @@ def map_fc(name, shape, mapping, tensors, dram):
     wl = d.loads[0]
     wl.enable, wl.streaming, wl.elem_bytes = True, True, 8
     wl.dram_base, wl.glb_base = w_addr, w_base
-    wl.count1, wl.stride1 = 2, 8
-    wl.count2, wl.stride2, wl.glb_stride2 = nodes, 16, NODE_ROW_STEP
-    wl.count3, wl.stride3, wl.glb_stride3 = pes * block_rows, nodes * 16, 1
+    wl.count1, wl.stride1 = 4, 8
+    wl.count2, wl.stride2, wl.glb_stride2 = nodes, 32, NODE_ROW_STEP
+    wl.count3, wl.stride3, wl.glb_stride3 = pes // 2 * block_rows, nodes * 32, 2
     wl.tile_stride = [per_tile * k_in, 0, 0, 0]
 
     il = d.loads[1]
@@ -470,8 +486,9 @@ def map_fc(name, shape, mapping, tensors, dram):
     pl = d.loads[2]
     pl.enable, pl.streaming, pl.elem_bytes = True, True, 8
     pl.dram_base, pl.glb_base = p_addr, p_base
-    pl.count1, pl.stride1 = pes * 8, 8
-    pl.count3, pl.stride3, pl.glb_stride3 = nodes, pes * 64, NODE_ROW_STEP
+    pl.count1, pl.stride1 = 4, 8
+    pl.count2, pl.stride2, pl.glb_stride2 = nodes, 32, NODE_ROW_STEP
+    pl.count3, pl.stride3, pl.glb_stride3 = pes * 2, nodes * 32, 2
     pl.tile_stride = [per_tile * 8, 0, 0, 0]
 
     st = d.store
