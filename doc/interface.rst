@@ -846,7 +846,8 @@ a descriptor can walk is legal.
   R x S x C entries in (r, s, c) order with c innermost, and entry (r, s, c)
   holds ``W[8m+i][c][r][s]`` in byte i.
 * Fully connected weights are entries of eight output channels for one
-  input, placed so that consecutive rows go to consecutive nodes.
+  input. Consecutive 32-byte pieces go to consecutive nodes, so that the
+  DMA writes two rows per cycle to two different banks.
 * INT4 weights are packed two per byte, low nibble first. A row with an odd
   count leaves the last high nibble zero.
 

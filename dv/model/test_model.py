@@ -115,7 +115,7 @@ class Host:
             npu.run()
             mismatches = compare_dram(self.dram, self.expected)
             self.check(not mismatches, f"{len(mismatches)} DRAM bytes differ, first {mismatches[:3]}")
-        elif op in ("wait", "latency", "backpressure", "mark", "mark_reg", "report_util", "report_bound"):
+        elif op in ("wait", "wait_reg", "latency", "backpressure", "mark", "mark_reg", "report_util", "report_bound"):
             pass
         else:
             self.check(False, f"unknown command {op}")
