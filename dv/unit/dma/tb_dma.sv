@@ -284,6 +284,15 @@ module tb_dma;
         cfg.data  = w[k];
       end
     end
+    // the rest of the bus carries other units' words, which the DMA must ignore
+    for (int a = 0; a < CFG_WORDS; a++) begin
+      if (a < DW_LOAD_W || a >= DW_STORE + STREAM_WORDS) begin
+        @(negedge clk);
+        cfg.valid = 1'b1;
+        cfg.addr  = CFG_ADDR_W'(a);
+        cfg.data  = $urandom();
+      end
+    end
     @(negedge clk);
     cfg.valid = 1'b0;
     cfg.commit_load = do_load;
