@@ -20,7 +20,7 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint elab test unit cases model-check onnx-check top clean FORCE
+.PHONY: all lint elab test unit cases model-check onnx-check top mutants clean FORCE
 
 all: lint test elab
 
@@ -86,6 +86,14 @@ top: cases $(TB)
 	scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
 
 test: unit model-check onnx-check top
+
+# MUTANTS
+# every unit whose own testbench passes has its rows of dv/mutants/table.csv run
+MUTANT_UNITS := csr cmd dma glb noc cluster mac ppu
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs 4 $(MUTANT_UNITS) | tee $(BUILD)/mutants.log
+	@scripts/check_result.sh $(BUILD)/mutants.log
 
 .PRECIOUS: $(BUILD)/unit/%/Vtb
 

@@ -7,6 +7,7 @@ run:  applies each row of the given units to a copy of the tree and runs the
 row's test there; a failing test is a kill, a build error or time-out is not.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import random
@@ -170,8 +171,9 @@ def run(args):
         with open("dv/mutants/equivalent.csv") as handle:
             equivalent = {row["id"] for row in csv.DictReader(handle) if row["result"] == "PASS"}
     failures = 0
-    for row in rows:
-        outcome = run_one(row, args.build)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args.build), rows))
+    for row, outcome in zip(rows, outcomes):
         accepted = outcome == "killed" or (outcome == "survived" and row["id"] in waived | equivalent)
         failures += 0 if accepted else 1
         print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome:<9} {row['file']}:{row['line']}")
@@ -213,6 +215,7 @@ def main():
     draw_parser.add_argument("units", nargs="+", help="UNIT:COUNT")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build")
+    run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("units", nargs="+")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("--build", default="build")
