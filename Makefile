@@ -20,7 +20,7 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint elab test unit cases model-check onnx-check top mutants clean FORCE
+.PHONY: all lint elab test unit cases model-check onnx-check top mutants formal formal-sim clean FORCE
 
 all: lint test elab
 
@@ -86,6 +86,25 @@ top: cases $(TB)
 	scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
 
 test: unit model-check onnx-check top
+
+# FORMAL
+# bounded proofs of exactly-once in-order delivery at 2 x 2, and the same properties as SVA in simulation
+FORMAL_PROOFS := cn_wnoc cn_inoc cn_pnoc
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+
+formal-cn_%: FORCE
+	@mkdir -p $(BUILD)/formal
+	sby -f dv/formal/cn_$*.sby -d $(BUILD)/formal/cn_$* > $(BUILD)/formal/cn_$*.log 2>&1; tail -1 $(BUILD)/formal/cn_$*.log
+	@grep -q 'DONE (PASS' $(BUILD)/formal/cn_$*.log
+
+formal-sim: FORCE
+	@mkdir -p $(BUILD)/formal/sim
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -O2 -j $(JOBS) --Mdir $(BUILD)/formal/sim/obj -o ../Vtb \
+		--top tb_noc_props -f dv/formal/tb_files.f > $(BUILD)/formal/sim/build.log 2>&1 || \
+		(tail -40 $(BUILD)/formal/sim/build.log; exit 1)
+	cd $(BUILD)/formal/sim && ./Vtb +layers=400 +cycles=300 +seed=$(SEED) > run.log 2>&1; tail -1 run.log
+	@scripts/check_result.sh $(BUILD)/formal/sim/run.log
 
 # MUTANTS
 # every unit whose own testbench passes has its rows of dv/mutants/table.csv run

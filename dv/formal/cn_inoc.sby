@@ -1,0 +1,30 @@
+[options]
+mode bmc
+depth 28
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -G NETWORK=1 --top cn_noc_formal cn_pkg.sv cn_cfg_if.sv cn_tile_if.sv cn_glb_port_if.sv cn_noc_port_if.sv cn_fifo.sv cn_loop_nest.sv cn_noc_router.sv cn_noc_credit.sv cn_noc_table.sv cn_noc_tile_ctrl.sv cn_noc_source.sv cn_noc_pair.sv cn_wnoc.sv cn_inoc.sv cn_noc_credit_props.sv cn_noc_formal_route.sv cn_noc_formal.sv
+prep -top cn_noc_formal
+
+[files]
+rtl/common/cn_pkg.sv
+rtl/common/cn_cfg_if.sv
+rtl/common/cn_tile_if.sv
+rtl/common/cn_glb_port_if.sv
+rtl/common/cn_noc_port_if.sv
+rtl/common/cn_fifo.sv
+rtl/common/cn_loop_nest.sv
+rtl/noc/cn_noc_router.sv
+rtl/noc/cn_noc_credit.sv
+rtl/noc/cn_noc_table.sv
+rtl/noc/cn_noc_tile_ctrl.sv
+rtl/noc/cn_noc_source.sv
+rtl/noc/cn_noc_pair.sv
+rtl/noc/cn_wnoc.sv
+rtl/noc/cn_inoc.sv
+dv/formal/cn_noc_credit_props.sv
+dv/formal/cn_noc_formal_route.sv
+dv/formal/cn_noc_formal.sv
