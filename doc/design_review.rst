@@ -33,8 +33,9 @@ exist yet, the row says so.
      - serious
      - Configuration commits in three groups (load, compute, store) and the
        DMA has separate load and store engines.
-     - The three commit groups are built and exercised by every layer test.
-       The preemption-latency test does not exist yet.
+     - The three commit groups are built; ``unit-cmd`` checks them on every
+       layer (``three-pointer tile loop``). The preemption-latency test does
+       not exist yet.
    * - R3
      - Held reorder-buffer data of a new layer drains into a region that
        overlaps an output half still being stored, and the old layer's
@@ -58,17 +59,18 @@ exist yet, the row says so.
      - Reorder-buffer slots carry their context, errors and discards apply
        to that context only, and a tile that waits for inputs past the
        watchdog faults.
-     - DMA unit test (error on one context with another in flight,
-       discard). The top-level test with 64 reads in flight is not built
-       yet.
+     - ``unit-dma`` (an error on one context with another in flight, and a
+       discard). Instance case ``slverr_weight_load``. The instance test with
+       64 reads in flight during a preemption is not built yet.
    * - R6
      - After a reset in mid-traffic, stale beats and responses of the
        interconnect corrupt new transactions.
      - serious
      - ``rst_n`` is ARESETn of both AXI links and the semaphore link.
        CTRL.HALT and STATUS.IDLE give software a clean stop.
-     - Top-level reset test: reset in mid-traffic, a register access in
-       the first cycle after reset, then a full layer.
+     - Instance cases ``reset_traffic`` (reset in mid-traffic, a register
+       access in the first cycle after reset) and ``reset_mid_layer`` (reset
+       during a layer, then a full layer).
    * - R7
      - With bank above row in the GLB address, a DMA run sits in one bank
        and fills at 16 B per cycle, capping a batch-1 fully connected layer
@@ -76,8 +78,10 @@ exist yet, the row says so.
      - serious
      - DMA GLB strides can step the node and bank fields, streaming halves
        sit in different banks and the fabric writes two rows per cycle.
-     - GLB unit test (two rows per cycle). Fully connected bound test:
-       see the README results.
+     - ``unit-glb`` measures two rows per cycle. The DMA walks one run per
+       cycle, so the fully connected mapping uses 32-byte runs that change
+       node every run. ``perf_fc_bandwidth`` reaches 80.3% of the bound, a
+       known issue.
    * - R8
      - Full-size register files make a two-cluster layout about a million
        cells.
@@ -95,52 +99,61 @@ exist yet, the row says so.
      - 16 writes awaiting B cover only 10 B per cycle at 400 cycles.
      - minor
      - Up to 64 write bursts await B.
-     - DMA unit test (store rate with 100 to 400 cycles of latency).
+     - ``unit-dma`` (W at 0.999 beats per cycle with 100 to 400 cycles of
+       latency).
    * - R11
      - GLB psum accumulation needs four row accesses per word.
      - minor
      - Specified at half a word per cycle.
-     - Mapper budget check.
+     - Mapper budget check (``make cases``).
    * - R12
      - The depthwise target cannot be met end to end from DRAM.
      - minor
      - Measured over the compute window with data resident; the end-to-end
        figure is reported beside it.
-     - Depthwise target test not built yet.
+     - ``perf_depthwise3x3_28`` reports both figures: 33.3% over the
+       compute window (below the 60% target, a known issue) and 0.8% end to
+       end.
    * - R13
      - Two one-port reorder-buffer banks cannot take a write and a read
        every cycle with interleaved IDs.
      - minor
      - Banked with a skid buffer per bank.
-     - DMA unit test with interleaved R beats at full rate.
+     - ``unit-dma`` with interleaved R beats at full rate.
    * - R14
      - 64 tile loads plus two fetches exceed 64 reads in flight.
      - minor
      - Tile loads use ARID 0 to 61, fetches 62 and 63.
-     - DRAM model assertion on outstanding reads in every top-level test.
+     - The DRAM model asserts at most 64 reads outstanding in every instance
+       case, and the DMA checker asserts the ARID ranges.
    * - R15
      - A PE fed from both planes can see its entries reordered.
      - minor
      - Each PE register file is bound to one plane per layer.
      - The plane binding is a single bit per PE in the descriptor, so a
-       PE cannot name two planes. Cluster unit test.
+       PE cannot name two planes. ``unit-cluster``.
    * - R16
      - The last cluster of a psum chain could not add a GLB partial sum.
      - minor
      - Drain order: group sum, network psum-in, GLB psum-in.
-     - Cluster unit test. Top-level chained test not built yet.
+     - ``unit-cluster`` (psum-in from the network and the GLB). Instance
+       case ``conv3x3_c_split_psum`` carries a reduction across tiles
+       through the GLB. A chained cross-cluster instance case is not built
+       yet.
    * - R17
      - A semaphore at 255 drops an increment and a WAIT blocks for ever.
      - minor
      - Overflow marks the semaphore faulted, and a WAIT on it faults.
-     - CSR unit test (saturation and fault). WAIT not built yet.
+     - ``unit-csr`` and instance case ``semaphore`` (saturation and fault).
+       WAIT is not built yet.
    * - R18
      - The plan's conv tile exceeded the 4,096-cycle TILE_LIMIT with fill
        and drain.
      - minor
      - The mapper keeps tiles within TILE_LIMIT and splits C in the
        preemption test.
-     - Not built yet.
+     - Not built yet. The mapper refuses the C = 64 tile that exceeds
+       TILE_LIMIT and ``conv3x3_c_split_psum`` runs the split mapping.
    * - S1
      - With 256 KiB of live psums, a priority-0 job meets the first-read
        target but cannot write the GLB for over 12,000 cycles, and a
@@ -164,8 +177,8 @@ exist yet, the row says so.
      - serious
      - A fault flushes the running tile: sources stop, buffers and register
        files are cleared, credits return, and the tile counts as ended.
-     - Top-level test with a cyclic psum route, followed by a layer on
-       another ring.
+     - Instance case ``psum_cycle_watchdog``: a cyclic psum route faults
+       with WATCHDOG, then a layer on ring 0 completes with correct output.
    * - S4
      - FENCE had no defined meaning, and a cross-ring reading deadlocks with
        preemption.
