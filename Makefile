@@ -120,3 +120,6 @@ FORCE:
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS AND LAYOUT
+include syn/flow.mk

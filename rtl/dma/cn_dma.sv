@@ -116,29 +116,33 @@ module cn_dma
   );
 
   cn_dma_read_issue u_read_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .block_valid(block_valid),
-      .block      (block),
-      .block_pop  (block_pop),
-      .poison     (poison),
-      .issue_end  (issue_end),
-      .slot_free  (slot_free),
-      .slot       (slot),
-      .alloc      (alloc),
-      .alloc_len  (alloc_len),
-      .alloc_job  (alloc_job),
-      .alloc_ctx  (alloc_ctx),
-      .alloc_block(alloc_block),
-      .fetch      (fetch),
-      .fetch_last (fetch_last),
-      .ar_valid   (axi.ar_valid),
-      .ar_ready   (axi.ar_ready),
-      .ar_id      (axi.ar_id),
-      .ar_addr    (axi.ar_addr),
-      .ar_len     (axi.ar_len),
-      .ar_size    (axi.ar_size),
-      .ar_burst   (axi.ar_burst)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .block_valid    (block_valid),
+      .block          (block),
+      .block_pop      (block_pop),
+      .poison         (poison),
+      .issue_end      (issue_end),
+      .slot_free      (slot_free),
+      .slot           (slot),
+      .alloc          (alloc),
+      .alloc_len      (alloc_len),
+      .alloc_job      (alloc_job),
+      .alloc_ctx      (alloc_ctx),
+      .alloc_block    (alloc_block),
+      .fetch_req_valid(fetch.req_valid),
+      .fetch_req_ready(fetch.req_ready),
+      .fetch_req_addr (fetch.req_addr),
+      .fetch_req_beats(fetch.req_beats),
+      .fetch_req_id   (fetch.req_id),
+      .fetch_last     (fetch_last),
+      .ar_valid       (axi.ar_valid),
+      .ar_ready       (axi.ar_ready),
+      .ar_id          (axi.ar_id),
+      .ar_addr        (axi.ar_addr),
+      .ar_len         (axi.ar_len),
+      .ar_size        (axi.ar_size),
+      .ar_burst       (axi.ar_burst)
   );
 
   cn_dma_rob u_rob (
@@ -181,19 +185,24 @@ module cn_dma
   );
 
   cn_dma_realign u_realign (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .chunk_valid(load_chunk_valid),
-      .chunk      (load_chunk),
-      .chunk_pop  (load_chunk_pop),
-      .beat_valid (beat_valid),
-      .beat_data  (beat_data),
-      .beat_pop   (beat_pop),
-      .poison     (poison),
-      .job_busy   (job_busy),
-      .end_allowed(end_allowed),
-      .job_end    (job_end),
-      .glb        (glb)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chunk_valid   (load_chunk_valid),
+      .chunk         (load_chunk),
+      .chunk_pop     (load_chunk_pop),
+      .beat_valid    (beat_valid),
+      .beat_data     (beat_data),
+      .beat_pop      (beat_pop),
+      .poison        (poison),
+      .job_busy      (job_busy),
+      .end_allowed   (end_allowed),
+      .job_end       (job_end),
+      .glb_wr_valid  (glb.wr_valid),
+      .glb_wr_ready  (glb.wr_ready),
+      .glb_wr_addr   (glb.wr_addr),
+      .glb_wr_data   (glb.wr_data),
+      .glb_wr_lane_we(glb.wr_lane_we),
+      .glb_wr_idle   (glb.wr_idle)
   );
 
   // STORE ENGINE
@@ -254,17 +263,23 @@ module cn_dma
   );
 
   cn_dma_store_read u_store_read (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .walk_valid   (read_walk_valid),
-      .walk_ready   (read_walk_ready),
-      .walk         (read_walk),
-      .glb          (glb),
-      .read_done    (store.read_done),
-      .pair_valid   (pair_valid),
-      .pair_data    (pair_data),
-      .pair_run_last(pair_run_last),
-      .pair_pop     (pair_pop)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .walk_valid      (read_walk_valid),
+      .walk_ready      (read_walk_ready),
+      .walk            (read_walk),
+      .glb_rd_valid    (glb.rd_valid),
+      .glb_rd_ready    (glb.rd_ready),
+      .glb_rd_row_valid(glb.rd_row_valid),
+      .glb_rd_addr     (glb.rd_addr),
+      .glb_rsp_valid   (glb.rsp_valid),
+      .glb_rsp_data    (glb.rsp_data),
+      .glb_rsp_err     (glb.rsp_err),
+      .read_done       (store.read_done),
+      .pair_valid      (pair_valid),
+      .pair_data       (pair_data),
+      .pair_run_last   (pair_run_last),
+      .pair_pop        (pair_pop)
   );
 
   cn_dma_store_align u_store_align (

@@ -5,33 +5,37 @@ module cn_dma_read_issue
 #(
     localparam int unsigned QUEUE_DEPTH = 2
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // blocks from the walker
-    input  logic                            block_valid,
-    input  cn_block_t                       block,
-    output logic                            block_pop,
-    input  logic           [      JOBS-1:0] poison,
-    output logic                            issue_end,
+    input  logic                       block_valid,
+    input  cn_block_t                  block,
+    output logic                       block_pop,
+    input  logic      [      JOBS-1:0] poison,
+    output logic                       issue_end,
     // slot allocation
-    input  logic                            slot_free,
-    input  logic           [    SLOT_W-1:0] slot,
-    output logic                            alloc,
-    output logic           [    BEAT_W-1:0] alloc_len,
-    output logic           [     JOB_W-1:0] alloc_job,
-    output logic           [ RING_ID_W-1:0] alloc_ctx,
-    output logic           [   BLOCK_W-1:0] alloc_block,
+    input  logic                       slot_free,
+    input  logic      [    SLOT_W-1:0] slot,
+    output logic                       alloc,
+    output logic      [    BEAT_W-1:0] alloc_len,
+    output logic      [     JOB_W-1:0] alloc_job,
+    output logic      [ RING_ID_W-1:0] alloc_ctx,
+    output logic      [   BLOCK_W-1:0] alloc_block,
     // command fetch
-           cn_fetch_if.dma                  fetch,
-    input  logic           [           1:0] fetch_last,   // last beat of ARID 62 or 63
+    input  logic                       fetch_req_valid,
+    output logic                       fetch_req_ready,
+    input  logic      [AXI_ADDR_W-1:0] fetch_req_addr,
+    input  logic      [           3:0] fetch_req_beats,
+    input  logic                       fetch_req_id,
+    input  logic      [           1:0] fetch_last,       // last beat of ARID 62 or 63
     // AR channel
-    output logic                            ar_valid,
-    input  logic                            ar_ready,
-    output logic           [  AXI_ID_W-1:0] ar_id,
-    output logic           [AXI_ADDR_W-1:0] ar_addr,
-    output logic           [           7:0] ar_len,
-    output logic           [           2:0] ar_size,
-    output logic           [           1:0] ar_burst
+    output logic                       ar_valid,
+    input  logic                       ar_ready,
+    output logic      [  AXI_ID_W-1:0] ar_id,
+    output logic      [AXI_ADDR_W-1:0] ar_addr,
+    output logic      [           7:0] ar_len,
+    output logic      [           2:0] ar_size,
+    output logic      [           1:0] ar_burst
 );
 
   typedef struct packed {
@@ -132,8 +136,8 @@ module cn_dma_read_issue
   logic running;  // low in reset, so no fetch is taken then
 
   assign ar_free = !ar_valid || ar_ready;
-  assign fetch.req_ready = running && ar_free && !fetch_busy[fetch.req_id];
-  assign fetch_take = fetch.req_valid && fetch.req_ready;
+  assign fetch_req_ready = running && ar_free && !fetch_busy[fetch_req_id];
+  assign fetch_take = fetch_req_valid && fetch_req_ready;
   assign queue_pop = ar_free && !fetch_take && !queue_empty;
   assign ar_size = 3'd5;
   assign ar_burst = 2'b01;
@@ -150,9 +154,9 @@ module cn_dma_read_issue
       running <= 1'b1;
       if (fetch_take) begin
         ar_valid <= 1'b1;
-        ar_id <= fetch.req_id ? AXI_FETCH_ID1 : AXI_FETCH_ID0;
-        ar_addr <= fetch.req_addr;
-        ar_len <= 8'(fetch.req_beats) - 1'b1;
+        ar_id <= fetch_req_id ? AXI_FETCH_ID1 : AXI_FETCH_ID0;
+        ar_addr <= fetch_req_addr;
+        ar_len <= 8'(fetch_req_beats) - 1'b1;
       end else if (queue_pop) begin
         ar_valid <= 1'b1;
         ar_id <= AXI_ID_W'(queue_head.slot);
@@ -163,7 +167,7 @@ module cn_dma_read_issue
       end
 
       for (int i = 0; i < 2; i++) begin
-        if (fetch_take && fetch.req_id == 1'(i)) fetch_busy[i] <= 1'b1;
+        if (fetch_take && fetch_req_id == 1'(i)) fetch_busy[i] <= 1'b1;
         else if (fetch_last[i]) fetch_busy[i] <= 1'b0;
       end
     end

@@ -5,19 +5,24 @@ module cn_dma_realign
 #(
     localparam int unsigned QUEUE_DEPTH = 8
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              chunk_valid,
-    input  cn_chunk_t                         chunk,
-    output logic                              chunk_pop,
-    input  logic                              beat_valid,
-    input  logic             [AXI_DATA_W-1:0] beat_data,
-    output logic                              beat_pop,
-    input  logic             [      JOBS-1:0] poison,
-    input  logic             [      JOBS-1:0] job_busy,
-    input  logic                              end_allowed,
-    output logic                              job_end,
-           cn_glb_dma_if.dma                  glb
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         chunk_valid,
+    input  cn_chunk_t                                    chunk,
+    output logic                                         chunk_pop,
+    input  logic                                         beat_valid,
+    input  logic      [AXI_DATA_W-1:0]                   beat_data,
+    output logic                                         beat_pop,
+    input  logic      [      JOBS-1:0]                   poison,
+    input  logic      [      JOBS-1:0]                   job_busy,
+    input  logic                                         end_allowed,
+    output logic                                         job_end,
+    output logic      [           1:0]                   glb_wr_valid,
+    input  logic      [           1:0]                   glb_wr_ready,
+    output logic      [           1:0][  GLB_GROW_W-1:0] glb_wr_addr,
+    output logic      [           1:0][GLB_ROW_BITS-1:0] glb_wr_data,
+    output logic      [           1:0][   GLB_LANES-1:0] glb_wr_lane_we,
+    input  logic                                         glb_wr_idle
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -62,7 +67,7 @@ module cn_dma_realign
     take_chunk = chunk_valid && chunk.kind != SPAN_END && !poison[chunk.job] && stage_ready &&
         (!need_beat || beat_valid);
     beat_pop = take_chunk && need_beat;
-    chunk_pop = drop_chunk || take_chunk || (end_state == END_IDLE && glb.wr_idle);
+    chunk_pop = drop_chunk || take_chunk || (end_state == END_IDLE && glb_wr_idle);
   end
 
   always_ff @(posedge clk) begin
@@ -213,12 +218,12 @@ module cn_dma_realign
         .push_data(queue_data[q]),
         .count    (queue_count[q]),
         .valid    (queue_valid[q]),
-        .addr     (glb.wr_addr[q]),
-        .data     (glb.wr_data[q]),
-        .pop      (glb.wr_ready[q])
+        .addr     (glb_wr_addr[q]),
+        .data     (glb_wr_data[q]),
+        .pop      (glb_wr_ready[q])
     );
-    assign glb.wr_valid[q]   = queue_valid[q];
-    assign glb.wr_lane_we[q] = '1;
+    assign glb_wr_valid[q]   = queue_valid[q];
+    assign glb_wr_lane_we[q] = '1;
   end
 
   // JOB END
@@ -228,7 +233,7 @@ module cn_dma_realign
 
   assign end_ready = chunk_valid && chunk.kind == SPAN_END && !stage_valid && !flush_pending && !queue_valid[0] &&
       !queue_valid[1] && !job_busy[chunk.job] && end_allowed;
-  assign job_end = end_state == END_IDLE && glb.wr_idle;
+  assign job_end = end_state == END_IDLE && glb_wr_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -237,7 +242,7 @@ module cn_dma_realign
       case (end_state)
         END_NONE:   if (end_ready) end_state <= END_SETTLE;
         END_SETTLE: end_state <= END_IDLE;
-        END_IDLE:   if (glb.wr_idle) end_state <= END_NONE;
+        END_IDLE:   if (glb_wr_idle) end_state <= END_NONE;
         default:    end_state <= END_NONE;
       endcase
     end

@@ -6,18 +6,24 @@ module cn_dma_store_read
     parameter  int unsigned PAIR_DEPTH   = 8,
     localparam int unsigned PAIR_COUNT_W = $clog2(PAIR_DEPTH + 1)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              walk_valid,
-    output logic                              walk_ready,
-    input  cn_walk_t                          walk,
-           cn_glb_dma_if.dma                  glb,
-    output logic                              read_done,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        walk_valid,
+    output logic                                        walk_ready,
+    input  cn_walk_t                                    walk,
+    output logic                                        glb_rd_valid,
+    input  logic                                        glb_rd_ready,
+    output logic     [           1:0]                   glb_rd_row_valid,
+    output logic     [           1:0][  GLB_GROW_W-1:0] glb_rd_addr,
+    input  logic                                        glb_rsp_valid,
+    input  logic     [           1:0][GLB_ROW_BITS-1:0] glb_rsp_data,
+    input  logic     [           1:0]                   glb_rsp_err,
+    output logic                                        read_done,
     // row pairs
-    output logic                              pair_valid,
-    output logic             [AXI_DATA_W-1:0] pair_data,
-    output logic                              pair_run_last,
-    input  logic                              pair_pop
+    output logic                                        pair_valid,
+    output logic     [AXI_DATA_W-1:0]                   pair_data,
+    output logic                                        pair_run_last,
+    input  logic                                        pair_pop
 );
 
   localparam int unsigned DESC_DEPTH = 2;
@@ -125,20 +131,20 @@ module cn_dma_store_read
   assign pair_is_last = pair_index == pairs_m1;
   assign run_row = nest_value[0] ^ (GLB_GROW_W'(desc.row_flip) << GLB_BANK_BIT);
   assign pair_row = run_row + GLB_GROW_W'({pair_index, 1'b0});
-  assign request_free = !glb.rd_valid || glb.rd_ready;
-  assign credit = 32'(track_count) + 32'(queue_count) + 32'(glb.rd_valid) < PAIR_DEPTH;
+  assign request_free = !glb_rd_valid || glb_rd_ready;
+  assign credit = 32'(track_count) + 32'(queue_count) + 32'(glb_rd_valid) < PAIR_DEPTH;
   assign request_load = walking && nest_valid && request_free && credit;
   assign nest_advance = request_load && pair_is_last;
-  assign empty_job_done = !walking && !desc_empty && desc.last && track_empty && !glb.rd_valid;
+  assign empty_job_done = !walking && !desc_empty && desc.last && track_empty && !glb_rd_valid;
   assign desc_pop = (nest_advance && nest_final) || empty_job_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walking <= 1'b0;
       pair_index <= '0;
-      glb.rd_valid <= 1'b0;
-      glb.rd_row_valid <= '0;
-      glb.rd_addr <= '0;
+      glb_rd_valid <= 1'b0;
+      glb_rd_row_valid <= '0;
+      glb_rd_addr <= '0;
       request_job_last <= 1'b0;
       request_run_last <= 1'b0;
     end else begin
@@ -148,14 +154,14 @@ module cn_dma_store_read
       if (request_load) pair_index <= pair_is_last ? '0 : pair_index + 1'b1;
 
       if (request_load) begin
-        glb.rd_valid <= 1'b1;
-        glb.rd_addr[0] <= pair_row;
-        glb.rd_addr[1] <= pair_row + 1'b1;
-        glb.rd_row_valid <= {!(pair_is_last && single_last), 1'b1};
+        glb_rd_valid <= 1'b1;
+        glb_rd_addr[0] <= pair_row;
+        glb_rd_addr[1] <= pair_row + 1'b1;
+        glb_rd_row_valid <= {!(pair_is_last && single_last), 1'b1};
         request_job_last <= pair_is_last && nest_final;
         request_run_last <= pair_is_last;
-      end else if (glb.rd_ready) begin
-        glb.rd_valid <= 1'b0;
+      end else if (glb_rd_ready) begin
+        glb_rd_valid <= 1'b0;
       end
     end
   end
@@ -163,7 +169,7 @@ module cn_dma_store_read
   // RESPONSE TRACKING
   assign track_in.job_last = request_job_last;
   assign track_in.run_last = request_run_last;
-  assign track_pop = glb.rsp_valid;
+  assign track_pop = glb_rsp_valid;
 
   cn_fifo #(
       .WIDTH($bits(track_t)),
@@ -172,7 +178,7 @@ module cn_dma_store_read
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (glb.rd_valid && glb.rd_ready),
+      .push     (glb_rd_valid && glb_rd_ready),
       .push_data(track_in),
       .full     (track_full),
       .pop      (track_pop),
@@ -183,7 +189,7 @@ module cn_dma_store_read
 
   always_ff @(posedge clk) begin
     if (!rst_n) read_done <= 1'b0;
-    else read_done <= (glb.rsp_valid && track_head.job_last) || empty_job_done;
+    else read_done <= (glb_rsp_valid && track_head.job_last) || empty_job_done;
   end
 
   // PAIR QUEUE
@@ -192,7 +198,7 @@ module cn_dma_store_read
   logic queue_empty;
   logic queue_full;
 
-  assign queue_in = {track_head.run_last, glb.rsp_data[1], glb.rsp_data[0]};
+  assign queue_in = {track_head.run_last, glb_rsp_data[1], glb_rsp_data[0]};
 
   cn_fifo #(
       .WIDTH(AXI_DATA_W + 1),
@@ -201,7 +207,7 @@ module cn_dma_store_read
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (glb.rsp_valid),
+      .push     (glb_rsp_valid),
       .push_data(queue_in),
       .full     (queue_full),
       .pop      (pair_pop),
@@ -217,7 +223,7 @@ module cn_dma_store_read
   // GLB read errors are reported by the GLB itself; the store writes the data it was given.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{glb.rsp_err, track_full, queue_full, desc};
+  assign unused_inputs = ^{glb_rsp_err, track_full, queue_full, desc};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

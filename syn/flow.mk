@@ -1,0 +1,84 @@
+SYN_BUILD ?= $(abspath $(or $(BUILD),build))/syn
+SYN_CORES ?= 4
+PNR_STAGE ?= finish
+
+ORFS = $(MAKE) --no-print-directory -C $(or $(FLOW_HOME),$(error FLOW_HOME is not set)) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
+syn_netlist = $(SYN_BUILD)/results/asap7/$(1)/base/1_2_yosys.v
+
+# FILE LISTS
+# Packages first, then interfaces, then modules. Checkers and bind files are
+# left out because the flow reads the RTL without assertions.
+SYN_PACKAGES := rtl/common/cn_pkg.sv rtl/dma/cn_dma_pkg.sv rtl/ppu/cn_ppu_pkg.sv
+SYN_INTERFACES = $(sort $(wildcard rtl/*/*_if.sv))
+syn_modules = $(filter-out %_pkg.sv %_if.sv %_checker.sv %_bind.sv,$(sort $(wildcard $(addsuffix /*.sv,$(1)))))
+syn_files = $(abspath $(SYN_PACKAGES) $(SYN_INTERFACES) $(call syn_modules,rtl/common $(1)))
+
+SYN_TOP_FILES = $(call syn_files,$(filter-out rtl/common,$(patsubst %/,%,$(wildcard rtl/*/))))
+
+# UNITS
+# A unit is synthesized as its own top from its folder and rtl/common.
+SYN_UNITS := cn_dma cn_glb cn_glb_fabric cn_wnoc cn_inoc cn_pnoc cn_noc_router cn_cluster cn_pe cn_mac \
+	cn_ppu cn_cmd cn_csr
+unit_dirs = $(patsubst %/,%,$(dir $(wildcard rtl/*/$(1).sv))) $(if $(filter cn_cluster cn_pe,$(1)),rtl/mac)
+
+# The front end gives every instance its own module, so the PEs are
+# synthesized once as cn_pe and linked in as a netlist. A black box has no area
+# for the size threshold, so these runs keep every module.
+SYN_PE_BLOCK = SYNTH_BLACKBOXES=cn_pe SYN_BLOCK_NETLISTS=$(call syn_netlist,cn_pe) SYNTH_MINIMUM_KEEP_SIZE= \
+	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/pe_block.tcl
+unit_blocks = $(if $(filter cn_cluster,$(1)),$(SYN_PE_BLOCK))
+
+# BUILDS
+SYN_FULL_PARAMS := MESH_ROWS 2 MESH_COLS 4
+SYN_LAYOUT_PARAMS := MESH_ROWS 1 MESH_COLS 2 PES 4 IACT_DEPTH 8 WGT_DEPTH 8 PSUM_DEPTH 4
+
+orfs_full = $(ORFS) DESIGN_NAME=cn_top DESIGN_NICKNAME=cn_top $(SYN_PE_BLOCK) \
+	VERILOG_TOP_PARAMS='$(SYN_FULL_PARAMS)' VERILOG_FILES='$(SYN_TOP_FILES)'
+orfs_layout = $(ORFS) DESIGN_NAME=cn_top DESIGN_NICKNAME=cn_top_1x2 \
+	VERILOG_TOP_PARAMS='$(SYN_LAYOUT_PARAMS)' VERILOG_FILES='$(SYN_TOP_FILES)'
+orfs_unit = $(ORFS) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) $(call unit_blocks,$(1)) \
+	VERILOG_FILES='$(call syn_files,$(call unit_dirs,$(1)))'
+
+# Early timing of the synthesized netlist at the slow corner
+syn_sta = RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
+syn_signoff = RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=7_signoff run
+
+.PHONY: synth synth-layout pnr pnr-layout syn-clean
+.PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
+
+# SYNTHESIS
+synth: synth-cn_pe
+	$(orfs_full) $(call syn_netlist,cn_top)
+	$(orfs_full) $(syn_sta)
+
+synth-cn_cluster: synth-cn_pe
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	$(call orfs_unit,$*) $(call syn_netlist,$*)
+	$(call orfs_unit,$*) $(syn_sta)
+
+synth-layout:
+	$(orfs_layout) $(call syn_netlist,cn_top_1x2)
+	$(orfs_layout) $(syn_sta)
+
+# LAYOUT
+# The two-cluster build at reduced sizes goes first, then the units listed in
+# PNR_UNITS, one at a time. PNR_STAGE=grt stops a build after global routing,
+# and its sign-off step then fails because nothing was signed off.
+PNR_UNITS ?= cn_noc_router cn_csr cn_glb
+
+pnr:
+	$(MAKE) --no-print-directory pnr-layout
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || exit 1; done
+
+pnr-layout:
+	$(orfs_layout) $(PNR_STAGE)
+	$(orfs_layout) $(syn_signoff)
+
+$(addprefix pnr-,$(SYN_UNITS)): pnr-%:
+	$(call orfs_unit,$*) $(PNR_STAGE)
+	$(call orfs_unit,$*) $(syn_signoff)
+
+syn-clean:
+	rm -rf $(SYN_BUILD)

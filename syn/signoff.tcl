@@ -1,0 +1,67 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set final_odb $::env(RESULTS_DIR)/6_final.odb
+set spef $::env(RESULTS_DIR)/6_final.spef
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+set report_file $::env(REPORTS_DIR)/signoff.rpt
+
+# A build that stopped before the final stage has nothing to sign off.
+if { ![file exists $final_odb] || ![file exists $spef] } {
+  puts "FAIL signoff $::env(DESIGN_NICKNAME): no routed and extracted design"
+  exit 1
+}
+
+load_design 6_final.odb 6_final.sdc
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+set out [open $report_file w]
+set failures 0
+
+# SLACK PER CORNER
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set slack [worst_slack -corner $corner -$delay]
+    set tns [total_negative_slack -corner $corner -$delay]
+    puts $out [format "%-3s %-5s worst %9.1f ps  tns %11.1f ps" $corner $check $slack $tns]
+    if { $slack < 0 } {
+      incr failures
+    }
+  }
+}
+
+# ROUTING
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] != "SIGNAL" } {
+    continue
+  }
+  set terminals [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $terminals > 1 && [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+puts $out "unrouted nets $unrouted"
+if { $unrouted > 0 } {
+  incr failures
+}
+if { [file exists $drc_file] } {
+  set drc [llength [regexp -all -inline -line {^\s*violation type} [exec cat $drc_file]]]
+  puts $out "route drc violations $drc"
+  if { $drc > 0 } {
+    incr failures
+  }
+} else {
+  puts $out "route drc report missing"
+  incr failures
+}
+
+report_check_types -max_slew -max_capacitance -violators > $::env(REPORTS_DIR)/signoff_erc.rpt
+close $out
+puts [exec cat $report_file]
+
+if { $failures > 0 } {
+  puts "FAIL signoff $::env(DESIGN_NICKNAME)"
+  exit 1
+}
+puts "PASS signoff $::env(DESIGN_NICKNAME)"
