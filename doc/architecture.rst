@@ -5,7 +5,7 @@ Cenote-NPU is one accelerator instance with 1,024 INT8 multipliers, placed
 four times on the SoC. It runs in one clock domain at 480 MHz (2.08 ns) and
 connects to the SoC through a 256-bit AXI4 master, an AXI4-Lite register
 slave, a level interrupt and a semaphore link to the other instances. The
-interface seen by software and the SoC is specified in ``interface.rst``.
+interface seen by software and the SoC is specified in the Cenote-NPU interface specification.
 
 We organise the array as the hierarchical mesh network of Efficient
 Processing of Deep Neural Networks, Section 5.9.1, and express every mapping
@@ -245,7 +245,7 @@ engine is idle. The next entry and descriptor are fetched and checked while
 a layer runs.
 
 Preemption at tile boundaries with psum save and restore, semaphores and
-FENCE are specified in ``interface.rst`` and belong to a later release.
+FENCE are specified in the Cenote-NPU interface specification, sections Rings and entries and Preemption, and belong to a later release.
 
 Faults
 ------
