@@ -7,6 +7,7 @@ VERILATOR ?= verilator
 JOBS ?= 4
 VFLAGS := -CFLAGS -I$(CURDIR)/sw/include --timing --assert -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM \
 	--x-assign unique --x-initial unique -O2
+PLUSARGS ?=
 
 # VERILATED MODELS
 # The generated C++ is compiled by a second make that shares the job slots of
@@ -67,7 +68,7 @@ $(BUILD)/unit/%/Vtb: FORCE
 	$(call verilate,tb_$*,dv/unit/$*/files.f,$(@D))
 
 unit-%: $(BUILD)/unit/%/Vtb
-	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) > run.log 2>&1; \
+	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(PLUSARGS) > run.log 2>&1; \
 		tail -3 run.log
 	@scripts/check_result.sh $(BUILD)/unit/$*/run.log
 

@@ -70,6 +70,10 @@ module tb_cluster
     end else begin
       failed++;
       $display("FAIL %0t: %s", $time, message);
+      if ($test$plusargs("stop_on_fail")) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endtask
 

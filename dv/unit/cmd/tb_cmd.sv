@@ -49,6 +49,10 @@ module tb_cmd;
     end else begin
       failed++;
       $display("FAIL %0t: %s", $time, what);
+      if ($test$plusargs("stop_on_fail")) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endtask
 

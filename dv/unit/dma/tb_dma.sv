@@ -96,6 +96,10 @@ module tb_dma;
     end else begin
       failed++;
       $display("FAIL: %s", message);
+      if ($test$plusargs("stop_on_fail")) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 

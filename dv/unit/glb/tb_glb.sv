@@ -41,6 +41,10 @@ module tb_glb;
     end else begin
       failed++;
       if (failed <= 30) $display("SECDED: %s", what);
+      if ($test$plusargs("stop_on_fail")) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 

@@ -174,6 +174,10 @@ module tb_glb_env #(
     end else begin
       failed++;
       if (failed <= 30) $display("[NODES=%0d] cycle %0d: %s", NODES, cycle, what);
+      if ($test$plusargs("stop_on_fail")) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 

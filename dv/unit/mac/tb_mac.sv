@@ -154,12 +154,20 @@ module tb_mac;
           $display("FAIL sum: iact %h weight %h byte %0d elementwise %0b init %0b old %h got %h expected %h",
                    in_acc.iact, in_acc.weight, in_acc.iact_byte, in_acc.elementwise, in_acc.init, in_acc.old, psum_new,
                    expected(in_acc));
+          if ($test$plusargs("stop_on_fail")) begin
+            $display("%0d passed, %0d failed", passed, failed);
+            $finish;
+          end
         end
       end else if (have_out) begin
         if (psum_new === held) passed++;
         else begin
           failed++;
           $display("FAIL idle accumulate stage changed its sum");
+          if ($test$plusargs("stop_on_fail")) begin
+            $display("%0d passed, %0d failed", passed, failed);
+            $finish;
+          end
         end
       end
       have_out = have_acc;

@@ -36,6 +36,10 @@ module tb_noc_mesh
     end else begin
       failed++;
       $display("[%0dx%0d] FAIL %s (cycle %0d)", ROWS, COLS, what, cycle);
+      if ($test$plusargs("stop_on_fail")) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endtask
 
