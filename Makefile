@@ -129,7 +129,8 @@ formal-sim: FORCE
 MUTANT_UNITS := csr cmd dma glb noc cluster mac ppu
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs 4 $(MUTANT_UNITS) | tee $(BUILD)/mutants.log
+	@mkdir -p $(BUILD)
+	+$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS) | tee $(BUILD)/mutants.log
 	@scripts/check_result.sh $(BUILD)/mutants.log
 
 .PRECIOUS: $(BUILD)/unit/%/Vtb

@@ -145,13 +145,13 @@ def run_one(row, build):
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    build_step = subprocess.run(["make", "-s", f"build/unit/{row['test'][5:]}/Vtb"], cwd=work,
+    build_step = subprocess.run(["make", "-s", f"build/unit/{row['test'][5:]}/Vtb", "JOBS=1"], cwd=work,
                                 capture_output=True, text=True)
     if build_step.returncode != 0:
         return "no build"
     try:
-        test = subprocess.run(["make", "-s", row["test"]], cwd=work, capture_output=True, text=True,
-                              timeout=900)
+        test = subprocess.run(["make", "-s", row["test"], "PLUSARGS=+stop_on_fail"], cwd=work,
+                              capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
         return "time-out"
     return "killed" if test.returncode != 0 else "survived"
@@ -215,7 +215,7 @@ def main():
     draw_parser.add_argument("units", nargs="+", help="UNIT:COUNT")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("units", nargs="+")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("--build", default="build")
