@@ -4,10 +4,11 @@ BUILD ?= build
 PYTHON ?= python3
 SEED ?= 1
 VERILATOR ?= verilator
-JOBS ?= 4
+JOBS ?= $(shell nproc)
 VFLAGS := -CFLAGS -I$(CURDIR)/sw/include --timing --assert -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM \
 	--x-assign unique --x-initial unique -O2
 PLUSARGS ?=
+CASE_JOBS ?= $(JOBS)
 
 # VERILATED MODELS
 # The generated C++ is compiled by a second make that shares the job slots of
@@ -101,9 +102,9 @@ $(TB): FORCE
 	$(call verilate,tb_top,dv/tb/files.f,$(@D))
 
 top: cases $(TB)
-	scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
+	CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
 
-test: unit model-check onnx-check top
+test: top unit model-check onnx-check
 
 # FORMAL
 # bounded proofs of exactly-once in-order delivery at 2 x 2, and the same properties as SVA in simulation

@@ -16,7 +16,7 @@ run_one() {
 }
 export -f run_one
 export tb seed logs
-printf '%s\n' "$@" | xargs -P "${CASE_JOBS:-4}" -I{} bash -c 'run_one {}'
+printf '%s\n' "$@" | xargs -P "${CASE_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}'
 
 status=0
 for dir in "$@"; do
