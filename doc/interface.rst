@@ -308,6 +308,11 @@ commits, so a layer always runs under one setting. Both copies can be read.
      - RW
      - 0
      - [7:0] save area [39:32]
+   * - 0x180 to 0x1BC
+     - CTX_*
+     - RO
+     - 0
+     - context record of each ring, four words per ring (Preemption)
    * - 0x200 + 4 i
      - SEM_COUNT
      - RO
@@ -345,9 +350,12 @@ When no entry is in progress, the command processor picks the
 lowest-numbered ring that has work and is not FAULTED, provided
 ``CTRL.ENABLE`` is 1, ``CTRL.HALT`` is 0 and ``STATUS.GLB_READY`` is 1. It
 reads the entry at TAIL with one 32-byte read (ARID 62 or 63) and executes
-it. The priority choice is made again at every entry boundary. When an
+it. The priority choice is made again at every entry boundary, and a
+running layer can give way at a tile boundary (Preemption below). When an
 entry completes, TAIL advances by one modulo the ring size, and the ring
-returns to IDLE if it has no more work.
+returns to IDLE if it has no more work. A PREEMPTED ring has work, because
+the preempted LAYER entry is still at TAIL. A WAITING ring has none until
+its semaphore condition holds.
 
 Entry format (little-endian 32-bit words):
 
@@ -379,22 +387,42 @@ Entry format (little-endian 32-bit words):
 
 A NOP completes at once. A LAYER entry fetches its 512-byte descriptor with
 two 256-byte reads, checks and executes it (next sections) and completes
-when every output write of the layer has its B response. SIGNAL, WAIT and
-FENCE are not built in this release: such an entry, or any other type
-value, faults its ring with DESC_INVALID.
+when every output write of the layer has its B response. Any type value
+other than 0 to 4 faults its ring with DESC_INVALID.
 
-The semantics that SIGNAL, WAIT and FENCE will have:
+A SIGNAL entry sends one increment to semaphore ``index`` of instance
+``dest`` once every earlier write of its ring has its B response. When
+``dest`` equals ``instance_id`` the local semaphore is incremented without
+using the port, exactly as a SEM_SIGNAL write does. Otherwise the increment
+goes out on ``sem_tx`` and the entry completes at the handshake. SIGNAL
+entries and SEM_SIGNAL writes share the port, and their order on it is
+free.
 
-* SIGNAL sends one increment to semaphore ``index`` of instance ``dest``
-  (its own instance included) once every earlier write of its ring has its
-  B response.
-* WAIT completes when the local semaphore reaches ``count``, subtracting
-  ``count``. A ring blocked in WAIT is WAITING and does not count as having
-  work for priority or preemption. A WAIT on a FAULTED semaphore faults the
-  ring with SEMAPHORE.
-* FENCE completes when every earlier write of its own ring has its B
-  response. It orders nothing across rings, so it never waits for another
-  ring; rings are ordered with each other only through semaphores.
+A WAIT entry completes when local semaphore ``index`` holds at least
+``count``, and ``count`` is subtracted in the same cycle. A WAIT with a
+count of 0 completes at once. A WAIT on a semaphore whose FAULTED bit is set
+faults its ring with SEMAPHORE (code 9), whatever the count, and the fault
+record gives the entry address. A WAIT that cannot complete blocks its ring:
+
+* RING_STATE shows WAITING (2) and TAIL stays on the WAIT entry;
+* the ring does not count as having work, so it is never picked and never
+  preempts another ring, and lower rings run meanwhile;
+* the entry is read again from DRAM when the count reaches ``count`` or the
+  semaphore becomes FAULTED, and then completes or faults as above. Another
+  WAIT may take the count first, in which case the ring blocks again. A
+  WAIT entry may therefore be read more than once;
+* a WAITING ring is not an entry in progress, so ``STATUS.IDLE`` can be set
+  while it waits.
+
+A FENCE entry completes when every earlier write of its own ring has its B
+response. It orders nothing across rings and never waits for the writes of
+another ring, such as the psum save of a ring it preempted. Rings are
+ordered with each other only through semaphores.
+
+A LAYER entry completes only after every one of its writes has its B
+response, so in practice a SIGNAL or FENCE finds its ring's writes already
+acknowledged and completes in a few cycles. RING_DONE is set when a SIGNAL,
+WAIT or FENCE with the IRQ flag completes, and never when it faults.
 
 Layer descriptor
 ----------------
@@ -664,7 +692,9 @@ entry names a destination or source node outside the node mask; a psum
 table names one source node twice or a node as its own source; clamp
 minimum exceeds clamp maximum; parameter channels exceed 64; an enabled
 stream has a zero count or element size; the store stream is static; or a
-sequencer release exceeds the register-file depth. It fails with
+sequencer release exceeds the register-file depth; the psum writer is
+enabled and its save rows wrap past row 2,047; or the save bound of the
+Preemption section is exceeded. It fails with
 ROUTE_CONFLICT when two different source nodes of one plane need the same
 router output.
 
@@ -692,10 +722,15 @@ last tile only, a store. The order rules are:
   its B responses.
 
 The first load of a layer waits until every earlier write of the same ring
-has its B response. In this release a layer's configuration commits only
-after the previous entry has completed, so layers never overlap. The next
-entry and descriptor are fetched, checked and written to the shadow
-registers while the current layer runs.
+has its B response. The next entry and descriptor are fetched, checked and
+written to the shadow registers while the current layer runs. Configuration
+commits in three groups, each when its own engine is idle: load (DMA load
+engine), compute (networks, clusters, post-processors, once every network
+is empty) and store (DMA store engine). Without preemption a layer commits
+after the previous entry has completed, so layers never overlap. During a
+preemption the load group of the new layer commits while the old layer
+still computes and stores, and the rules of the Preemption section keep the
+two apart in the GLB.
 
 Compute tile
 ------------
@@ -889,15 +924,17 @@ Faults
      - WAIT on a faulted semaphore
    * - 10
      - DISCARD_ERROR
-     - a read of a preempted context returned an error
+     - a discarded read of a preempted context returned an error
    * - 11
      - TILE_ABORTED
-     - a tile reached TILE_LIMIT while a higher-priority ring waited
+     - a tile ran TILE_LIMIT_ACTIVE cycles while a preemption waited on it
 
 A fault of a layer stops new loads and tiles of that layer. A running
-compute tile is flushed: sources stop, words in links, buffers and register
-files are discarded, sequencers, drains and post-processors reset and all
-credits return, after which the tile counts as ended. Outstanding reads of
+compute tile is flushed in every node of the instance, not only those of
+the node mask, because a word of the layer can still pass through the
+router of a node outside the mask. Sources stop, words in links, buffers
+and register files are discarded, sequencers, drains and post-processors
+reset and all credits return, after which the tile counts as ended. Outstanding reads of
 the layer return and are dropped; outstanding writes complete. A store
 not yet started when the layer faults is not started. Then the ring becomes
 FAULTED, its TAIL moves past the faulting entry, the fault record is written
@@ -908,22 +945,193 @@ FAULTED ring is served again once software writes RING_STATE bit 31.
 Preemption
 ----------
 
-Preemption is not built in this release. The rules below fix its behaviour
-so that software and the tests can be written against them.
+A running layer gives way to a higher ring at a tile boundary. The
+preemption starts in the cycle the scheduler sees that a ring with a lower
+number than the running layer's ring has work (not WAITING, not FAULTED),
+provided ``CTRL.HALT`` is 0. Only LAYER entries are preempted, and a layer
+whose every compute tile has already started completes instead. Ring 0 is
+never preempted.
 
-* Preemption happens only at tile boundaries, when a ring with higher
-  priority than the running layer has work and is not blocked in WAIT.
-* A tile that reaches TILE_LIMIT cycles while a higher-priority ring waits
-  is flushed, and its layer faults with TILE_ABORTED (code 11). This bounds
-  how long the waiting job is kept out of the GLB.
-* A descriptor whose psum save (the psum writer's word count times 32 bytes
-  in every node of the mask) plus one output half exceeds 65,536 bytes, or
-  2,048 cycles at 32 bytes per cycle, fails with DESC_INVALID.
-* The context record holds the descriptor address, the ring entry index and
-  the next tile index. A context preempted again is saved unless its entry
-  index and next tile index both equal the record already stored.
-* Resume reruns the layer prologue, restores the psum region and continues
-  from the saved tile index, so the result equals an uninterrupted run.
+Sequence
+~~~~~~~~
+
+We call the running layer the old context and the higher ring's entry the
+new one. From the start of the preemption:
+
+* No further load of the old context is issued, and its loads still in
+  flight are discarded. Their reorder-buffer slots keep the old context and
+  drain without writing the GLB.
+* A compute tile already running finishes normally. A tile still waiting
+  for its inputs does not start. The next tile index of the record is the
+  index of the first tile that did not start.
+* The front end reads the new entry and its descriptor at once, dropping
+  any fetched entry of a lower ring.
+* The store engine finishes the old context's stores of completed last
+  tiles, then writes the save (below) with ordinary store bursts (AWID 0).
+* The new layer's load group commits as soon as its descriptor is checked
+  and the discarded reads have returned, so its first weight read overlaps
+  the old tile and the save.
+* The new context's first GLB write (load data, psum restore or compute)
+  and its first compute tile wait until the old tile has ended and the old
+  stores and save have read every GLB row. This holds between any two
+  contexts, of one ring or of different rings.
+* When the save has read every row, the context record is written, TAIL of
+  the old ring stays on the preempted entry and RING_STATE shows PREEMPTED
+  (3). The preempted entry sets no RING_DONE and no interrupt. The new
+  ring shows RUNNING.
+
+Save area
+~~~~~~~~~
+
+The save is made only when the psum writer of the old layer is enabled
+(word 118 bit 15). Let N be the number of nodes in the node mask, W the
+psum writer's word count (the product of its four counts) and ``base`` its
+base row. The save rows of a node are rows ``base`` to ``base + W - 1`` of
+both banks. The save area at RING_SAVE of the old ring holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - byte offset
+     - contents
+   * - 32 (k W + j)
+     - bank 0, row ``base + j`` of the k-th node of the mask (k = 0 for the
+       lowest-numbered node), 16 bytes
+   * - 32 (k W + j) + 16
+     - bank 1, same row and node, 16 bytes
+
+So each 32-byte block is one psum word, lanes 0 to 7 in order, and the area
+is 32 N W bytes long. Nothing else is written to the save area. A layer
+resumes exactly only if every psum word it carries between tiles, and every
+row its psum reader reads, lies in the save rows. The mapper keeps the
+reader and writer regions equal.
+
+A descriptor fails at decode with DESC_INVALID when its save plus one output
+half is more than 65,536 bytes (2,048 cycles of GLB reads at 32 bytes per
+cycle):
+
+.. code-block:: text
+
+   save = 32 * N * W          if the psum writer is enabled, else 0
+   half = E * count1 * count2 * count3 of the store stream, if enabled, else 0
+   reject when save + half > 65536, or when base + W > 2048 with the writer enabled
+
+Context record
+~~~~~~~~~~~~~~
+
+The record of ring r is held in four read-only registers at
+``0x180 + 0x10 r``. Ring 0 is never preempted and its record stays 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - reset
+     - fields
+   * - 0x180 + 0x10 r
+     - CTX_DESC_LO
+     - 0
+     - descriptor address [31:0] of the preempted layer
+   * - 0x184 + 0x10 r
+     - CTX_DESC_HI
+     - 0
+     - [7:0] descriptor address [39:32]
+   * - 0x188 + 0x10 r
+     - CTX_TILE
+     - 0
+     - next tile index, level l in bits [8l+7:8l]
+   * - 0x18C + 0x10 r
+     - CTX_STATE
+     - 0
+     - [11:0] ring entry index (TAIL at the preemption). [16] VALID, a
+       context is held. [17] SAVED, the save area holds its psum rows
+
+VALID is cleared when the resumed layer completes or faults, and by reset.
+The record keeps its values until the next preemption of the ring.
+
+Skipping the save
+~~~~~~~~~~~~~~~~~
+
+A context that is preempted again is not saved when VALID and SAVED are set
+and both the entry index and the next tile index equal its record, that is
+when it has not finished a tile since it resumed. Its save area is still
+current, its restore loads in flight are discarded, and the record is left
+as it is. In every other case the save is made and the record rewritten.
+
+Resume
+~~~~~~
+
+A PREEMPTED ring is picked like any ring with work, so preempted contexts
+resume in priority order once no higher ring has work. The resume:
+
+1. reads the entry at TAIL and its descriptor again and checks them
+   (software must not change them while the ring is PREEMPTED);
+2. runs the prologue again, all static load streams including the
+   parameter region, because the other layers may have overwritten them;
+3. restores the save rows from the save area with ordinary load bursts, in
+   the layout above, once every write of the save has its B response;
+4. continues the tile loop at the next tile index of the record, the load
+   pointer included. Tile n keeps half n mod 2.
+
+Tiles, their order and every accumulation are those of an uninterrupted
+run, so the layer's output in DRAM is bit-exact. RING_STATE shows RUNNING
+from the pick onwards. A fault during a resume (a watchdog, an ECC error, a
+load error on a restore read) faults the layer as usual and clears VALID.
+
+Rings nest: with rings 3, 2 and 1 preempted in turn, three contexts are
+held at once, one per ring and each in its own save area.
+
+Errors and the tile limit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An error response on a discarded read of a preempted context faults that
+context with DISCARD_ERROR (code 10): its ring becomes FAULTED, TAIL moves
+past the preempted entry, VALID is cleared, and the fault record names that
+ring, its descriptor and the failing ARADDR, with RING_FAULT of that ring.
+The running layer is not affected. An error on a store or save write of the
+old context faults that context in the same way with STORE_ERROR.
+
+When a preemption waits on a compute tile that has run for
+TILE_LIMIT_ACTIVE cycles (and TILE_LIMIT_ACTIVE is not 0), the tile is
+flushed and the old layer faults with TILE_ABORTED (code 11) instead of
+being preempted. Its ring becomes FAULTED with no context saved. The
+aborted tile does not count as a TILE_OVERRUN. A tile that ends within
+TILE_LIMIT_ACTIVE cycles is never aborted.
+
+Latency
+~~~~~~~
+
+The target is at most TILE_LIMIT + 2,048 cycles from the priority-0
+doorbell (AXI4-Lite write accepted) to the first weight-load AR handshake of
+that job. The path does not include the old tile or the save, because the
+new load group commits on its own. The worst case, with 62 old loads of 8
+beats in flight and 400 cycles of read latency, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - doorbell seen by the scheduler, ring picked
+     - 4
+   * - a lower ring's descriptor read already in flight returns behind the
+       old load beats (400 + 62 x 8 + 16)
+     - 912
+   * - ring entry read
+     - 401
+   * - descriptor, two reads of 8 beats
+     - 416
+   * - checks and route derivation (45), 168 configuration words
+     - 213
+   * - load commit (old reads have returned), first AR
+     - 8
+   * - total
+     - 1,954
+
+The time to the new job's first GLB write is bounded by the rest of the old
+tile (at most TILE_LIMIT_ACTIVE, or it is aborted) plus the old stores and
+save, which the decode check keeps within 2,048 cycles of GLB reads.
 
 Ordering and concurrent requests
 --------------------------------
@@ -942,3 +1150,14 @@ Ordering and concurrent requests
 * A host register write and a layer commit in the same cycle: the commit
   takes the shadow value before the write.
 * Two semaphore increments in one cycle (port and host): both are counted.
+* A WAIT subtraction and an increment of the same semaphore in one cycle:
+  both take effect. A WAIT subtraction and a SEM_CLEAR of the same
+  semaphore in one cycle: the clear wins and the WAIT does not complete.
+* A SIGNAL is sent after every earlier write of its ring has its B
+  response. A WAIT orders nothing by itself; the writes of the entries after
+  it start only after it completes.
+* A psum restore reads the save area only after every write of the save has
+  its B response.
+* A doorbell of a higher ring in the cycle a tile of a lower ring ends: the
+  preemption takes effect at that boundary, and the next tile does not
+  start.
