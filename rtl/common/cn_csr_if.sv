@@ -18,6 +18,10 @@ interface cn_csr_if;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [          31:0]                 tile_limit;  // active copies
   logic [          31:0]                 watchdog_limit;
+  logic [NUM_SEMS-1:0][7:0]              sem_count;
+  logic [NUM_SEMS-1:0]                   sem_faulted;
+  logic                                  sem_signal_ready;
+  logic                                  sem_take_done;  // the requested count was subtracted
 
   // ---- command processor state to the registers ------------------------------
   logic [NUM_RINGS-1:0][RING_IDX_W-1:0]  ring_tail;
@@ -34,17 +38,25 @@ interface cn_csr_if;
   logic                                  layer_done;  // pulse
   logic                                  tile_done;  // pulse
   logic [MAX_NODES-1:0]                  cluster_busy;  // per cycle, a compute tile runs there
+  logic                                  sem_signal_valid;  // SIGNAL entry increment
+  logic [1:0]                            sem_signal_dest;
+  logic [3:0]                            sem_signal_index;
+  logic                                  sem_take_valid;  // WAIT entry subtraction
+  logic [3:0]                            sem_take_index;
+  logic [7:0]                            sem_take_count;
 
   modport csr(
       output enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
-      tile_limit, watchdog_limit,
+      tile_limit, watchdog_limit, sem_count, sem_faulted, sem_signal_ready, sem_take_done,
       input ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
-      ring_done, tile_overrun, layer_done, tile_done, cluster_busy
+      ring_done, tile_overrun, layer_done, tile_done, cluster_busy, sem_signal_valid, sem_signal_dest,
+      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count
   );
   modport cmd(
       input enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
-      tile_limit, watchdog_limit,
+      tile_limit, watchdog_limit, sem_count, sem_faulted, sem_signal_ready, sem_take_done,
       output ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
-      ring_done, tile_overrun, layer_done, tile_done, cluster_busy
+      ring_done, tile_overrun, layer_done, tile_done, cluster_busy, sem_signal_valid, sem_signal_dest,
+      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count
   );
 endinterface

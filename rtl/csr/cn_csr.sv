@@ -435,6 +435,14 @@ module cn_csr
       .host_dest  (write_value[1:0]),
       .host_index (write_value[7:4]),
       .host_clear ((do_write && write_sem_clear) ? write_value[NUM_SEMS-1:0] : '0),
+      .cmd_signal (ctl.sem_signal_valid),
+      .cmd_dest   (ctl.sem_signal_dest),
+      .cmd_index  (ctl.sem_signal_index),
+      .cmd_ready  (ctl.sem_signal_ready),
+      .take_valid (ctl.sem_take_valid),
+      .take_index (ctl.sem_take_index),
+      .take_count (ctl.sem_take_count),
+      .take_done  (ctl.sem_take_done),
       .sem_tx     (sem_tx),
       .sem_rx     (sem_rx),
       .tx_busy    (sem_tx_busy),
@@ -442,6 +450,9 @@ module cn_csr
       .faulted    (sem_faulted),
       .fault      (sem_fault)
   );
+
+  assign ctl.sem_count   = sem_count;
+  assign ctl.sem_faulted = sem_faulted;
 
   cn_csr_counters u_counters (
       .clk                 (clk),

@@ -9,6 +9,14 @@ module cn_csr_sem
     input  logic              [         1:0]      host_dest,
     input  logic              [         3:0]      host_index,
     input  logic              [NUM_SEMS-1:0]      host_clear,   // SEM_CLEAR write mask
+    input  logic                                  cmd_signal,   // SIGNAL entry, held until ready
+    input  logic              [         1:0]      cmd_dest,
+    input  logic              [         3:0]      cmd_index,
+    output logic                                  cmd_ready,
+    input  logic                                  take_valid,   // WAIT entry
+    input  logic              [         3:0]      take_index,
+    input  logic              [         7:0]      take_count,
+    output logic                                  take_done,
            cn_sem_if.sender                       sem_tx,
            cn_sem_if.receiver                     sem_rx,
     output logic                                  tx_busy,
@@ -20,12 +28,24 @@ module cn_csr_sem
   localparam logic [7:0] COUNT_MAX = 8'hFF;
 
   logic                host_local;
+  logic                host_remote;
+  logic                cmd_local;
+  logic                cmd_remote;
   logic                tx_pending;
   logic [NUM_SEMS-1:0] overflow;
 
   assign host_local   = host_signal && host_dest == instance_id;
+  assign host_remote  = host_signal && !host_local;
   assign sem_rx.ready = rst_n;
   assign tx_busy      = tx_pending;
+
+  // COMMAND PROCESSOR REQUESTS
+  // The host takes the transmit register first, so a SIGNAL entry waits while a host signal is offered.
+  assign cmd_ready  = cmd_signal && (cmd_dest == instance_id || (!tx_pending && !host_remote));
+  assign cmd_local  = cmd_ready && cmd_dest == instance_id;
+  assign cmd_remote = cmd_ready && cmd_dest != instance_id;
+  assign take_done  = take_valid && !host_clear[take_index] && !faulted[take_index] &&
+      count[take_index] >= take_count;
 
   // TRANSMIT
   always_ff @(posedge clk) begin
@@ -33,10 +53,14 @@ module cn_csr_sem
       tx_pending         <= 1'b0;
       sem_tx.instance_id <= '0;
       sem_tx.index       <= '0;
-    end else if (host_signal && !host_local) begin
+    end else if (host_remote) begin
       tx_pending         <= 1'b1;
       sem_tx.instance_id <= host_dest;
       sem_tx.index       <= host_index;
+    end else if (cmd_remote) begin
+      tx_pending         <= 1'b1;
+      sem_tx.instance_id <= cmd_dest;
+      sem_tx.index       <= cmd_index;
     end else if (sem_tx.ready) begin
       tx_pending <= 1'b0;
     end
@@ -48,10 +72,13 @@ module cn_csr_sem
   // A clear and a port increment in one cycle leave the count at that increment.
   for (genvar i = 0; i < NUM_SEMS; i++) begin : g_sem
     logic [1:0] increments;
+    logic [7:0] taken;
     logic [8:0] sum;
 
-    assign increments = 2'(sem_rx.valid && sem_rx.index == 4'(i)) + 2'(host_local && host_index == 4'(i));
-    assign sum = (host_clear[i] ? 9'd0 : {1'b0, count[i]}) + 9'(increments);
+    assign increments = 2'(sem_rx.valid && sem_rx.index == 4'(i)) + 2'(host_local && host_index == 4'(i)) +
+        2'(cmd_local && cmd_index == 4'(i));
+    assign taken = (take_done && take_index == 4'(i)) ? take_count : 8'd0;
+    assign sum = (host_clear[i] ? 9'd0 : {1'b0, count[i] - taken}) + 9'(increments);
     assign overflow[i] = sum > 9'(COUNT_MAX);
 
     always_ff @(posedge clk) begin

@@ -172,6 +172,12 @@ module tb_csr;
     ctl.layer_done               = 1'b0;
     ctl.tile_done                = 1'b0;
     ctl.cluster_busy             = '0;
+    ctl.sem_signal_valid         = 1'b0;
+    ctl.sem_signal_dest          = '0;
+    ctl.sem_signal_index         = '0;
+    ctl.sem_take_valid           = 1'b0;
+    ctl.sem_take_index           = '0;
+    ctl.sem_take_count           = '0;
     glb_status.init_done         = 1'b0;
     glb_status.ecc_corrected     = '0;
     glb_status.ecc_uncorrectable = 1'b0;
@@ -671,6 +677,99 @@ module tb_csr;
     expect_reg("SEM3_COUNT", 8);
     write(reg_at("SEM_CLEAR"), 32'hFFFF_FFFF);
     expect_reg("SEM3_COUNT", 0);
+    write(reg_at("IRQ_STATUS"), 32'h7FF);
+    test_cmd_semaphores();
+  endtask
+
+  // SIGNAL and WAIT entries of the command processor
+  task automatic test_cmd_semaphores();
+    int tx_before;
+
+    // local increment and a take of part of the count
+    @(negedge clk);
+    ctl.sem_signal_valid = 1'b1;
+    ctl.sem_signal_dest  = INSTANCE;
+    ctl.sem_signal_index = 4'd4;
+    #1 check(ctl.sem_signal_ready, "local SIGNAL taken at once");
+    @(negedge clk);
+    check(ctl.sem_count[4] == 8'd1 && ctl.sem_faulted[4] == 1'b0, "local SIGNAL counted");
+    ctl.sem_signal_valid = 1'b0;
+    ctl.sem_take_valid   = 1'b1;
+    ctl.sem_take_index   = 4'd4;
+    ctl.sem_take_count   = 8'd2;
+    #1 check(!ctl.sem_take_done, "WAIT above the count is not taken");
+    sem_rx.valid = 1'b1;
+    sem_rx.index = 4'd4;
+    @(negedge clk);
+    sem_rx.valid = 1'b0;
+    #1 check(ctl.sem_take_done, "WAIT taken once the count is reached");
+    @(negedge clk);
+    ctl.sem_take_valid = 1'b0;
+    check(ctl.sem_count[4] == 8'd0, "count subtracted");
+    expect_reg("SEM4_COUNT", 0);
+
+    // a take and an increment in one cycle both count
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      sem_rx.valid = 1'b1;
+      sem_rx.index = 4'd4;
+    end
+    @(negedge clk);
+    sem_rx.valid         = 1'b1;
+    ctl.sem_take_valid   = 1'b1;
+    ctl.sem_take_count   = 8'd2;
+    #1 check(ctl.sem_take_done, "WAIT of 2 from 3 taken");
+    @(negedge clk);
+    sem_rx.valid       = 1'b0;
+    ctl.sem_take_valid = 1'b0;
+    expect_reg("SEM4_COUNT", 2);
+
+    // a clear in the cycle of a take wins
+    fork
+      write(reg_at("SEM_CLEAR"), 32'h0000_0010);
+      begin
+        wait_write_fire();
+        ctl.sem_take_valid = 1'b1;
+        ctl.sem_take_count = 8'd1;
+        #1 check(!ctl.sem_take_done, "clear wins over a WAIT in the same cycle");
+        @(negedge clk);
+        ctl.sem_take_valid = 1'b0;
+      end
+    join
+    expect_reg("SEM4_COUNT", 0);
+
+    // remote SIGNAL through the port, after a host signal offered first
+    tx_before = tx_count;
+    write(reg_at("SEM_SIGNAL"), {24'b0, 4'd2, 2'b0, 2'd1});
+    @(negedge clk);
+    ctl.sem_signal_valid = 1'b1;
+    ctl.sem_signal_dest  = 2'd3;
+    ctl.sem_signal_index = 4'd11;
+    #1 check(!ctl.sem_signal_ready, "remote SIGNAL waits while the port holds a host signal");
+    sem_tx.ready = 1'b1;
+    while (!ctl.sem_signal_ready) @(negedge clk);
+    @(negedge clk);
+    ctl.sem_signal_valid = 1'b0;
+    while (tx_count < tx_before + 2) @(negedge clk);
+    sem_tx.ready = 1'b0;
+    check(tx_dest == 2'd3 && tx_index == 4'd11, "remote SIGNAL sent after the host signal");
+    expect_reg("SEM11_COUNT", 0);
+
+    // a faulted semaphore is never taken
+    for (int i = 0; i < 256; i++) begin
+      @(negedge clk);
+      sem_rx.valid = 1'b1;
+      sem_rx.index = 4'd6;
+    end
+    @(negedge clk);
+    sem_rx.valid       = 1'b0;
+    ctl.sem_take_valid = 1'b1;
+    ctl.sem_take_index = 4'd6;
+    ctl.sem_take_count = 8'd1;
+    #1 check(ctl.sem_faulted[6] && !ctl.sem_take_done, "faulted semaphore not taken");
+    @(negedge clk);
+    ctl.sem_take_valid = 1'b0;
+    write(reg_at("SEM_CLEAR"), 32'hFFFF_FFFF);
     write(reg_at("IRQ_STATUS"), 32'h7FF);
   endtask
 
