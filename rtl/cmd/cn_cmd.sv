@@ -29,6 +29,9 @@ module cn_cmd
   logic [ RING_ID_W-1:0] exec_ring;
   logic                  complete;
   logic                  complete_fault;
+  logic                  complete_wait;
+  logic [           3:0] wait_index;
+  logic [           7:0] wait_count;
 
   assign serve = csr.enable && !csr.halt && csr.glb_ready;
 
@@ -48,6 +51,11 @@ module cn_cmd
       .exec_ring     (exec_ring),
       .complete      (complete),
       .complete_fault(complete_fault),
+      .complete_wait (complete_wait),
+      .wait_index    (wait_index),
+      .wait_count    (wait_count),
+      .sem_count     (csr.sem_count),
+      .sem_faulted   (csr.sem_faulted),
       .ring_tail     (csr.ring_tail),
       .ring_state    (csr.ring_state)
   );
@@ -55,24 +63,26 @@ module cn_cmd
   // ==========================================================================
   // FRONT END
   // ==========================================================================
-  logic                             front_idle;
-  logic                             shadow_release;
-  logic                             entry_ready;
-  logic                             entry_accept;
-  logic      [  RING_ID_W-1:0]      entry_ring;
-  logic                             entry_irq;
-  logic                             entry_layer;
-  logic                             entry_fault;
-  cn_fault_e                        entry_fault_code;
-  logic      [ AXI_ADDR_W-1:0]      entry_desc_addr;
-  logic      [ AXI_ADDR_W-1:0]      entry_fault_addr;
-  logic      [  MAX_NODES-1:0]      entry_node_mask;
-  logic      [TILE_LEVELS-1:0]      entry_reduce_mask;
-  logic      [TILE_LEVELS-1:0][7:0] entry_tile_count_m1;
-  logic                             entry_static_load;
-  logic                             entry_tile_load;
-  logic                             entry_plain_load;
-  logic                             entry_store;
+  logic                                  front_idle;
+  logic                                  shadow_release;
+  logic                                  entry_ready;
+  logic                                  entry_accept;
+  logic           [  RING_ID_W-1:0]      entry_ring;
+  logic                                  entry_irq;
+  logic                                  entry_layer;
+  cn_entry_type_e                        entry_type;
+  logic           [           15:0]      entry_sem;
+  logic                                  entry_fault;
+  cn_fault_e                             entry_fault_code;
+  logic           [ AXI_ADDR_W-1:0]      entry_desc_addr;
+  logic           [ AXI_ADDR_W-1:0]      entry_fault_addr;
+  logic           [  MAX_NODES-1:0]      entry_node_mask;
+  logic           [TILE_LEVELS-1:0]      entry_reduce_mask;
+  logic           [TILE_LEVELS-1:0][7:0] entry_tile_count_m1;
+  logic                                  entry_static_load;
+  logic                                  entry_tile_load;
+  logic                                  entry_plain_load;
+  logic                                  entry_store;
 
   cn_cmd_front #(
       .NODES    (NODES),
@@ -99,6 +109,8 @@ module cn_cmd
       .entry_ring         (entry_ring),
       .entry_irq          (entry_irq),
       .entry_layer        (entry_layer),
+      .entry_type_q       (entry_type),
+      .entry_sem          (entry_sem),
       .entry_fault        (entry_fault),
       .entry_fault_code   (entry_fault_code),
       .entry_desc_addr    (entry_desc_addr),
@@ -166,6 +178,8 @@ module cn_cmd
       .entry_ring         (entry_ring),
       .entry_irq          (entry_irq),
       .entry_layer        (entry_layer),
+      .entry_type         (entry_type),
+      .entry_sem          (entry_sem),
       .entry_fault        (entry_fault),
       .entry_fault_code   (entry_fault_code),
       .entry_desc_addr    (entry_desc_addr),
@@ -181,6 +195,18 @@ module cn_cmd
       .exec_ring          (exec_ring),
       .complete           (complete),
       .complete_fault     (complete_fault),
+      .complete_wait      (complete_wait),
+      .wait_index         (wait_index),
+      .wait_count         (wait_count),
+      .sem_faulted        (csr.sem_faulted),
+      .sem_signal_valid   (csr.sem_signal_valid),
+      .sem_signal_dest    (csr.sem_signal_dest),
+      .sem_signal_index   (csr.sem_signal_index),
+      .sem_signal_ready   (csr.sem_signal_ready),
+      .sem_take_valid     (csr.sem_take_valid),
+      .sem_take_index     (csr.sem_take_index),
+      .sem_take_count     (csr.sem_take_count),
+      .sem_take_done      (csr.sem_take_done),
       .shadow_release     (shadow_release),
       .commit_load        (cfg.commit_load),
       .commit_compute     (commit_compute),

@@ -88,13 +88,13 @@ module cn_cmd_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) running <= '0;
-    else running <= (running | tile_start) & ~tile_done;
+    else running <= (running | tile_start | tile_abort) & ~tile_done;
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) (tile_start & running) == '0)
   else $error("tile started on a node that still runs one");
-  assert property (@(posedge clk) disable iff (!rst_n) (tile_abort & ~running) == '0)
-  else $error("abort sent to a node that runs no tile");
+  assert property (@(posedge clk) disable iff (!rst_n) tile_abort != '0 |-> tile_abort == NODE_PRESENT)
+  else $error("flush sent to only some of the nodes");
   assert property (@(posedge clk) disable iff (!rst_n) (tile_start & ~NODE_PRESENT) == '0)
   else $error("tile started on an absent node");
   assert property (@(posedge clk) disable iff (!rst_n) tile_start != '0 |-> !commit_compute)

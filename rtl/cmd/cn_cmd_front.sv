@@ -6,42 +6,44 @@ module cn_cmd_front
     parameter int unsigned MESH_ROWS = 2,
     parameter int unsigned MESH_COLS = 4
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             serve,                // enable and not halted
-    input  logic           [  NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_base,
-    input  cn_ring_state_e [  NUM_RINGS-1:0]                 ring_state,
-    input  logic           [  NUM_RINGS-1:0]                 work,
+    input logic clk,
+    input logic rst_n,
+    input logic serve,  // enable and not halted
+    input logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_base,
+    input cn_ring_state_e [NUM_RINGS-1:0] ring_state,
+    input logic [NUM_RINGS-1:0] work,
     // scheduler
-    output logic                                             pick_ready,
-    input  logic                                             pick_valid,
-    input  logic           [  RING_ID_W-1:0]                 pick_ring,
-    input  logic           [ RING_IDX_W-1:0]                 pick_index,
+    output logic pick_ready,
+    input logic pick_valid,
+    input logic [RING_ID_W-1:0] pick_ring,
+    input logic [RING_IDX_W-1:0] pick_index,
     // command fetch
-           cn_fetch_if.cmd                                   fetch,
+    cn_fetch_if.cmd fetch,
     // configuration bus
-    output logic                                             cfg_valid,
-    output logic           [ CFG_ADDR_W-1:0]                 cfg_addr,
-    output logic           [           31:0]                 cfg_data,
-    input  logic                                             shadow_release,       // pulse, every group committed
+    output logic cfg_valid,
+    output logic [CFG_ADDR_W-1:0] cfg_addr,
+    output logic [31:0] cfg_data,
+    input logic shadow_release,  // pulse, every group committed
     // entry handed to the layer sequencer
-    output logic                                             ready,
-    input  logic                                             accept,
-    output logic           [  RING_ID_W-1:0]                 entry_ring,
-    output logic                                             entry_irq,
-    output logic                                             entry_layer,
-    output logic                                             entry_fault,
-    output cn_fault_e                                        entry_fault_code,
-    output logic           [ AXI_ADDR_W-1:0]                 entry_desc_addr,      // descriptor, else entry address
-    output logic           [ AXI_ADDR_W-1:0]                 entry_fault_addr,
-    output logic           [  MAX_NODES-1:0]                 entry_node_mask,
-    output logic           [TILE_LEVELS-1:0]                 entry_reduce_mask,
-    output logic           [TILE_LEVELS-1:0][           7:0] entry_tile_count_m1,
-    output logic                                             entry_static_load,
-    output logic                                             entry_tile_load,
-    output logic                                             entry_plain_load,
-    output logic                                             entry_store,
-    output logic                                             idle
+    output logic ready,
+    input logic accept,
+    output logic [RING_ID_W-1:0] entry_ring,
+    output logic entry_irq,
+    output logic entry_layer,
+    output cn_entry_type_e entry_type_q,
+    output logic [15:0] entry_sem,  // word 3 of SIGNAL and WAIT
+    output logic entry_fault,
+    output cn_fault_e entry_fault_code,
+    output logic [AXI_ADDR_W-1:0] entry_desc_addr,  // descriptor, else entry address
+    output logic [AXI_ADDR_W-1:0] entry_fault_addr,
+    output logic [MAX_NODES-1:0] entry_node_mask,
+    output logic [TILE_LEVELS-1:0] entry_reduce_mask,
+    output logic [TILE_LEVELS-1:0][7:0] entry_tile_count_m1,
+    output logic entry_static_load,
+    output logic entry_tile_load,
+    output logic entry_plain_load,
+    output logic entry_store,
+    output logic idle
 );
 
   typedef enum logic [3:0] {
@@ -94,15 +96,16 @@ module cn_cmd_front
   assign droppable  = state inside {F_ADDR, F_CHECK, F_CFG_WAIT, F_CFG, F_READY};
 
   // A pending entry gives way when a higher ring gets work, when the rings
-  // stop being served, or when an earlier entry of its ring faulted.
+  // stop being served, or when an earlier entry of its ring faulted or
+  // blocked in WAIT.
   always_comb begin
-    drop = !serve || ring_state[entry_ring] == RING_FAULTED;
+    drop = !serve || ring_state[entry_ring] inside {RING_FAULTED, RING_WAITING};
     for (int r = 0; r < NUM_RINGS; r++) begin
       if (RING_ID_W'(r) < entry_ring && work[r]) drop = 1'b1;
     end
   end
 
-  assign ready           = state == F_READY && !drop;
+  assign ready = state == F_READY && !drop;
 
   // ==========================================================================
   // FETCH
@@ -110,8 +113,8 @@ module cn_cmd_front
   assign fetch.req_valid = state inside {F_ENTRY_REQ, F_DESC_REQ};
   assign fetch.req_addr  = (state == F_ENTRY_REQ) ? entry_addr : {entry_desc_addr[AXI_ADDR_W-1:9], desc_request, 8'b0};
   assign fetch.req_beats = (state == F_ENTRY_REQ) ? 4'd1 : 4'(DESC_HALF_BEATS);
-  assign fetch.req_id    = state != F_ENTRY_REQ;
-  assign entry_type      = cn_entry_type_e'(fetch.rsp_data[3:0]);
+  assign fetch.req_id = state != F_ENTRY_REQ;
+  assign entry_type = cn_entry_type_e'(fetch.rsp_data[3:0]);
 
   // ==========================================================================
   // DESCRIPTOR CHECKS
@@ -147,7 +150,8 @@ module cn_cmd_front
     psum_table       = desc[DW_ROUTE+PLANE_PSUM];
 
     desc_invalid     = desc[DW_HEADER][7:0] != DESC_VERSION;
-    if (flags.mac_mode != MAC_INT8 || flags.pool_enable || flags.group_log2 > 3'd4) desc_invalid = 1'b1;
+    if (flags.mac_mode != MAC_INT8 || flags.pool_enable || flags.group_log2 > 3'd4)
+      desc_invalid = 1'b1;
     if (flags.drain_dest[0]) desc_invalid = 1'b1;
     if ((flags.node_mask & ~NODE_PRESENT) != '0) desc_invalid = 1'b1;
 
@@ -223,6 +227,8 @@ module cn_cmd_front
       entry_addr          <= '0;
       entry_irq           <= 1'b0;
       entry_layer         <= 1'b0;
+      entry_type_q        <= ENTRY_NOP;
+      entry_sem           <= '0;
       entry_fault         <= 1'b0;
       entry_fault_code    <= FAULT_NONE;
       entry_desc_addr     <= '0;
@@ -271,6 +277,8 @@ module cn_cmd_front
           F_ENTRY_WAIT: begin
             if (fetch.rsp_valid && fetch.rsp_id == 1'b0) begin
               entry_irq        <= fetch.rsp_data[ENTRY_IRQ_BIT];
+              entry_type_q     <= entry_type;
+              entry_sem        <= fetch.rsp_data[96+:16];
               entry_desc_addr  <= entry_addr;
               entry_fault_addr <= '0;
               state            <= F_READY;
@@ -290,7 +298,7 @@ module cn_cmd_front
                   fetch_error  <= 1'b0;
                   state        <= F_DESC_REQ;
                 end
-              end else if (entry_type != ENTRY_NOP) begin
+              end else if (!(entry_type inside {ENTRY_NOP, ENTRY_SIGNAL, ENTRY_WAIT, ENTRY_FENCE})) begin
                 entry_fault      <= 1'b1;
                 entry_fault_code <= FAULT_DESC_INVALID;
               end
@@ -307,10 +315,12 @@ module cn_cmd_front
           F_DESC_WAIT: begin
             if (fetch.rsp_valid && fetch.rsp_id == 1'b1 && fetch.rsp_last && beat == BEAT_W'(DESC_BEATS - 1)) begin
               if (fetch_error || fetch.rsp_error) begin
-                entry_fault      <= 1'b1;
+                entry_fault <= 1'b1;
                 entry_fault_code <= FAULT_FETCH;
-                entry_fault_addr <= {entry_desc_addr[AXI_ADDR_W-1:9], fetch_error ? error_beat : beat, 5'b0};
-                state            <= F_READY;
+                entry_fault_addr <= {
+                  entry_desc_addr[AXI_ADDR_W-1:9], fetch_error ? error_beat : beat, 5'b0
+                };
+                state <= F_READY;
               end else begin
                 state <= F_CHECK;
               end
@@ -398,7 +408,8 @@ module cn_cmd_front
       cfg_data <= '0;
     end else if (state == F_CFG) begin
       cfg_data <= desc[cfg_next[6:0]];
-      if (cfg_next >= 8'(CFG_ROUTER_BASE)) cfg_data <= 32'(router_sel[cfg_next[5:3]][cfg_next[2:0]]);
+      if (cfg_next >= 8'(CFG_ROUTER_BASE))
+        cfg_data <= 32'(router_sel[cfg_next[5:3]][cfg_next[2:0]]);
     end
   end
 

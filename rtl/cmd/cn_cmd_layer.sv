@@ -14,6 +14,11 @@ module cn_cmd_layer
     input  logic           [  RING_ID_W-1:0]      entry_ring,
     input  logic                                  entry_irq,
     input  logic                                  entry_layer,
+    input  cn_entry_type_e                        entry_type,
+    // bits [3:2] of entry word 3 are reserved
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [           15:0]      entry_sem,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                  entry_fault,
     input  cn_fault_e                             entry_fault_code,
     input  logic           [ AXI_ADDR_W-1:0]      entry_desc_addr,
@@ -30,11 +35,24 @@ module cn_cmd_layer
     output logic           [  RING_ID_W-1:0]      exec_ring,
     output logic                                  complete,
     output logic                                  complete_fault,
+    output logic                                  complete_wait,        // WAIT blocked, TAIL stays
+    output logic           [            3:0]      wait_index,
+    output logic           [            7:0]      wait_count,
     output logic                                  shadow_release,
     // configuration commit
     output logic                                  commit_load,
     output logic                                  commit_compute,
     output logic                                  commit_store,
+    // semaphores
+    input  logic           [   NUM_SEMS-1:0]      sem_faulted,
+    output logic                                  sem_signal_valid,
+    output logic           [            1:0]      sem_signal_dest,
+    output logic           [            3:0]      sem_signal_index,
+    input  logic                                  sem_signal_ready,
+    output logic                                  sem_take_valid,
+    output logic           [            3:0]      sem_take_index,
+    output logic           [            7:0]      sem_take_count,
+    input  logic                                  sem_take_done,
     // DMA engines
            cn_load_if.cmd                         load,
            cn_store_if.cmd                        store,
@@ -68,6 +86,7 @@ module cn_cmd_layer
     B_RUN,
     B_FLUSH,
     B_DRAIN,
+    B_SYNC,
     B_END
   } layer_state_e;
 
@@ -77,32 +96,39 @@ module cn_cmd_layer
   localparam int unsigned STORE_JOB_W = TILE_LEVELS * 8 + 1;
   localparam int unsigned ACK_W = 8;
   localparam logic [MAX_NODES-1:0] NODE_PRESENT = MAX_NODES'((1 << NODES) - 1);
+  localparam int unsigned FLUSH_GUARD = 16;  // longer than the network flush window
 
-  layer_state_e                   state;
-  logic         [  RING_ID_W-1:0] ring;
-  logic                           irq_flag;
-  logic                           is_layer;
-  logic         [TILE_LEVELS-1:0] reduce_mask;
-  tile_index_t                    count_m1;
-  logic                           has_static;
-  logic                           has_tile_load;
-  logic                           has_plain_load;  // a per-tile stream with one copy
-  logic                           has_store;
-  logic         [ AXI_ADDR_W-1:0] desc_addr;
+  layer_state_e                     state;
+  logic           [  RING_ID_W-1:0] ring;
+  logic                             irq_flag;
+  logic                             is_layer;
+  logic           [TILE_LEVELS-1:0] reduce_mask;
+  tile_index_t                      count_m1;
+  logic                             has_static;
+  logic                             has_tile_load;
+  logic                             has_plain_load;  // a per-tile stream with one copy
+  logic                             has_store;
+  logic           [ AXI_ADDR_W-1:0] desc_addr;
+  cn_entry_type_e                   kind;
+  logic           [            1:0] sem_dest;
+  logic           [            3:0] sem_index;
+  logic           [            7:0] sem_count;
+  logic                             sync_ready;  // earlier writes of the ring acknowledged
+  logic                             parked;
 
-  logic                           faulted;
-  cn_fault_e                      fault_code_q;
-  logic         [ AXI_ADDR_W-1:0] fault_addr_q;
-  logic                           new_fault;
-  cn_fault_e                      new_fault_code;
-  logic         [ AXI_ADDR_W-1:0] new_fault_addr;
-  logic         [ AXI_ADDR_W-1:0] load_error_addr;
-  logic                           load_error_seen;
+  logic                             faulted;
+  cn_fault_e                        fault_code_q;
+  logic           [ AXI_ADDR_W-1:0] fault_addr_q;
+  logic                             new_fault;
+  cn_fault_e                        new_fault_code;
+  logic           [ AXI_ADDR_W-1:0] new_fault_addr;
+  logic           [ AXI_ADDR_W-1:0] load_error_addr;
+  logic                             load_error_seen;
 
-  logic                           committed_load;
-  logic                           committed_compute;
-  logic                           committed_store;
-  logic                           nodes_empty;
+  logic                             committed_load;
+  logic                             committed_compute;
+  logic                             committed_store;
+  logic                             nodes_empty;
 
   assign exec_valid   = state != B_IDLE || complete;
   assign exec_ring    = ring;
@@ -278,6 +304,7 @@ module cn_cmd_layer
   logic                        previous_last;  // the tile before the next one stores
   logic        [MAX_NODES-1:0] busy;
   logic        [MAX_NODES-1:0] busy_next;
+  logic                        abort_issue;
   logic                        inputs_ready;
   logic                        store_clear;
   logic                        compute_blocked_by_load;
@@ -294,7 +321,7 @@ module cn_cmd_layer
       inputs_ready && store_clear;
   assign compute_blocked_by_load = state == B_RUN && !faulted && !tile_running && !computes_started_all &&
       store_clear && !inputs_ready;
-  assign busy_next = busy & ~tile_done;
+  assign busy_next = abort_issue ? '0 : busy & ~tile_done;
   assign compute_end = tile_running && busy_next == '0 && state == B_RUN;
 
   always_comb begin
@@ -435,14 +462,50 @@ module cn_cmd_layer
   end
 
   // ==========================================================================
+  // SIGNAL, WAIT AND FENCE
+  // ==========================================================================
+  assign sync_ready       = stores_unacked == '0 && store_queue_empty;
+  assign sem_signal_valid = state == B_SYNC && kind == ENTRY_SIGNAL && sync_ready;
+  assign sem_signal_dest  = sem_dest;
+  assign sem_signal_index = sem_index;
+  assign sem_take_valid   = state == B_SYNC && kind == ENTRY_WAIT && !sem_faulted[sem_index];
+  assign sem_take_index   = sem_index;
+  assign sem_take_count   = sem_count;
+  assign wait_index       = sem_index;
+  assign wait_count       = sem_count;
+
+  // ==========================================================================
   // LAYER STATE MACHINE
   // ==========================================================================
-  logic layer_complete;
-  logic flush_clear;
+  localparam int unsigned GUARD_W = $clog2(FLUSH_GUARD + 1);
+
+  logic               layer_complete;
+  logic               flush_clear;
+  logic [MAX_NODES-1:0] flush_wait;  // nodes whose flush has not reported done
+  logic [GUARD_W-1:0] flush_guard;
 
   assign layer_complete = computes_started_all && !tile_running && store_queue_empty && stores_unacked == '0 &&
       !load.job_valid;
-  assign flush_clear = busy == '0 && load.idle && store.idle && store_queue_empty;
+  assign flush_clear = flush_wait == '0 && flush_guard == '0 && load.idle && store.idle && store_queue_empty;
+
+  // FLUSH OF EVERY NODE
+  // A word of the layer can still pass through the router of a node outside
+  // the mask, so the flush goes to every node. A done pulse already on its
+  // way when the abort is sent is ignored for the first cycles.
+  assign abort_issue = state == B_FLUSH && !load.job_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_wait  <= '0;
+      flush_guard <= '0;
+    end else if (abort_issue) begin
+      flush_wait  <= NODE_PRESENT;
+      flush_guard <= GUARD_W'(FLUSH_GUARD);
+    end else begin
+      if (flush_guard != '0) flush_guard <= flush_guard - 1'b1;
+      if (flush_guard <= GUARD_W'(FLUSH_GUARD - 2)) flush_wait <= flush_wait & ~tile_done;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -458,6 +521,11 @@ module cn_cmd_layer
       has_plain_load    <= 1'b0;
       has_store         <= 1'b0;
       desc_addr         <= '0;
+      kind              <= ENTRY_NOP;
+      sem_dest          <= '0;
+      sem_index         <= '0;
+      sem_count         <= '0;
+      parked            <= 1'b0;
       faulted           <= 1'b0;
       fault_code_q      <= FAULT_NONE;
       fault_addr_q      <= '0;
@@ -473,6 +541,7 @@ module cn_cmd_layer
       load.discard_ctx  <= '0;
       complete          <= 1'b0;
       complete_fault    <= 1'b0;
+      complete_wait     <= 1'b0;
       fault_valid       <= 1'b0;
       fault_code        <= FAULT_NONE;
       fault_desc        <= '0;
@@ -488,6 +557,7 @@ module cn_cmd_layer
       load.discard   <= 1'b0;
       complete       <= 1'b0;
       complete_fault <= 1'b0;
+      complete_wait  <= 1'b0;
       fault_valid    <= 1'b0;
       ring_done      <= '0;
       layer_done     <= 1'b0;
@@ -513,14 +583,39 @@ module cn_cmd_layer
             has_plain_load    <= entry_plain_load;
             has_store         <= entry_store;
             desc_addr         <= entry_desc_addr;
+            kind              <= entry_type;
+            sem_dest          <= entry_sem[1:0];
+            sem_index         <= entry_sem[7:4];
+            sem_count         <= entry_sem[15:8];
+            parked            <= 1'b0;
             faulted           <= entry_fault;
             fault_code_q      <= entry_fault_code;
             fault_addr_q      <= entry_fault_addr;
             committed_load    <= 1'b0;
             committed_compute <= 1'b0;
             committed_store   <= 1'b0;
-            state             <= (entry_layer && !entry_fault) ? B_COMMIT : B_END;
+            if (entry_fault) state <= B_END;
+            else if (entry_layer) state <= B_COMMIT;
+            else if (entry_type inside {ENTRY_SIGNAL, ENTRY_WAIT, ENTRY_FENCE}) state <= B_SYNC;
+            else state <= B_END;
           end
+        end
+
+        B_SYNC: begin
+          unique case (kind)
+            ENTRY_SIGNAL: if (sem_signal_ready) state <= B_END;
+            ENTRY_WAIT: begin
+              if (sem_faulted[sem_index]) begin
+                faulted      <= 1'b1;
+                fault_code_q <= FAULT_SEMAPHORE;
+                fault_addr_q <= '0;
+              end else if (!sem_take_done) begin
+                parked <= 1'b1;
+              end
+              state <= B_END;
+            end
+            default:      if (sync_ready) state <= B_END;
+          endcase
         end
 
         // Each group commits once its own engine is quiet.
@@ -551,7 +646,7 @@ module cn_cmd_layer
         // Wait for a load job on offer to be taken, then flush the tile and the loads.
         B_FLUSH: begin
           if (!load.job_valid) begin
-            tile_abort       <= busy_next;
+            tile_abort       <= NODE_PRESENT;
             load.discard     <= 1'b1;
             load.discard_ctx <= ring;
             state            <= B_DRAIN;
@@ -565,11 +660,12 @@ module cn_cmd_layer
         B_END: begin
           complete        <= 1'b1;
           complete_fault  <= faulted;
+          complete_wait   <= parked;
           fault_valid     <= faulted;
           fault_code      <= fault_code_q;
           fault_desc      <= desc_addr;
           fault_addr      <= fault_addr_q;
-          ring_done[ring] <= irq_flag && !faulted;
+          ring_done[ring] <= irq_flag && !faulted && !parked;
           layer_done      <= is_layer && !faulted;
           state           <= B_IDLE;
         end

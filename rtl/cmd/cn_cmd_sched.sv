@@ -19,6 +19,11 @@ module cn_cmd_sched
     input logic [RING_ID_W-1:0] exec_ring,
     input logic complete,  // pulse, entry of exec_ring finished
     input logic complete_fault,
+    input logic complete_wait,  // the entry is a WAIT that blocked, TAIL stays
+    input logic [3:0] wait_index,
+    input logic [7:0] wait_count,
+    input logic [NUM_SEMS-1:0][7:0] sem_count,
+    input logic [NUM_SEMS-1:0] sem_faulted,
     output logic [NUM_RINGS-1:0][RING_IDX_W-1:0] ring_tail,
     output cn_ring_state_e [NUM_RINGS-1:0] ring_state
 );
@@ -27,17 +32,23 @@ module cn_cmd_sched
   logic [NUM_RINGS-1:0][RING_IDX_W-1:0] index_mask;
   logic [NUM_RINGS-1:0][RING_IDX_W-1:0] tail_next;
   logic [RING_ID_W-1:0]                 first_ring;
+  logic [NUM_RINGS-1:0]                 waiting;
+  logic [NUM_RINGS-1:0][           3:0] waiting_index;
+  logic [NUM_RINGS-1:0][           7:0] waiting_count;
+  logic [NUM_RINGS-1:0]                 wait_over;  // the blocked WAIT can complete or fault
 
   // WORK DETECTION
   // The entry in execution is still below TAIL, so the next fetch of its ring is one further on.
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_work
     logic executing;
 
-    assign executing      = exec_valid && exec_ring == RING_ID_W'(r);
-    assign index_mask[r]  = RING_IDX_W'((1 << ring_size_log2[r]) - 1);
+    assign executing = exec_valid && exec_ring == RING_ID_W'(r);
+    assign index_mask[r] = RING_IDX_W'((1 << ring_size_log2[r]) - 1);
     assign fetch_index[r] = (ring_tail[r] + RING_IDX_W'(executing)) & index_mask[r];
-    assign tail_next[r]   = (ring_tail[r] + 1'b1) & index_mask[r];
-    assign work[r]        = ((ring_head[r] ^ fetch_index[r]) & index_mask[r]) != '0 && ring_state[r] != RING_FAULTED;
+    assign tail_next[r] = (ring_tail[r] + 1'b1) & index_mask[r];
+    assign wait_over[r]   = sem_faulted[waiting_index[r]] || sem_count[waiting_index[r]] >= waiting_count[r];
+    assign work[r]        = ((ring_head[r] ^ fetch_index[r]) & index_mask[r]) != '0 && ring_state[r] != RING_FAULTED &&
+        (!waiting[r] || wait_over[r]);
   end
 
   always_comb begin
@@ -73,10 +84,12 @@ module cn_cmd_sched
         ring_tail[r]  <= '0;
         ring_state[r] <= RING_IDLE;
       end else begin
-        if (completes) ring_tail[r] <= tail_next[r];
+        if (completes && !complete_wait) ring_tail[r] <= tail_next[r];
 
         if (completes && complete_fault) begin
           ring_state[r] <= RING_FAULTED;
+        end else if (completes && complete_wait) begin
+          ring_state[r] <= RING_WAITING;
         end else if (ring_clear[r] && ring_state[r] == RING_FAULTED) begin
           ring_state[r] <= RING_IDLE;
         end else if (picked && ring_state[r] != RING_FAULTED) begin
@@ -84,6 +97,21 @@ module cn_cmd_sched
         end else if (completes) begin
           ring_state[r] <= ((ring_head[r] ^ tail_next[r]) & index_mask[r]) != '0 ? RING_RUNNING : RING_IDLE;
         end
+      end
+    end
+
+    // A blocked WAIT keeps its semaphore and count here so that the ring shows work again once it can proceed.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting[r]       <= 1'b0;
+        waiting_index[r] <= '0;
+        waiting_count[r] <= '0;
+      end else if (completes && complete_wait) begin
+        waiting[r]       <= 1'b1;
+        waiting_index[r] <= wait_index;
+        waiting_count[r] <= wait_count;
+      end else if (picked) begin
+        waiting[r] <= 1'b0;
       end
     end
   end

@@ -152,6 +152,7 @@ module tb_cmd;
   logic [NODES-1:0] fault_now;
   logic [NODES-1:0] start_seen;
   logic [NODES-1:0] abort_seen;
+  logic [NODES-1:0] aborted_idle;  // nodes flushed while no tile ran there
 
   // ==========================================================================
   // CONFIGURATION AND STATUS MONITOR
@@ -386,16 +387,18 @@ module tb_cmd;
     end
     for (int n = 0; n < NODES; n++) begin
       if (start_seen[n]) begin
-        check(!node_busy[n], $sformatf("start to idle node %0d", n));
+        check(!node_busy[n] && node_abort_timer[n] == 0, $sformatf("start to idle node %0d", n));
         node_busy[n]        = 1'b1;
         node_timer[n]       = $urandom_range(tile_min, tile_max);
         node_stalled[n]     = 1'b0;
         node_abort_timer[n] = 0;
+      end else if (abort_seen[n]) begin
+        // an idle node flushes too and reports done when its links are empty
+        if (node_busy[n]) tile_log[tile_log.size()-1].aborted[n] = 1'b1;
+        else aborted_idle[n] = 1'b1;
+        node_busy[n]        = 1'b1;
+        node_abort_timer[n] = $urandom_range(3, 8) - 1;
       end else if (node_busy[n]) begin
-        if (abort_seen[n]) begin
-          tile_log[tile_log.size()-1].aborted[n] = 1'b1;
-          node_abort_timer[n] = $urandom_range(1, 6);
-        end
         if (node_abort_timer[n] != 0) begin
           node_abort_timer[n]--;
           if (node_abort_timer[n] == 0) begin
@@ -427,6 +430,45 @@ module tb_cmd;
       step_load();
       step_store();
       step_nodes();
+    end
+  end
+
+  // ==========================================================================
+  // SEMAPHORE MODEL
+  // ==========================================================================
+  typedef struct {
+    logic [1:0] dest;
+    logic [3:0] index;
+    int at;
+  } signal_rec_t;
+
+  logic [NUM_SEMS-1:0][7:0] sem_value;
+  logic [NUM_SEMS-1:0] sem_bad;
+  signal_rec_t signal_log[$];
+  int signal_ready_percent = 50;
+  int takes;
+
+  assign csr.sem_count     = sem_value;
+  assign csr.sem_faulted   = sem_bad;
+  assign csr.sem_take_done = csr.sem_take_valid && !sem_bad[csr.sem_take_index] &&
+      sem_value[csr.sem_take_index] >= csr.sem_take_count;
+
+  // the subtraction lands on the same rising edge the command processor sees it
+  always @(posedge clk) begin
+    if (rst_n && csr.sem_take_done) begin
+      sem_value[csr.sem_take_index] <= sem_value[csr.sem_take_index] - csr.sem_take_count;
+      takes <= takes + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      sem_value = '0;
+      sem_bad   = '0;
+      csr.sem_signal_ready = 1'b0;
+    end else begin
+      csr.sem_signal_ready = csr.sem_signal_valid && $urandom_range(0, 99) < signal_ready_percent;
+      if (csr.sem_signal_ready) signal_log.push_back('{csr.sem_signal_dest, csr.sem_signal_index, cycle + 1});
     end
   end
 
@@ -466,6 +508,13 @@ module tb_cmd;
     write_word(addr + 8, {24'b0, desc[39:32]});
     mask = RING_IDX_W'((1 << csr.ring_size_log2[ring]) - 1);
     head[ring] = (head[ring] + 1'b1) & mask;
+  endtask
+
+  task automatic push_sync(input int ring, input cn_entry_type_e kind, input bit irq, input logic [15:0] word3);
+    logic [AXI_ADDR_W-1:0] addr;
+    addr = entry_addr(ring, int'(head[ring]));
+    push_entry(ring, kind, irq, '0);
+    write_word(addr + 12, {16'b0, word3});
   endtask
 
   task automatic ring_doorbell(input int ring);
@@ -565,6 +614,9 @@ module tb_cmd;
     tiles_done      = 0;
     overruns        = 0;
     discards        = 0;
+    aborted_idle    = '0;
+    signal_log.delete();
+    takes           = 0;
   endtask
 
   task automatic test_nop_doorbells();
@@ -713,10 +765,10 @@ module tb_cmd;
 
     // an unsupported entry type
     start_test("entry type");
-    push_entry(2, ENTRY_WAIT, 1'b1, '0);
+    push_entry(2, cn_entry_type_e'(4'd5), 1'b1, '0);
     ring_doorbell(2);
-    wait_idle(500, "WAIT entry");
-    check_fault(FAULT_DESC_INVALID, 2, entry_addr(2, int'(head[2]) - 1), '0, "WAIT entry");
+    wait_idle(500, "entry type 5");
+    check_fault(FAULT_DESC_INVALID, 2, entry_addr(2, int'(head[2]) - 1), '0, "entry type 5");
     clear_ring(2);
   endtask
 
@@ -1180,6 +1232,159 @@ module tb_cmd;
     check(layers_done == 1 && fault_log.size() == 0, "layer after reset completes");
   endtask
 
+  task automatic wait_for(input int limit, input string what, ref int counter, input int target);
+    int waited;
+    waited = 0;
+    while (counter < target && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < limit, what);
+  endtask
+
+  task automatic test_signal_fence();
+    desc_t d;
+    int last_ack;
+    logic [RING_IDX_W-1:0] signal_tail;
+    start_test("SIGNAL and FENCE after the stores of their ring");
+    signal_ready_percent = 20;
+    d = base_desc(8'h0F, 4'h0, 32'h0000_0003);
+    put_desc(DESC_AREA + 40'h2600, d);
+    push_entry(1, ENTRY_LAYER, 1'b0, DESC_AREA + 40'h2600);
+    push_sync(1, ENTRY_SIGNAL, 1'b1, {8'h00, 4'd9, 2'b00, 2'd2});
+    push_sync(1, ENTRY_FENCE, 1'b1, '0);
+    ring_doorbell(1);
+    wait_idle(20000, "layer, SIGNAL and FENCE");
+    check(layers_done == 1 && fault_log.size() == 0, "layer completes without fault");
+    check(signal_log.size() == 1, $sformatf("one increment sent (%0d)", signal_log.size()));
+    last_ack = 0;
+    foreach (store_log[i]) if (store_log[i].acked > last_ack) last_ack = store_log[i].acked;
+    if (signal_log.size() == 1) begin
+      check(signal_log[0].dest == 2'd2 && signal_log[0].index == 4'd9, "increment destination and index");
+      check(store_log.size() == 4 && signal_log[0].at > last_ack, "increment after the last B response of the ring");
+    end
+    check(ring_done_log.size() == 2 && ring_done_log[0] == 1 && ring_done_log[1] == 1, "RING_DONE for SIGNAL and FENCE");
+
+    // the entry holds until the increment is taken
+    signal_ready_percent = 0;
+    signal_tail = csr.ring_tail[1];
+    push_sync(1, ENTRY_SIGNAL, 1'b0, {8'h00, 4'd3, 2'b00, 2'd1});
+    ring_doorbell(1);
+    repeat (200) @(negedge clk);
+    check(csr.ring_tail[1] == signal_tail && csr.ring_state[1] == RING_RUNNING && !csr.idle,
+          "SIGNAL waits for the semaphore port");
+    signal_ready_percent = 100;
+    wait_idle(500, "SIGNAL taken");
+    check(signal_log.size() == 2 && signal_log[1].index == 4'd3 && signal_log[1].dest == 2'd1, "second increment");
+    signal_ready_percent = 50;
+  endtask
+
+  task automatic test_wait();
+    desc_t d;
+    int reads;
+    int re_reads;
+    logic [RING_IDX_W-1:0] wait_tail;
+    start_test("WAIT blocks its ring while a lower ring runs");
+    @(negedge clk);
+    sem_value[5] = 8'd1;
+    wait_tail = head[1];
+    push_sync(1, ENTRY_WAIT, 1'b1, {8'd3, 4'd5, 4'd0});
+    push_entry(1, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(1);
+    repeat (200) @(negedge clk);
+    check(csr.ring_state[1] == RING_WAITING && csr.ring_tail[1] == wait_tail, "ring WAITING with TAIL on the WAIT");
+    check(csr.idle && ring_done_log.size() == 0 && fault_log.size() == 0, "a blocked WAIT is not an entry in progress");
+    check(sem_value[5] == 8'd1, "nothing subtracted while blocked");
+    reads = fetch_log.size();
+
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0002);
+    put_desc(DESC_AREA + 40'h2800, d);
+    push_entry(2, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h2800);
+    ring_doorbell(2);
+    wait_for(20000, "lower ring's layer completes while ring 1 waits", layers_done, 1);
+    repeat (20) @(negedge clk);
+    check(csr.ring_state[1] == RING_WAITING && csr.ring_tail[1] == wait_tail, "ring 1 still WAITING");
+    check(csr.ring_tail[2] == head[2] && tile_log.size() == 3, "ring 2 ran all its tiles");
+    re_reads = 0;
+    for (int i = reads; i < fetch_log.size(); i++) if (fetch_log[i] == entry_addr(1, int'(wait_tail))) re_reads++;
+    check(re_reads == 0, "the WAIT is not read again while its count is short");
+
+    sem_value[5] = 8'd2;
+    repeat (100) @(negedge clk);
+    check(csr.ring_state[1] == RING_WAITING, "still WAITING below the count");
+    sem_value[5] = 8'd4;
+    wait_idle(2000, "WAIT satisfied");
+    check(sem_value[5] == 8'd1, $sformatf("count subtracted (%0d left)", sem_value[5]));
+    check(csr.ring_tail[1] == head[1] && csr.ring_state[1] == RING_IDLE, "ring 1 runs on after the WAIT");
+    check(ring_done_log.size() == 3 && ring_done_log[0] == 2 && ring_done_log[1] == 1 && ring_done_log[2] == 1,
+          "RING_DONE of ring 2, then the WAIT and the NOP");
+    check(fault_log.size() == 0, "no fault");
+
+    start_test("WAIT with count 0 and on a faulted semaphore");
+    push_sync(3, ENTRY_WAIT, 1'b1, {8'd0, 4'd6, 4'd0});
+    ring_doorbell(3);
+    wait_idle(500, "WAIT with count 0");
+    check(ring_done_log.size() == 1 && csr.ring_state[3] == RING_IDLE, "count 0 completes at once");
+    @(negedge clk);
+    sem_bad[7]   = 1'b1;
+    sem_value[7] = 8'hFF;
+    push_sync(3, ENTRY_WAIT, 1'b1, {8'd1, 4'd7, 4'd0});
+    ring_doorbell(3);
+    wait_idle(500, "WAIT on a faulted semaphore");
+    check_fault(FAULT_SEMAPHORE, 3, entry_addr(3, int'(head[3]) - 1), '0, "faulted semaphore");
+    check(sem_value[7] == 8'hFF, "nothing taken from a faulted semaphore");
+    clear_ring(3);
+    start_test("blocked WAIT whose semaphore faults");
+    sem_value[8] = 8'd0;
+    push_sync(0, ENTRY_WAIT, 1'b1, {8'd2, 4'd8, 4'd0});
+    push_entry(0, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(0);
+    repeat (100) @(negedge clk);
+    check(csr.ring_state[0] == RING_WAITING, "ring 0 WAITING");
+    push_entry(3, ENTRY_NOP, 1'b1, '0);
+    ring_doorbell(3);
+    repeat (100) @(negedge clk);
+    check(csr.ring_tail[3] == head[3], "a WAITING ring 0 does not hold back ring 3");
+    sem_bad[8] = 1'b1;
+    repeat (300) @(negedge clk);
+    check(fault_log.size() == 1 && fault_log[0].code == FAULT_SEMAPHORE && fault_log[0].ring == 2'd0,
+          "blocked WAIT faults once the semaphore faults");
+    check(csr.ring_state[0] == RING_FAULTED && csr.ring_tail[0] == head[0] - 1'b1, "ring 0 FAULTED past the WAIT");
+    clear_ring(0);
+    wait_idle(500, "entry after the WAIT fault");
+    sem_bad = '0;
+  endtask
+
+  task automatic test_flush_every_node();
+    desc_t d;
+    desc_t e;
+    start_test("flush reaches every node");
+    fault_node = 1;
+    fault_tile = 1;
+    tile_min = 20;
+    tile_max = 30;
+    d = base_desc(8'h0F, 4'h0, 32'h0000_0003);
+    e = base_desc(8'hF0, 4'h0, 32'h0000_0001);
+    put_desc(DESC_AREA + 40'h2A00, d);
+    put_desc(DESC_AREA + 40'h2C00, e);
+    push_entry(2, ENTRY_LAYER, 1'b0, DESC_AREA + 40'h2A00);
+    ring_doorbell(2);
+    while (tile_log.size() == 0) @(negedge clk);
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h2C00);
+    ring_doorbell(3);
+    wait_idle(20000, "faulting layer and the next ring");
+    check(fault_log.size() == 1 && fault_log[0].code == FAULT_WATCHDOG && fault_log[0].ring == 2'd2,
+          "watchdog fault of ring 2");
+    if (tile_log.size() >= 2) begin
+      check((tile_log[1].aborted | aborted_idle) == 8'hFF,
+            $sformatf("every node flushed (%b %b)", tile_log[1].aborted, aborted_idle));
+      check(aborted_idle[7:4] == 4'hF, "nodes outside the mask flushed");
+    end
+    check(tile_log.size() == 4 && tile_log[3].nodes == 8'hF0, "next layer runs on the flushed nodes");
+    check(layers_done == 1 && ring_done_log.size() == 1 && ring_done_log[0] == 3, "ring 3 completes");
+    clear_ring(2);
+  endtask
+
   // ==========================================================================
   // MAIN
   // ==========================================================================
@@ -1218,6 +1423,9 @@ module tb_cmd;
     test_priority_at_boundary();
     test_halt();
     test_stream_mix();
+    test_signal_fence();
+    test_wait();
+    test_flush_every_node();
     ready_percent = 100;
     test_three_pointer();
     ready_percent = 40;
