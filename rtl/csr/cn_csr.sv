@@ -45,6 +45,7 @@ module cn_csr
   localparam reg_index_t REG_TILE_OVERRUNS = 10'h024;
   localparam reg_index_t REG_BUSY_CYCLES = 10'h025;
   localparam reg_index_t REG_RING_FIRST = 10'h040;  // eight words per ring
+  localparam reg_index_t REG_CTX_FIRST = 10'h060;  // four words per ring
   localparam reg_index_t REG_SEM_COUNT_FIRST = 10'h080;  // one word per semaphore
   localparam reg_index_t REG_SEM_SIGNAL = 10'h090;
   localparam reg_index_t REG_SEM_CLEAR = 10'h091;
@@ -220,7 +221,9 @@ module cn_csr
         REG_CYCLE_LO, REG_CYCLE_HI, REG_LAYERS_DONE, REG_TILES_DONE, REG_TILE_OVERRUNS, REG_BUSY_CYCLES,
         REG_SEM_SIGNAL, REG_SEM_CLEAR:
         write_mapped = 1'b1;
-        default: write_mapped = write_ring || aw_index[REG_INDEX_W-1:4] == REG_SEM_COUNT_FIRST[REG_INDEX_W-1:4];
+        default:
+        write_mapped = write_ring || aw_index[REG_INDEX_W-1:4] == REG_SEM_COUNT_FIRST[REG_INDEX_W-1:4] ||
+            aw_index[REG_INDEX_W-1:4] == REG_CTX_FIRST[REG_INDEX_W-1:4];
       endcase
     end
   end
@@ -482,10 +485,14 @@ module cn_csr
   logic [RING_ID_W-1:0] read_ring_id;
   logic                 read_ring;
   logic                 read_sem;
+  logic                 read_ctx;
+  logic [RING_ID_W-1:0] read_ctx_ring;
 
   assign read_ring_id = ar_index[4:3];
   assign read_ring    = ar_index[REG_INDEX_W-1:5] == REG_RING_FIRST[REG_INDEX_W-1:5];
   assign read_sem     = ar_index[REG_INDEX_W-1:4] == REG_SEM_COUNT_FIRST[REG_INDEX_W-1:4];
+  assign read_ctx     = ar_index[REG_INDEX_W-1:4] == REG_CTX_FIRST[REG_INDEX_W-1:4];
+  assign read_ctx_ring = ar_index[3:2];
 
   always_comb begin
     read_value  = '0;
@@ -531,6 +538,13 @@ module cn_csr
           endcase
         end else if (read_sem) begin
           read_value = {23'b0, sem_faulted[ar_index[3:0]], sem_count[ar_index[3:0]]};
+        end else if (read_ctx) begin
+          unique case (ar_index[1:0])
+            2'd0: read_value = ctl.ctx_desc[read_ctx_ring][31:0];
+            2'd1: read_value = {24'b0, ctl.ctx_desc[read_ctx_ring][AXI_ADDR_W-1:32]};
+            2'd2: read_value = ctl.ctx_tile[read_ctx_ring];
+            default: read_value = {15'b0, ctl.ctx_valid[read_ctx_ring], 4'b0, ctl.ctx_index[read_ctx_ring]};
+          endcase
         end else begin
           read_mapped = 1'b0;
         end

@@ -41,6 +41,14 @@
 #define CN_REG_RING_SAVE_LO(r)    CN_RING_REG(r, 0x18u)
 #define CN_REG_RING_SAVE_HI(r)    CN_RING_REG(r, 0x1Cu)
 
+/* CONTEXT RECORDS, r = 0 to 3 */
+#define CN_CTX_STRIDE             0x10u
+#define CN_CTX_REG(r, offset)     (0x180u + CN_CTX_STRIDE * (unsigned)(r) + (offset))
+#define CN_REG_CTX_DESC_LO(r)     CN_CTX_REG(r, 0x0u)
+#define CN_REG_CTX_DESC_HI(r)     CN_CTX_REG(r, 0x4u)
+#define CN_REG_CTX_TILE(r)        CN_CTX_REG(r, 0x8u)
+#define CN_REG_CTX_STATE(r)       CN_CTX_REG(r, 0xCu)
+
 /* SEMAPHORES, i = 0 to 15 */
 #define CN_NUM_SEMS               16u
 #define CN_REG_SEM_COUNT(i)       (0x200u + 4u * (unsigned)(i))
@@ -111,6 +119,7 @@
 #define CN_FAULT_INPUT_TIMEOUT    8u
 #define CN_FAULT_SEMAPHORE        9u
 #define CN_FAULT_DISCARD_ERROR    10u
+#define CN_FAULT_TILE_ABORTED     11u
 
 /* ECC_LAST_ROW */
 #define CN_ECC_LAST_ROW_SHIFT     0u
@@ -139,6 +148,14 @@
 #define CN_RING_WAITING           2u
 #define CN_RING_PREEMPTED         3u
 #define CN_RING_FAULTED           4u
+
+/* CTX_STATE */
+#define CN_CTX_INDEX_SHIFT        0u
+#define CN_CTX_INDEX_MASK         0x00000FFFu
+#define CN_CTX_VALID_SHIFT        16u
+#define CN_CTX_VALID_MASK         0x00010000u
+#define CN_CTX_SAVED_SHIFT        17u
+#define CN_CTX_SAVED_MASK         0x00020000u
 
 /* SEM_COUNT */
 #define CN_SEM_COUNT_SHIFT        0u

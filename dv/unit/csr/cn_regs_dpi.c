@@ -75,6 +75,16 @@ static void build(void) {
     snprintf(name, NAME_LEN, "RING%u_SAVE_HI", r);
     add(name, CN_REG_RING_SAVE_HI(r), 0, 0);
   }
+  for (unsigned r = 0; r < CN_NUM_RINGS; r++) {
+    snprintf(name, NAME_LEN, "CTX%u_DESC_LO", r);
+    add(name, CN_REG_CTX_DESC_LO(r), 0, 0);
+    snprintf(name, NAME_LEN, "CTX%u_DESC_HI", r);
+    add(name, CN_REG_CTX_DESC_HI(r), 0, 0);
+    snprintf(name, NAME_LEN, "CTX%u_TILE", r);
+    add(name, CN_REG_CTX_TILE(r), 0, 0);
+    snprintf(name, NAME_LEN, "CTX%u_STATE", r);
+    add(name, CN_REG_CTX_STATE(r), 0, 0);
+  }
   for (unsigned i = 0; i < CN_NUM_SEMS; i++) {
     snprintf(name, NAME_LEN, "SEM%u_COUNT", i);
     add(name, CN_REG_SEM_COUNT(i), 0, 0);

@@ -178,6 +178,10 @@ module tb_csr;
     ctl.sem_take_valid           = 1'b0;
     ctl.sem_take_index           = '0;
     ctl.sem_take_count           = '0;
+    ctl.ctx_valid                = '0;
+    ctl.ctx_desc                 = '0;
+    ctl.ctx_tile                 = '0;
+    ctl.ctx_index                = '0;
     glb_status.init_done         = 1'b0;
     glb_status.ecc_corrected     = '0;
     glb_status.ecc_uncorrectable = 1'b0;
@@ -234,7 +238,7 @@ module tb_csr;
     logic [31:0] expected;
     logic [1:0] resp;
     count = cn_reg_count();
-    check(count == 25 + 32 + 18, "header lists every register");
+    check(count == 25 + 32 + 16 + 18, "header lists every register");
     for (int i = 0; i < count; i++) begin
       read_resp(12'(cn_reg_offset(i)), data, resp);
       check(resp == AXI_RESP_OKAY, $sformatf("%s at 0x%03h is mapped", cn_reg_name(i), cn_reg_offset(i)));
@@ -679,6 +683,29 @@ module tb_csr;
     expect_reg("SEM3_COUNT", 0);
     write(reg_at("IRQ_STATUS"), 32'h7FF);
     test_cmd_semaphores();
+    test_ctx_records();
+  endtask
+
+  // context records of preempted layers
+  task automatic test_ctx_records();
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ctl.ctx_valid[r] = r[0];
+      ctl.ctx_desc[r]  = {8'(8'hA0 + r), 32'h1234_5600 + 32'(r) * 32'h200};
+      ctl.ctx_tile[r]  = 32'h0102_0300 + 32'(r);
+      ctl.ctx_index[r] = 12'(12'h7F0 + r);
+    end
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      expect_reg($sformatf("CTX%0d_DESC_LO", r), 32'h1234_5600 + 32'(r) * 32'h200);
+      expect_reg($sformatf("CTX%0d_DESC_HI", r), 32'(8'hA0 + r));
+      expect_reg($sformatf("CTX%0d_TILE", r), 32'h0102_0300 + 32'(r));
+      expect_reg($sformatf("CTX%0d_STATE", r), (r[0] ? 32'h0001_0000 : 32'h0) | 32'(12'h7F0 + r));
+    end
+    write(reg_at("CTX1_STATE"), 32'hFFFF_FFFF);
+    expect_reg("CTX1_STATE", 32'h0001_07F1);
+    ctl.ctx_valid = '0;
+    ctl.ctx_desc  = '0;
+    ctl.ctx_tile  = '0;
+    ctl.ctx_index = '0;
   endtask
 
   // SIGNAL and WAIT entries of the command processor
