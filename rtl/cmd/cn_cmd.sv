@@ -30,34 +30,37 @@ module cn_cmd
   logic                  complete;
   logic                  complete_fault;
   logic                  complete_wait;
+  logic                  complete_preempt;
+  logic                  preempt_request;
   logic [           3:0] wait_index;
   logic [           7:0] wait_count;
 
   assign serve = csr.enable && !csr.halt && csr.glb_ready;
 
   cn_cmd_sched u_sched (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ring_head     (csr.ring_head),
-      .ring_size_log2(csr.ring_size_log2),
-      .ring_clear    (csr.ring_clear),
-      .serve         (serve),
-      .pick_ready    (pick_ready),
-      .pick_valid    (pick_valid),
-      .pick_ring     (pick_ring),
-      .pick_index    (pick_index),
-      .work          (work),
-      .exec_valid    (exec_valid),
-      .exec_ring     (exec_ring),
-      .complete      (complete),
-      .complete_fault(complete_fault),
-      .complete_wait (complete_wait),
-      .wait_index    (wait_index),
-      .wait_count    (wait_count),
-      .sem_count     (csr.sem_count),
-      .sem_faulted   (csr.sem_faulted),
-      .ring_tail     (csr.ring_tail),
-      .ring_state    (csr.ring_state)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring_head       (csr.ring_head),
+      .ring_size_log2  (csr.ring_size_log2),
+      .ring_clear      (csr.ring_clear),
+      .serve           (serve),
+      .pick_ready      (pick_ready),
+      .pick_valid      (pick_valid),
+      .pick_ring       (pick_ring),
+      .pick_index      (pick_index),
+      .work            (work),
+      .exec_valid      (exec_valid),
+      .exec_ring       (exec_ring),
+      .complete        (complete),
+      .complete_fault  (complete_fault),
+      .complete_wait   (complete_wait),
+      .complete_preempt(complete_preempt),
+      .wait_index      (wait_index),
+      .wait_count      (wait_count),
+      .sem_count       (csr.sem_count),
+      .sem_faulted     (csr.sem_faulted),
+      .ring_tail       (csr.ring_tail),
+      .ring_state      (csr.ring_state)
   );
 
   // ==========================================================================
@@ -83,6 +86,9 @@ module cn_cmd
   logic                                  entry_tile_load;
   logic                                  entry_plain_load;
   logic                                  entry_store;
+  logic           [ RING_IDX_W-1:0]      entry_index;
+  logic                                  entry_psum_writer;
+  logic                                  entry_psum_carry;
 
   cn_cmd_front #(
       .NODES    (NODES),
@@ -94,6 +100,7 @@ module cn_cmd
       .serve              (csr.enable && !csr.halt),
       .ring_base          (csr.ring_base),
       .ring_state         (csr.ring_state),
+      .ring_tail          (csr.ring_tail),
       .work               (work),
       .pick_ready         (pick_ready),
       .pick_valid         (pick_valid),
@@ -122,6 +129,9 @@ module cn_cmd
       .entry_tile_load    (entry_tile_load),
       .entry_plain_load   (entry_plain_load),
       .entry_store        (entry_store),
+      .entry_ring_index   (entry_index),
+      .entry_psum_writer  (entry_psum_writer),
+      .entry_psum_carry   (entry_psum_carry),
       .idle               (front_idle)
   );
 
@@ -163,6 +173,14 @@ module cn_cmd
   // ==========================================================================
   // LAYER SEQUENCER
   // ==========================================================================
+  // A ring above the running one with work asks the running layer to give way.
+  always_comb begin
+    preempt_request = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (RING_ID_W'(r) < exec_ring && work[r]) preempt_request = exec_valid && serve;
+    end
+  end
+
   logic layer_idle;
   logic commit_compute;
 
@@ -191,11 +209,16 @@ module cn_cmd
       .entry_tile_load    (entry_tile_load),
       .entry_plain_load   (entry_plain_load),
       .entry_store        (entry_store),
+      .entry_index        (entry_index),
+      .entry_psum_writer  (entry_psum_writer),
+      .entry_psum_carry   (entry_psum_carry),
+      .preempt_request    (preempt_request),
       .exec_valid         (exec_valid),
       .exec_ring          (exec_ring),
       .complete           (complete),
       .complete_fault     (complete_fault),
       .complete_wait      (complete_wait),
+      .complete_preempt   (complete_preempt),
       .wait_index         (wait_index),
       .wait_count         (wait_count),
       .sem_faulted        (csr.sem_faulted),
@@ -232,7 +255,11 @@ module cn_cmd
       .tile_done_pulse    (csr.tile_done),
       .tile_overrun       (csr.tile_overrun),
       .cluster_busy       (cluster_busy),
-      .idle               (layer_idle)
+      .idle               (layer_idle),
+      .ctx_valid          (csr.ctx_valid),
+      .ctx_desc           (csr.ctx_desc),
+      .ctx_tile           (csr.ctx_tile),
+      .ctx_index          (csr.ctx_index)
   );
 
   assign cfg.commit_compute = commit_compute;

@@ -11,6 +11,7 @@ module cn_cmd_front
     input logic serve,  // enable and not halted
     input logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_base,
     input cn_ring_state_e [NUM_RINGS-1:0] ring_state,
+    input logic [NUM_RINGS-1:0][RING_IDX_W-1:0] ring_tail,
     input logic [NUM_RINGS-1:0] work,
     // scheduler
     output logic pick_ready,
@@ -43,6 +44,9 @@ module cn_cmd_front
     output logic entry_tile_load,
     output logic entry_plain_load,
     output logic entry_store,
+    output logic [RING_IDX_W-1:0] entry_ring_index,
+    output logic entry_psum_writer,
+    output logic entry_psum_carry,
     output logic idle
 );
 
@@ -53,6 +57,7 @@ module cn_cmd_front
     F_ENTRY_WAIT,
     F_DESC_REQ,
     F_DESC_WAIT,
+    F_SIZE,
     F_CHECK,
     F_ROUTE,
     F_CFG_WAIT,
@@ -83,6 +88,7 @@ module cn_cmd_front
   logic                                           drop;
   logic                                           droppable;
   logic                                           desc_invalid;
+  logic                                           size_invalid;  // save bound or psum rows exceeded
   logic                                           route_start;
   logic                                           route_busy;
   logic                                           route_done;
@@ -93,19 +99,21 @@ module cn_cmd_front
 
   assign pick_ready = state == F_IDLE;
   assign idle       = state == F_IDLE;
-  assign droppable  = state inside {F_ADDR, F_CHECK, F_CFG_WAIT, F_CFG, F_READY};
+  assign droppable  = state inside {F_ADDR, F_SIZE, F_CHECK, F_CFG_WAIT, F_CFG, F_READY};
 
   // A pending entry gives way when a higher ring gets work, when the rings
-  // stop being served, or when an earlier entry of its ring faulted or
-  // blocked in WAIT.
+  // stop being served, or when an earlier entry of its ring faulted,
+  // blocked in WAIT or gave way to a higher ring.
   always_comb begin
     drop = !serve || ring_state[entry_ring] inside {RING_FAULTED, RING_WAITING};
+    if (ring_state[entry_ring] == RING_PREEMPTED && entry_index != ring_tail[entry_ring]) drop = 1'b1;
     for (int r = 0; r < NUM_RINGS; r++) begin
       if (RING_ID_W'(r) < entry_ring && work[r]) drop = 1'b1;
     end
   end
 
   assign ready = state == F_READY && !drop;
+  assign entry_ring_index = entry_index;
 
   // ==========================================================================
   // FETCH
@@ -188,6 +196,7 @@ module cn_cmd_front
       end
     end
     if (stream_head[STORE_STREAM][0] && stream_head[STORE_STREAM][1]) desc_invalid = 1'b1;
+    if (size_invalid) desc_invalid = 1'b1;
 
     // sequencer releases
     for (int k = 0; k < SEQ_LEVELS; k++) begin
@@ -195,6 +204,86 @@ module cn_cmd_front
       if (desc[DW_CLUSTER+11+2*k][13:8] > 6'(WGT_RF_DEPTH)) desc_invalid = 1'b1;
     end
   end
+
+  // ==========================================================================
+  // SAVE BOUND
+  // ==========================================================================
+  // One multiply per cycle. Every partial product is clamped just above the
+  // 65,536-byte bound, so 17 bits carry the result of a 64-bit product.
+  localparam int unsigned SIZE_W = 17;
+  localparam logic [SIZE_W-1:0] SIZE_OVER = SIZE_W'(65537);
+  localparam logic [3:0] SIZE_STEPS = 4'd9;
+
+  logic [         3:0] size_step;
+  logic [  SIZE_W-1:0] psum_words;  // W, clamped
+  logic [  SIZE_W-1:0] save_bytes;
+  logic [  SIZE_W-1:0] half_bytes;
+  logic [  SIZE_W-1:0] size_operand;
+  logic [  SIZE_W-1:0] size_base;
+  logic [2*SIZE_W-1:0] size_product;
+  logic [  SIZE_W-1:0] size_clamped;
+  logic [         3:0] mask_nodes;
+  logic                psum_writer_on;
+
+  always_comb begin
+    mask_nodes = '0;
+    for (int n = 0; n < MAX_NODES; n++) mask_nodes = mask_nodes + 4'(flags.node_mask[n]);
+  end
+
+  assign psum_writer_on = desc[DW_PSUM_WR][15];
+
+  always_comb begin
+    size_base    = psum_words;
+    size_operand = '0;
+    unique case (size_step)
+      4'd0: begin
+        size_base    = SIZE_W'(1);
+        size_operand = SIZE_W'(desc[DW_PSUM_WR+1][7:0]) + 1'b1;
+      end
+      4'd1, 4'd2, 4'd3: size_operand = SIZE_W'(desc[DW_PSUM_WR+1][8*size_step+:8]) + 1'b1;
+      4'd4: size_operand = SIZE_W'({mask_nodes, 5'b0});
+      4'd5: begin
+        size_base    = SIZE_W'(1);
+        size_operand = SIZE_W'(desc[DW_STORE][31:16]);
+      end
+      4'd6: begin
+        size_base    = half_bytes;
+        size_operand = SIZE_W'(desc[DW_STORE+3][15:0]);
+      end
+      4'd7: begin
+        size_base    = half_bytes;
+        size_operand = SIZE_W'(desc[DW_STORE+3][31:16]);
+      end
+      4'd8: begin
+        size_base    = half_bytes;
+        size_operand = SIZE_W'(desc[DW_STORE+4][15:0]);
+      end
+      default: ;
+    endcase
+  end
+
+  assign size_product = size_base * size_operand;
+  assign size_clamped = size_product > (2 * SIZE_W)'(SIZE_OVER) ? SIZE_OVER : size_product[SIZE_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      size_step  <= '0;
+      psum_words <= '0;
+      save_bytes <= '0;
+      half_bytes <= '0;
+    end else if (state != F_SIZE) begin
+      size_step <= '0;
+    end else if (size_step != SIZE_STEPS) begin
+      size_step <= size_step + 1'b1;
+      if (size_step <= 4'd3) psum_words <= size_clamped;
+      if (size_step == 4'd4) save_bytes <= psum_writer_on ? size_clamped : '0;
+      if (size_step >= 4'd5) half_bytes <= desc[DW_STORE][0] ? size_clamped : '0;
+    end
+  end
+
+  // the rows wrap check uses the clamped word count, which only errs on the side of a rejection
+  assign size_invalid = ({1'b0, save_bytes} + {1'b0, half_bytes} > (SIZE_W + 1)'(65536)) ||
+      (psum_writer_on && {7'b0, desc[DW_PSUM_WR][10:0]} + psum_words > (SIZE_W + 1)'(GLB_BANK_ROWS));
 
   // ==========================================================================
   // ROUTES
@@ -240,6 +329,8 @@ module cn_cmd_front
       entry_tile_load     <= 1'b0;
       entry_plain_load    <= 1'b0;
       entry_store         <= 1'b0;
+      entry_psum_writer   <= 1'b0;
+      entry_psum_carry    <= 1'b0;
       beat                <= '0;
       desc_request        <= 1'b0;
       fetch_error         <= 1'b0;
@@ -322,9 +413,13 @@ module cn_cmd_front
                 };
                 state <= F_READY;
               end else begin
-                state <= F_CHECK;
+                state <= F_SIZE;
               end
             end
+          end
+
+          F_SIZE: begin
+            if (size_step == SIZE_STEPS) state <= F_CHECK;
           end
 
           F_CHECK: begin
@@ -338,6 +433,8 @@ module cn_cmd_front
             entry_plain_load    <= (desc[DW_LOAD_W][2:0] == 3'b001) || (desc[DW_LOAD_I][2:0] == 3'b001) ||
                 (desc[DW_LOAD_P][2:0] == 3'b001);
             entry_store <= desc[DW_STORE][0];
+            entry_psum_writer <= desc[DW_PSUM_WR][15];
+            entry_psum_carry <= desc[DW_PSUM_WR][15] && (flags.psum_in_glb || flags.drain_dest == DRAIN_GLB);
             if (desc_invalid) begin
               entry_fault      <= 1'b1;
               entry_fault_code <= FAULT_DESC_INVALID;

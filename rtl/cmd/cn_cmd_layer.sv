@@ -4,80 +4,90 @@ module cn_cmd_layer
 #(
     parameter int unsigned NODES = 8
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic           [           31:0]      tile_limit,
-    input  logic           [           31:0]      watchdog_limit,
+    input logic clk,
+    input logic rst_n,
+    input logic [31:0] tile_limit,
+    input logic [31:0] watchdog_limit,
     // entry from the front end
-    input  logic                                  entry_ready,
-    output logic                                  entry_accept,
-    input  logic           [  RING_ID_W-1:0]      entry_ring,
-    input  logic                                  entry_irq,
-    input  logic                                  entry_layer,
-    input  cn_entry_type_e                        entry_type,
+    input logic entry_ready,
+    output logic entry_accept,
+    input logic [RING_ID_W-1:0] entry_ring,
+    input logic entry_irq,
+    input logic entry_layer,
+    input cn_entry_type_e entry_type,
     // bits [3:2] of entry word 3 are reserved
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           [           15:0]      entry_sem,
+    input logic [15:0] entry_sem,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                  entry_fault,
-    input  cn_fault_e                             entry_fault_code,
-    input  logic           [ AXI_ADDR_W-1:0]      entry_desc_addr,
-    input  logic           [ AXI_ADDR_W-1:0]      entry_fault_addr,
-    input  logic           [  MAX_NODES-1:0]      entry_node_mask,
-    input  logic           [TILE_LEVELS-1:0]      entry_reduce_mask,
-    input  logic           [TILE_LEVELS-1:0][7:0] entry_tile_count_m1,
-    input  logic                                  entry_static_load,
-    input  logic                                  entry_tile_load,
-    input  logic                                  entry_plain_load,
-    input  logic                                  entry_store,
+    input logic entry_fault,
+    input cn_fault_e entry_fault_code,
+    input logic [AXI_ADDR_W-1:0] entry_desc_addr,
+    input logic [AXI_ADDR_W-1:0] entry_fault_addr,
+    input logic [MAX_NODES-1:0] entry_node_mask,
+    input logic [TILE_LEVELS-1:0] entry_reduce_mask,
+    input logic [TILE_LEVELS-1:0][7:0] entry_tile_count_m1,
+    input logic entry_static_load,
+    input logic entry_tile_load,
+    input logic entry_plain_load,
+    input logic entry_store,
+    input logic [RING_IDX_W-1:0] entry_index,
+    input logic entry_psum_writer,
+    input logic entry_psum_carry,  // psums stay in the GLB after the layer
+    input logic preempt_request,  // a higher ring has work
     // ring scheduler
-    output logic                                  exec_valid,
-    output logic           [  RING_ID_W-1:0]      exec_ring,
-    output logic                                  complete,
-    output logic                                  complete_fault,
-    output logic                                  complete_wait,        // WAIT blocked, TAIL stays
-    output logic           [            3:0]      wait_index,
-    output logic           [            7:0]      wait_count,
-    output logic                                  shadow_release,
+    output logic exec_valid,
+    output logic [RING_ID_W-1:0] exec_ring,
+    output logic complete,
+    output logic complete_fault,
+    output logic complete_wait,  // WAIT blocked, TAIL stays
+    output logic complete_preempt,  // layer gave way, TAIL stays
+    output logic [3:0] wait_index,
+    output logic [7:0] wait_count,
+    output logic shadow_release,
     // configuration commit
-    output logic                                  commit_load,
-    output logic                                  commit_compute,
-    output logic                                  commit_store,
+    output logic commit_load,
+    output logic commit_compute,
+    output logic commit_store,
     // semaphores
-    input  logic           [   NUM_SEMS-1:0]      sem_faulted,
-    output logic                                  sem_signal_valid,
-    output logic           [            1:0]      sem_signal_dest,
-    output logic           [            3:0]      sem_signal_index,
-    input  logic                                  sem_signal_ready,
-    output logic                                  sem_take_valid,
-    output logic           [            3:0]      sem_take_index,
-    output logic           [            7:0]      sem_take_count,
-    input  logic                                  sem_take_done,
+    input logic [NUM_SEMS-1:0] sem_faulted,
+    output logic sem_signal_valid,
+    output logic [1:0] sem_signal_dest,
+    output logic [3:0] sem_signal_index,
+    input logic sem_signal_ready,
+    output logic sem_take_valid,
+    output logic [3:0] sem_take_index,
+    output logic [7:0] sem_take_count,
+    input logic sem_take_done,
     // DMA engines
-           cn_load_if.cmd                         load,
-           cn_store_if.cmd                        store,
+    cn_load_if.cmd load,
+    cn_store_if.cmd store,
     // nodes
-    output logic                                  tile_start,
-    output logic                                  tile_half,
-    output logic                                  tile_first,
-    output logic                                  tile_last,
-    output logic           [  MAX_NODES-1:0]      tile_abort,
-    input  logic           [  MAX_NODES-1:0]      tile_done,
-    input  logic           [  MAX_NODES-1:0]      tile_fault,
-    input  cn_fault_e      [  MAX_NODES-1:0]      tile_fault_code,
-    input  logic           [  MAX_NODES-1:0]      tile_empty,
-    output logic           [  MAX_NODES-1:0]      node_mask,
+    output logic tile_start,
+    output logic tile_half,
+    output logic tile_first,
+    output logic tile_last,
+    output logic [MAX_NODES-1:0] tile_abort,
+    input logic [MAX_NODES-1:0] tile_done,
+    input logic [MAX_NODES-1:0] tile_fault,
+    input cn_fault_e [MAX_NODES-1:0] tile_fault_code,
+    input logic [MAX_NODES-1:0] tile_empty,
+    output logic [MAX_NODES-1:0] node_mask,
     // status
-    output logic                                  fault_valid,
-    output cn_fault_e                             fault_code,
-    output logic           [ AXI_ADDR_W-1:0]      fault_desc,
-    output logic           [ AXI_ADDR_W-1:0]      fault_addr,
-    output logic           [  NUM_RINGS-1:0]      ring_done,
-    output logic                                  layer_done,
-    output logic                                  tile_done_pulse,
-    output logic                                  tile_overrun,
-    output logic           [  MAX_NODES-1:0]      cluster_busy,
-    output logic                                  idle
+    output logic fault_valid,
+    output cn_fault_e fault_code,
+    output logic [AXI_ADDR_W-1:0] fault_desc,
+    output logic [AXI_ADDR_W-1:0] fault_addr,
+    output logic [NUM_RINGS-1:0] ring_done,
+    output logic layer_done,
+    output logic tile_done_pulse,
+    output logic tile_overrun,
+    output logic [MAX_NODES-1:0] cluster_busy,
+    output logic idle,
+    // context records
+    output logic [NUM_RINGS-1:0] ctx_valid,
+    output logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ctx_desc,
+    output logic [NUM_RINGS-1:0][TILE_LEVELS-1:0][7:0] ctx_tile,
+    output logic [NUM_RINGS-1:0][RING_IDX_W-1:0] ctx_index
 );
 
   typedef enum logic [2:0] {
@@ -87,6 +97,7 @@ module cn_cmd_layer
     B_FLUSH,
     B_DRAIN,
     B_SYNC,
+    B_YIELD,
     B_END
   } layer_state_e;
 
@@ -115,6 +126,14 @@ module cn_cmd_layer
   logic           [            7:0] sem_count;
   logic                             sync_ready;  // earlier writes of the ring acknowledged
   logic                             parked;
+  logic           [ RING_IDX_W-1:0] entry_position;  // ring entry index of the layer
+  logic                             psum_writer;
+  logic                             psum_carry;
+  tile_index_t                      start_index;  // first tile, nonzero on a resume
+  logic                             start_half;
+  logic                             preempt_now;
+  logic                             tile_aborted;
+  logic           [  NUM_RINGS-1:0] ctx_half;
 
   logic                             faulted;
   cn_fault_e                        fault_code_q;
@@ -196,8 +215,8 @@ module cn_cmd_layer
       if (load_fire) load.job_valid <= 1'b0;
 
       if (state == B_COMMIT) begin
-        load_index       <= '0;
-        load_half        <= 1'b0;
+        load_index       <= start_index;
+        load_half        <= start_half;
         loads_issued_all <= 1'b0;
         prologue_issued  <= 1'b0;
       end else if (state == B_RUN && !faulted && !new_fault && !load.job_valid && has_static && !prologue_issued) begin
@@ -322,7 +341,7 @@ module cn_cmd_layer
   assign compute_blocked_by_load = state == B_RUN && !faulted && !tile_running && !computes_started_all &&
       store_clear && !inputs_ready;
   assign busy_next = abort_issue ? '0 : busy & ~tile_done;
-  assign compute_end = tile_running && busy_next == '0 && state == B_RUN;
+  assign compute_end = tile_running && busy_next == '0 && state inside {B_RUN, B_YIELD};
 
   always_comb begin
     tile_first_next = 1'b1;
@@ -352,8 +371,8 @@ module cn_cmd_layer
       tile_done_pulse <= 1'b0;
       busy            <= busy_next;
       if (state == B_COMMIT) begin
-        compute_index        <= '0;
-        compute_half         <= 1'b0;
+        compute_index        <= start_index;
+        compute_half         <= start_half;
         computes_started_all <= 1'b0;
         tile_running         <= 1'b0;
         previous_last        <= 1'b0;
@@ -425,11 +444,11 @@ module cn_cmd_layer
     new_fault_addr = '0;
     if (load.error && load.error_ctx == ring) begin
       new_fault      = 1'b1;
-      new_fault_code = FAULT_LOAD_ERROR;
+      new_fault_code = state == B_YIELD ? FAULT_DISCARD_ERROR : FAULT_LOAD_ERROR;
       new_fault_addr = load.error_addr;
     end else if (load_done_here && load.done_error) begin
       new_fault      = 1'b1;
-      new_fault_code = FAULT_LOAD_ERROR;
+      new_fault_code = state == B_YIELD ? FAULT_DISCARD_ERROR : FAULT_LOAD_ERROR;
       new_fault_addr = load_error_seen ? load_error_addr : '0;
     end else if (store.ack_done && store.ack_error) begin
       new_fault      = 1'b1;
@@ -438,6 +457,9 @@ module cn_cmd_layer
     end else if (input_timeout) begin
       new_fault      = 1'b1;
       new_fault_code = FAULT_INPUT_TIMEOUT;
+    end else if (tile_aborted) begin
+      new_fault      = 1'b1;
+      new_fault_code = FAULT_TILE_ABORTED;
     end else begin
       for (int n = MAX_NODES - 1; n >= 0; n--) begin
         if (tile_fault[n] && node_mask[n] && tile_running) begin
@@ -446,7 +468,7 @@ module cn_cmd_layer
         end
       end
     end
-    if (state != B_RUN) new_fault = 1'b0;
+    if (!(state inside {B_RUN, B_YIELD})) new_fault = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -479,10 +501,13 @@ module cn_cmd_layer
   // ==========================================================================
   localparam int unsigned GUARD_W = $clog2(FLUSH_GUARD + 1);
 
-  logic               layer_complete;
-  logic               flush_clear;
+  logic                 layer_complete;
+  logic                 flush_clear;
   logic [MAX_NODES-1:0] flush_wait;  // nodes whose flush has not reported done
-  logic [GUARD_W-1:0] flush_guard;
+  logic [  GUARD_W-1:0] flush_guard;
+  logic                 yielded;  // the layer gave way to a higher ring
+  logic                 discard_sent;
+  logic                 boundary_free;  // no psum of the layer is live in the GLB
 
   assign layer_complete = computes_started_all && !tile_running && store_queue_empty && stores_unacked == '0 &&
       !load.job_valid;
@@ -507,6 +532,33 @@ module cn_cmd_layer
     end
   end
 
+  // PREEMPTION
+  // Without a psum save, a layer gives way only where no partial sum of it is
+  // live in the GLB: its psum writer is off, or the next tile opens a
+  // reduction and the region is not an input or output of the layer.
+  assign boundary_free = !psum_writer || (!psum_carry && tile_first_next);
+  assign preempt_now = preempt_request && !computes_started_all && boundary_free;
+  assign tile_aborted = preempt_request && tile_running && tile_limit != '0 && tile_cycles == tile_limit &&
+      busy_next != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_valid <= '0;
+      ctx_desc  <= '0;
+      ctx_tile  <= '0;
+      ctx_half  <= '0;
+      ctx_index <= '0;
+    end else if (state == B_END) begin
+      ctx_valid[ring] <= yielded && !faulted;
+      if (yielded && !faulted) begin
+        ctx_desc[ring]  <= desc_addr;
+        ctx_tile[ring]  <= compute_index;
+        ctx_half[ring]  <= compute_half;
+        ctx_index[ring] <= entry_position;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state             <= B_IDLE;
@@ -526,6 +578,13 @@ module cn_cmd_layer
       sem_index         <= '0;
       sem_count         <= '0;
       parked            <= 1'b0;
+      entry_position    <= '0;
+      psum_writer       <= 1'b0;
+      psum_carry        <= 1'b0;
+      start_index       <= '0;
+      start_half        <= 1'b0;
+      yielded           <= 1'b0;
+      discard_sent      <= 1'b0;
       faulted           <= 1'b0;
       fault_code_q      <= FAULT_NONE;
       fault_addr_q      <= '0;
@@ -542,6 +601,7 @@ module cn_cmd_layer
       complete          <= 1'b0;
       complete_fault    <= 1'b0;
       complete_wait     <= 1'b0;
+      complete_preempt  <= 1'b0;
       fault_valid       <= 1'b0;
       fault_code        <= FAULT_NONE;
       fault_desc        <= '0;
@@ -549,18 +609,19 @@ module cn_cmd_layer
       ring_done         <= '0;
       layer_done        <= 1'b0;
     end else begin
-      commit_load    <= 1'b0;
-      commit_compute <= 1'b0;
-      commit_store   <= 1'b0;
-      shadow_release <= 1'b0;
-      tile_abort     <= '0;
-      load.discard   <= 1'b0;
-      complete       <= 1'b0;
-      complete_fault <= 1'b0;
-      complete_wait  <= 1'b0;
-      fault_valid    <= 1'b0;
-      ring_done      <= '0;
-      layer_done     <= 1'b0;
+      commit_load      <= 1'b0;
+      commit_compute   <= 1'b0;
+      commit_store     <= 1'b0;
+      shadow_release   <= 1'b0;
+      tile_abort       <= '0;
+      load.discard     <= 1'b0;
+      complete         <= 1'b0;
+      complete_fault   <= 1'b0;
+      complete_wait    <= 1'b0;
+      complete_preempt <= 1'b0;
+      fault_valid      <= 1'b0;
+      ring_done        <= '0;
+      layer_done       <= 1'b0;
 
       if (new_fault && !faulted) begin
         faulted      <= 1'b1;
@@ -572,22 +633,34 @@ module cn_cmd_layer
         // The ring scheduler sees a fault one cycle after complete, so nothing is taken in that cycle.
         B_IDLE: begin
           if (entry_ready && !complete) begin
-            ring              <= entry_ring;
-            irq_flag          <= entry_irq;
-            is_layer          <= entry_layer && !entry_fault;
-            node_mask         <= entry_node_mask & NODE_PRESENT;
-            reduce_mask       <= entry_reduce_mask;
-            count_m1          <= entry_tile_count_m1;
-            has_static        <= entry_static_load;
-            has_tile_load     <= entry_tile_load;
-            has_plain_load    <= entry_plain_load;
-            has_store         <= entry_store;
-            desc_addr         <= entry_desc_addr;
-            kind              <= entry_type;
-            sem_dest          <= entry_sem[1:0];
-            sem_index         <= entry_sem[7:4];
-            sem_count         <= entry_sem[15:8];
-            parked            <= 1'b0;
+            ring           <= entry_ring;
+            irq_flag       <= entry_irq;
+            is_layer       <= entry_layer && !entry_fault;
+            node_mask      <= entry_node_mask & NODE_PRESENT;
+            reduce_mask    <= entry_reduce_mask;
+            count_m1       <= entry_tile_count_m1;
+            has_static     <= entry_static_load;
+            has_tile_load  <= entry_tile_load;
+            has_plain_load <= entry_plain_load;
+            has_store      <= entry_store;
+            desc_addr      <= entry_desc_addr;
+            kind           <= entry_type;
+            sem_dest       <= entry_sem[1:0];
+            sem_index      <= entry_sem[7:4];
+            sem_count      <= entry_sem[15:8];
+            parked         <= 1'b0;
+            entry_position <= entry_index;
+            psum_writer    <= entry_psum_writer;
+            psum_carry     <= entry_psum_carry;
+            yielded        <= 1'b0;
+            discard_sent   <= 1'b0;
+            start_index    <= '0;
+            start_half     <= 1'b0;
+            if (ctx_valid[entry_ring] && ctx_index[entry_ring] == entry_index &&
+                ctx_desc[entry_ring] == entry_desc_addr) begin
+              start_index <= ctx_tile[entry_ring];
+              start_half  <= ctx_half[entry_ring];
+            end
             faulted           <= entry_fault;
             fault_code_q      <= entry_fault_code;
             fault_addr_q      <= entry_fault_addr;
@@ -641,6 +714,23 @@ module cn_cmd_layer
         B_RUN: begin
           if (faulted || new_fault) state <= B_FLUSH;
           else if (layer_complete) state <= B_END;
+          else if (preempt_now) state <= B_YIELD;
+        end
+
+        // No new load or tile; the running tile and its stores finish and the loads in flight are discarded.
+        B_YIELD: begin
+          if (!discard_sent && !load.job_valid) begin
+            load.discard     <= 1'b1;
+            load.discard_ctx <= ring;
+            discard_sent     <= 1'b1;
+          end
+          if (faulted || new_fault) begin
+            state <= B_FLUSH;
+          end else if (discard_sent && !load.discard && load.idle && !tile_running && store_queue_empty &&
+                       stores_unacked == '0) begin
+            yielded <= 1'b1;
+            state   <= B_END;
+          end
         end
 
         // Wait for a load job on offer to be taken, then flush the tile and the loads.
@@ -658,16 +748,17 @@ module cn_cmd_layer
         end
 
         B_END: begin
-          complete        <= 1'b1;
-          complete_fault  <= faulted;
-          complete_wait   <= parked;
-          fault_valid     <= faulted;
-          fault_code      <= fault_code_q;
-          fault_desc      <= desc_addr;
-          fault_addr      <= fault_addr_q;
-          ring_done[ring] <= irq_flag && !faulted && !parked;
-          layer_done      <= is_layer && !faulted;
-          state           <= B_IDLE;
+          complete         <= 1'b1;
+          complete_fault   <= faulted;
+          complete_wait    <= parked;
+          complete_preempt <= yielded && !faulted;
+          fault_valid      <= faulted;
+          fault_code       <= fault_code_q;
+          fault_desc       <= desc_addr;
+          fault_addr       <= fault_addr_q;
+          ring_done[ring]  <= irq_flag && !faulted && !parked && !yielded;
+          layer_done       <= is_layer && !faulted && !yielded;
+          state            <= B_IDLE;
         end
 
         default: state <= B_IDLE;

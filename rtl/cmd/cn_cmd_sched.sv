@@ -20,6 +20,7 @@ module cn_cmd_sched
     input logic complete,  // pulse, entry of exec_ring finished
     input logic complete_fault,
     input logic complete_wait,  // the entry is a WAIT that blocked, TAIL stays
+    input logic complete_preempt,  // the layer gave way to a higher ring, TAIL stays
     input logic [3:0] wait_index,
     input logic [7:0] wait_count,
     input logic [NUM_SEMS-1:0][7:0] sem_count,
@@ -75,24 +76,31 @@ module cn_cmd_sched
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     logic completes;
     logic picked;
+    logic resumes;
 
     assign completes = complete && exec_ring == RING_ID_W'(r);
     assign picked    = pick_valid && pick_ring == RING_ID_W'(r);
+    // The resume fetch is made ahead like any other, so a preempted ring shows RUNNING only once its layer restarts.
+    assign resumes   = ring_state[r] == RING_PREEMPTED && exec_valid && !complete && exec_ring == RING_ID_W'(r);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         ring_tail[r]  <= '0;
         ring_state[r] <= RING_IDLE;
       end else begin
-        if (completes && !complete_wait) ring_tail[r] <= tail_next[r];
+        if (completes && !complete_wait && !complete_preempt) ring_tail[r] <= tail_next[r];
 
         if (completes && complete_fault) begin
           ring_state[r] <= RING_FAULTED;
         end else if (completes && complete_wait) begin
           ring_state[r] <= RING_WAITING;
+        end else if (completes && complete_preempt) begin
+          ring_state[r] <= RING_PREEMPTED;
         end else if (ring_clear[r] && ring_state[r] == RING_FAULTED) begin
           ring_state[r] <= RING_IDLE;
-        end else if (picked && ring_state[r] != RING_FAULTED) begin
+        end else if (picked && !(ring_state[r] inside {RING_FAULTED, RING_PREEMPTED})) begin
+          ring_state[r] <= RING_RUNNING;
+        end else if (resumes) begin
           ring_state[r] <= RING_RUNNING;
         end else if (completes) begin
           ring_state[r] <= ((ring_head[r] ^ tail_next[r]) & index_mask[r]) != '0 ? RING_RUNNING : RING_IDLE;

@@ -137,6 +137,7 @@ module tb_cmd;
     bit last;
     logic [NODES-1:0] nodes;
     logic [NODES-1:0] aborted;
+    logic [1:0] ring;
   } tile_rec_t;
 
   tile_rec_t tile_log[$];
@@ -288,15 +289,13 @@ module tb_cmd;
     load.done       = 1'b0;
     load.done_error = 1'b0;
     load.error      = 1'b0;
+    // Discarded jobs still wait for their reads, which may return an error, but never report done.
     if (load.discard) begin
-      int keep[$];
       discards++;
       discard_ctx = load.discard_ctx;
       foreach (load_pending[i]) begin
         if (load_log[load_pending[i]].ctx == load.discard_ctx) load_log[load_pending[i]].discarded = 1'b1;
-        else keep.push_back(load_pending[i]);
       end
-      load_pending = keep;
     end
     load.job_ready = $urandom_range(0, 99) < ready_percent;
     if (load.job_valid && load.job_ready) begin
@@ -325,7 +324,7 @@ module tb_cmd;
         load_log[i].due        = cycle + 4;
         load_error_at          = cycle + 1;
       end else begin
-        load.done        = 1'b1;
+        load.done        = !load_log[i].discarded;
         load.done_error  = load_log[i].error;
         load.done_ctx    = load_log[i].ctx;
         load_log[i].done = cycle + 1;
@@ -383,6 +382,7 @@ module tb_cmd;
       rec.last    = tile[0].last;
       rec.nodes   = start_seen;
       rec.aborted = '0;
+      rec.ring    = u_dut.u_layer.ring;
       tile_log.push_back(rec);
     end
     for (int n = 0; n < NODES; n++) begin
@@ -739,7 +739,7 @@ module tb_cmd;
     check(csr.ring_tail[1] == head[1] && csr.ring_state[1] == RING_IDLE, "cleared ring served again");
 
     // more checks at decode
-    for (int c = 0; c < 9; c++) begin
+    for (int c = 0; c < 11; c++) begin
       start_test($sformatf("descriptor check %0d", c));
       d = base_desc(8'h0F, 4'h0, 32'h0);
       case (c)
@@ -755,6 +755,14 @@ module tb_cmd;
         end
         7: d[DW_LOAD_I+3] = 32'h0004_0000;  // zero count
         8: d[DW_STORE][1] = 1'b1;  // static store
+        9: begin  // save of 4 x 512 words plus a 32-byte output half
+          d[DW_PSUM_WR]   = 32'h0000_8000;
+          d[DW_PSUM_WR+1] = 32'h0000_01FF;
+        end
+        10: begin  // 300 save rows from row 1,800 pass row 2,047
+          d[DW_PSUM_WR]   = 32'h0000_8708;
+          d[DW_PSUM_WR+1] = 32'h0000_0195;
+        end
         default: ;
       endcase
       run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
@@ -762,6 +770,14 @@ module tb_cmd;
       check(load_log.size() == 0 && tile_log.size() == 0, "no work for a bad descriptor");
       clear_ring(0);
     end
+
+    // just within the save bound
+    start_test("save bound met");
+    d = base_desc(8'h0F, 4'h0, 32'h0);
+    d[DW_PSUM_WR]   = 32'h0000_8000;
+    d[DW_PSUM_WR+1] = 32'h0000_01FE;
+    run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
+    check(fault_log.size() == 0 && layers_done == 1, "save of 4 x 510 words plus 32 bytes accepted");
 
     // an unsupported entry type
     start_test("entry type");
@@ -1120,7 +1136,7 @@ module tb_cmd;
 
   task automatic test_priority_at_boundary();
     desc_t d;
-    start_test("priority at an entry boundary");
+    start_test("priority at a tile boundary");
     tile_min = 60;
     tile_max = 80;
     d = base_desc(8'hFF, 4'h0, 32'h0000_0003);
@@ -1139,8 +1155,8 @@ module tb_cmd;
     wait_idle(20000, "three rings");
     check(ring_done_log.size() == 3, "three entries completed");
     if (ring_done_log.size() == 3) begin
-      check(ring_done_log[0] == 1 && ring_done_log[1] == 0 && ring_done_log[2] == 2, $sformatf(
-            "ring 0 goes ahead of the fetched ring 2 entry (%0d %0d %0d)",
+      check(ring_done_log[0] == 0 && ring_done_log[1] == 1 && ring_done_log[2] == 2, $sformatf(
+            "ring 0 preempts ring 1 and goes ahead of the fetched ring 2 entry (%0d %0d %0d)",
             ring_done_log[0],
             ring_done_log[1],
             ring_done_log[2]
@@ -1386,6 +1402,254 @@ module tb_cmd;
   endtask
 
   // ==========================================================================
+  // PREEMPTION
+  // ==========================================================================
+  int preempt_seen[NUM_RINGS];  // cycles each ring spent PREEMPTED
+
+  always @(negedge clk) begin
+    if (rst_n) for (int r = 0; r < NUM_RINGS; r++) if (csr.ring_state[r] == RING_PREEMPTED) preempt_seen[r]++;
+  end
+
+  function automatic int tiles_of(input int ring);
+    int n;
+    n = 0;
+    foreach (tile_log[i]) if (tile_log[i].ring == 2'(ring)) n++;
+    return n;
+  endfunction
+
+  // every tile of a ring's layer stored exactly once, halves following the tile number
+  task automatic check_tiles_once(input int ring, input int tiles, input string what);
+    int seen[int];
+    int n;
+    foreach (store_log[i]) begin
+      if (store_log[i].ctx == 2'(ring)) begin
+        n = int'(store_log[i].tile[7:0]);
+        seen[n] = seen.exists(n) ? seen[n] + 1 : 1;
+        check(store_log[i].half == n[0], $sformatf("%s: tile %0d keeps half %0d", what, n, n % 2));
+      end
+    end
+    check(seen.size() == tiles, $sformatf("%s: %0d of %0d tiles stored", what, seen.size(), tiles));
+    foreach (seen[t]) check(seen[t] == 1, $sformatf("%s: tile %0d stored %0d times", what, t, seen[t]));
+    check(tiles_of(ring) == tiles, $sformatf("%s: %0d compute tiles, no repeat", what, tiles_of(ring)));
+  endtask
+
+  task automatic test_preempt_boundary();
+    desc_t d;
+    desc_t e;
+    int tiles_before;
+    int running_end;
+    int doorbell_at;
+    logic [RING_IDX_W-1:0] tail3;
+    start_test("preemption at a tile boundary and resume");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
+    tile_min = 40;
+    tile_max = 60;
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0007);
+    e = base_desc(8'h0F, 4'h0, 32'h0000_0001);
+    put_desc(DESC_AREA + 40'h3000, d);
+    put_desc(DESC_AREA + 40'h3200, e);
+    tail3 = head[3];
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3000);
+    ring_doorbell(3);
+    while (tile_log.size() < 3) @(negedge clk);
+    repeat (10) @(negedge clk);
+    tiles_before = tile_log.size();
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3200);
+    doorbell_at = cycle;
+    ring_doorbell(0);
+    while (tiles_of(0) == 0) @(negedge clk);
+    running_end = tile_log[tiles_before-1].ended;
+    check(tiles_of(3) == tiles_before, $sformatf("no ring 3 tile starts after the doorbell (%0d)", tiles_of(3)));
+    check(running_end > 0 && running_end <= tile_log[tile_log.size()-1].started, "running tile ends first");
+    check(csr.ring_state[3] == RING_PREEMPTED && csr.ring_tail[3] == tail3, "ring 3 PREEMPTED, TAIL on its layer");
+    check(csr.ctx_valid[3] && csr.ctx_desc[3] == DESC_AREA + 40'h3000 && csr.ctx_index[3] == tail3,
+          "context record of ring 3");
+    check(csr.ctx_tile[3] == 32'(tiles_before), $sformatf("next tile %0d recorded", csr.ctx_tile[3]));
+    check(discards == 1 && discard_ctx == 2'd3, "ring 3 loads in flight discarded");
+    check(ring_done_log.size() == 0, "no RING_DONE for the preempted layer");
+    wait_idle(40000, "both layers");
+    check(fault_log.size() == 0 && layers_done == 2, "both layers complete");
+    check(ring_done_log.size() == 2 && ring_done_log[0] == 0 && ring_done_log[1] == 3, "ring 0 done, then ring 3");
+    check(csr.ring_state[3] == RING_IDLE && !csr.ctx_valid[3], "record cleared after the resume completes");
+    check(preempt_seen[3] > 0, "RING_STATE showed PREEMPTED");
+    check_tiles_once(3, 8, "resumed layer");
+    check_tiles_once(0, 2, "preempting layer");
+    begin
+      int prologues;
+      prologues = 0;
+      foreach (load_log[i]) if (load_log[i].ctx == 2'd3 && load_log[i].prologue) prologues++;
+      check(prologues == 2, $sformatf("prologue rerun on the resume (%0d)", prologues));
+    end
+  endtask
+
+  task automatic test_waiting_ring_no_preempt();
+    desc_t d;
+    start_test("a WAITING ring does not preempt");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
+    @(negedge clk);
+    sem_value[2] = 8'd0;
+    push_sync(0, ENTRY_WAIT, 1'b1, {8'd1, 4'd2, 4'd0});
+    ring_doorbell(0);
+    repeat (100) @(negedge clk);
+    check(csr.ring_state[0] == RING_WAITING, "ring 0 WAITING");
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0005);
+    put_desc(DESC_AREA + 40'h3400, d);
+    push_entry(2, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3400);
+    ring_doorbell(2);
+    wait_for(40000, "layer of ring 2 runs to its end", layers_done, 1);
+    check(preempt_seen[2] == 0 && discards == 0, "ring 2 never gave way to the WAITING ring");
+    check_tiles_once(2, 6, "ring 2 layer");
+
+    // the peer's increment during a lower ring's layer makes ring 0 run at the next tile boundary
+    start_test("WAIT satisfied while a lower ring runs");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
+    push_entry(2, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3400);
+    ring_doorbell(2);
+    while (tile_log.size() < 2) @(negedge clk);
+    sem_value[2] = 8'd1;
+    wait_idle(40000, "WAIT and the resumed layer");
+    check(ring_done_log.size() == 2 && ring_done_log[0] == 0 && ring_done_log[1] == 2, "WAIT completes first");
+    check(preempt_seen[2] > 0 && sem_value[2] == 8'd0, "ring 2 gave way, the count was taken");
+    check_tiles_once(2, 6, "ring 2 layer");
+  endtask
+
+  task automatic test_nesting();
+    desc_t d;
+    start_test("three rings nested");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
+    tile_min = 30;
+    tile_max = 40;
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0005);
+    put_desc(DESC_AREA + 40'h3600, d);
+    put_desc(DESC_AREA + 40'h3800, d);
+    put_desc(DESC_AREA + 40'h3A00, d);
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3600);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    push_entry(2, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3800);
+    ring_doorbell(2);
+    while (tiles_of(2) < 2) @(negedge clk);
+    push_entry(1, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3A00);
+    ring_doorbell(1);
+    while (tiles_of(1) == 0) @(negedge clk);
+    check(csr.ring_state[3] == RING_PREEMPTED && csr.ring_state[2] == RING_PREEMPTED, "two contexts held");
+    check(csr.ctx_valid[3] && csr.ctx_valid[2] && !csr.ctx_valid[1], "records of rings 2 and 3");
+    wait_idle(60000, "three nested layers");
+    check(fault_log.size() == 0 && layers_done == 3, "three layers complete");
+    check(ring_done_log.size() == 3 && ring_done_log[0] == 1 && ring_done_log[1] == 2 && ring_done_log[2] == 3,
+          "resumed in priority order");
+    for (int r = 1; r < 4; r++) check_tiles_once(r, 6, $sformatf("ring %0d", r));
+    check(csr.ctx_valid == '0, "no record left");
+  endtask
+
+  task automatic test_psum_boundary();
+    desc_t d;
+    int first_ring0;
+    start_test("live psums delay the preemption to a reduction boundary");
+    tile_min = 30;
+    tile_max = 40;
+    // level 0 of four tiles is a reduction carried through the GLB psum region
+    d = base_desc(8'hFF, 4'h1, 32'h0000_0103);
+    d[DW_PSUM_WR] = 32'h0000_8000;
+    put_desc(DESC_AREA + 40'h3C00, d);
+    put_desc(DESC_AREA + 40'h3E00, base_desc(8'h0F, 4'h0, 32'h0));
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    while (tiles_of(0) == 0) @(negedge clk);
+    check(tiles_of(3) == 4, $sformatf("ring 3 gives way after its reduction ends (%0d tiles)", tiles_of(3)));
+    check(csr.ctx_tile[3] == 32'h0000_0100, "next tile opens the second reduction");
+    wait_idle(40000, "psum layer");
+    check(fault_log.size() == 0 && layers_done == 2, "both layers complete");
+    check(tiles_of(3) == 8 && store_log.size() == 3, "eight ring 3 tiles, two reduction stores and one of ring 0");
+
+    start_test("psums kept in the GLB after the layer are never preempted");
+    d[DW_FLAGS][27] = 1'b1;
+    put_desc(DESC_AREA + 40'h3C00, d);
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    wait_idle(40000, "carried psum layer");
+    check(ring_done_log.size() == 2 && ring_done_log[0] == 3 && ring_done_log[1] == 0, "ring 3 completes first");
+    check(discards == 0, "nothing discarded");
+  endtask
+
+  task automatic test_tile_aborted();
+    desc_t d;
+    start_test("TILE_ABORTED while a higher ring waits");
+    tile_min = 150;
+    tile_max = 160;
+    csr.tile_limit = 100;
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0003);
+    put_desc(DESC_AREA + 40'h4000, d);
+    put_desc(DESC_AREA + 40'h4200, base_desc(8'h0F, 4'h0, 32'h0));
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4000);
+    ring_doorbell(3);
+    while (tile_log.size() == 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4200);
+    ring_doorbell(0);
+    wait_idle(40000, "aborted layer and ring 0");
+    check(fault_log.size() == 1 && fault_log[0].code == FAULT_TILE_ABORTED && fault_log[0].ring == 2'd3,
+          "ring 3 faults with TILE_ABORTED");
+    if (fault_log.size() != 0 && tile_log.size() != 0) begin
+      check(fault_log[0].at >= tile_log[0].started + 100, "abort no earlier than the limit");
+      check(tile_log[0].aborted == 8'hFF, "running tile flushed");
+    end
+    check(csr.ring_state[3] == RING_FAULTED && csr.ring_tail[3] == head[3] && !csr.ctx_valid[3],
+          "ring 3 FAULTED past the layer, no context");
+    check(overruns == tiles_of(0), "an aborted tile is not an overrun, ring 0's own long tile is");
+    check(layers_done == 1 && ring_done_log.size() == 1 && ring_done_log[0] == 0, "ring 0 completes");
+    clear_ring(3);
+
+    // a tile within the limit is never aborted
+    start_test("tile within TILE_LIMIT is not aborted");
+    tile_min = 60;
+    tile_max = 90;
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4000);
+    ring_doorbell(3);
+    while (tile_log.size() == 0) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4200);
+    ring_doorbell(0);
+    wait_idle(40000, "short tiles");
+    check(fault_log.size() == 0 && layers_done == 2, "no fault with tiles under the limit");
+    csr.tile_limit = 0;
+  endtask
+
+  task automatic test_discard_error();
+    desc_t d;
+    start_test("error on a discarded read faults only the preempted context");
+    tile_min = 20;
+    tile_max = 30;
+    load_min = 150;
+    load_latency = 200;
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0007);
+    put_desc(DESC_AREA + 40'h4400, d);
+    put_desc(DESC_AREA + 40'h4600, base_desc(8'h0F, 4'h0, 32'h1));
+    load_error_job = 4;  // prologue, tile loads 0 to 2, then the one in flight
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4400);
+    ring_doorbell(3);
+    while (load_log.size() < 5) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4600);
+    ring_doorbell(0);
+    load_min = 2;
+    load_latency = 20;
+    wait_idle(40000, "discard error");
+    check(fault_log.size() == 1 && fault_log[0].code == FAULT_DISCARD_ERROR && fault_log[0].ring == 2'd3 &&
+          fault_log[0].addr == LOAD_ERROR_ADDR && fault_log[0].desc == DESC_AREA + 40'h4400,
+          "DISCARD_ERROR record of ring 3");
+    check(csr.ring_state[3] == RING_FAULTED && csr.ring_tail[3] == head[3] && !csr.ctx_valid[3],
+          "ring 3 FAULTED past its layer");
+    check(layers_done == 1 && ring_done_log.size() == 1 && ring_done_log[0] == 0, "ring 0 completes");
+    check_tiles_once(0, 2, "preempting layer");
+    clear_ring(3);
+  endtask
+
+  // ==========================================================================
   // MAIN
   // ==========================================================================
   initial begin
@@ -1426,6 +1690,12 @@ module tb_cmd;
     test_signal_fence();
     test_wait();
     test_flush_every_node();
+    test_preempt_boundary();
+    test_waiting_ring_no_preempt();
+    test_nesting();
+    test_psum_boundary();
+    test_tile_aborted();
+    test_discard_error();
     ready_percent = 100;
     test_three_pointer();
     ready_percent = 40;
