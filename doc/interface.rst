@@ -393,10 +393,11 @@ other than 0 to 4 faults its ring with DESC_INVALID.
 A SIGNAL entry sends one increment to semaphore ``index`` of instance
 ``dest`` once every earlier write of its ring has its B response. When
 ``dest`` equals ``instance_id`` the local semaphore is incremented without
-using the port, exactly as a SEM_SIGNAL write does. Otherwise the increment
-goes out on ``sem_tx`` and the entry completes at the handshake. SIGNAL
-entries and SEM_SIGNAL writes share the port, and their order on it is
-free.
+using the port, as a SEM_SIGNAL write does. Otherwise the increment is
+placed in the transmit register of ``sem_tx`` and the entry completes; while
+that register still holds an earlier increment, the entry waits. SIGNAL
+entries and SEM_SIGNAL writes share the port, a SEM_SIGNAL write taking the
+register first when both arrive together.
 
 A WAIT entry completes when local semaphore ``index`` holds at least
 ``count``, and ``count`` is subtracted in the same cycle. A WAIT with a
@@ -1132,6 +1133,39 @@ beats in flight and 400 cycles of read latency, is:
 The time to the new job's first GLB write is bounded by the rest of the old
 tile (at most TILE_LIMIT_ACTIVE, or it is aborted) plus the old stores and
 save, which the decode check keeps within 2,048 cycles of GLB reads.
+
+Release status
+~~~~~~~~~~~~~~
+
+This release builds the scheduling half of preemption and not the psum save.
+Built and covered by ``unit-cmd`` and the instance cases
+``preempt_conv_resume`` and ``preempt_psum_boundary``:
+
+* the preemption request at a tile boundary, the stop and discard of the old
+  loads, the running tile finishing and no further tile starting;
+* the PREEMPTED state with TAIL on the entry, the CTX_* registers (SAVED
+  always reads 0), and no RING_DONE for the preempted entry;
+* the resume with a fresh entry and descriptor read, the prologue run again
+  and the tile loop continued at the recorded tile and half;
+* nesting of three contexts and resume in priority order;
+* TILE_ABORTED, DISCARD_ERROR and the decode check of the save bound and the
+  save rows.
+
+Not built:
+
+* the psum save and restore. The save area is never written or read.
+  Instead, a layer whose psum writer is enabled gives way only at a tile
+  that opens a reduction (first tile), and never when descriptor bit 27 is
+  set or its drain destination is the GLB. Such a layer can therefore hold
+  a higher ring for longer than TILE_LIMIT + 2,048 cycles, up to the end of
+  its reduction or of the layer;
+* the skip rule, which has nothing to skip without a save;
+* the early load commit of the new layer. The new layer's entry is taken
+  only after the old context has ended: its tile finished, its stores have
+  their B responses and its discarded reads have returned. The first weight
+  read of the new job then follows the old tile, the old stores and the load
+  commit, so the latency target holds only while the old stores and their B
+  responses end within about 2,000 cycles of the old tile.
 
 Ordering and concurrent requests
 --------------------------------
