@@ -244,8 +244,23 @@ unit and commits in three groups, load, compute and store, each when its
 engine is idle. The next entry and descriptor are fetched and checked while
 a layer runs.
 
-Preemption at tile boundaries with psum save and restore, semaphores and
-FENCE are specified in the Cenote-NPU interface specification, sections Rings and entries and Preemption, and belong to a later release.
+A SIGNAL waits for the B responses of its ring's earlier writes and then
+hands one increment to the semaphore unit. A WAIT that finds its count short
+parks its ring in WAITING; the scheduler keeps the semaphore index and count
+and offers the ring again once the count is reached or the semaphore
+faults, and the entry is read once more.
+
+A ring above the running layer's ring with work asks the layer to give way.
+The layer sequencer stops issuing loads, discards those in flight, lets the
+running tile and its stores finish and then ends the entry as preempted:
+TAIL stays, the ring shows PREEMPTED and its context record (descriptor,
+entry index, next tile and half) is kept in the command processor. The
+resume is an ordinary pick of that ring; the record turns the refetched
+layer into a start at the recorded tile, after its prologue. The psum save
+is not built, so a layer with live partial sums in the GLB gives way only
+where a reduction begins. The flush of a faulting layer goes to every node
+and waits for each to report done, because words of the layer can sit in
+routers outside its node mask.
 
 Faults
 ------
