@@ -24,8 +24,10 @@ exist yet, the row says so.
      - serious
      - Resume reruns the layer prologue (static and parameter regions)
        before the psum restore.
-     - Not built yet: preemption is a later feature. Planned top-level test:
-       preempt and resume over an overwritten static region, bit-exact.
+     - Instance case ``preempt_conv_resume``: the preempting conv loads its
+       own weights and parameters into the static rows of the preempted
+       conv, which resumes bit-exact. ``unit-cmd`` counts the second
+       prologue of the resumed layer.
    * - R2
      - One commit pulse for all units made the early first load of a
        preempting job impossible, so the latency path grew past
@@ -43,15 +45,17 @@ exist yet, the row says so.
      - serious
      - A context's first GLB write and first compute tile wait until the
        previous context's stores and save have read every row.
-     - In this release layers never overlap (the next layer commits after
-       the previous entry completes). Preemption test not built yet.
+     - In this release the new layer is taken only after the old context
+       has ended, its stores acknowledged, so the overlap cannot arise. The
+       rule matters once the early load commit is built; no test yet.
    * - R4
      - A ring preempted again during its psum restore saves a half-restored
        region over the only good copy.
      - serious
      - A context preempted before it finishes a tile since its resume is not
        saved again, subject to S2.
-     - Not built yet.
+     - Not applicable yet: the psum save and restore are not built, so a
+       resumed layer has no restore in flight.
    * - R5
      - An error on an old read dropped the new layer's reads too, and its
        first tile waited for ever.
@@ -60,8 +64,11 @@ exist yet, the row says so.
        to that context only, and a tile that waits for inputs past the
        watchdog faults.
      - ``unit-dma`` (an error on one context with another in flight, and a
-       discard). Instance case ``slverr_weight_load``. The instance test with
-       64 reads in flight during a preemption is not built yet.
+       discard). Instance case ``slverr_weight_load``. ``unit-cmd`` (error on
+       a discarded read during a preemption) checks that only the preempted
+       context faults, with DISCARD_ERROR, and the preempting layer
+       completes. The instance test with 64 reads in flight during a
+       preemption is not built yet.
    * - R6
      - After a reset in mid-traffic, stale beats and responses of the
        interconnect corrupt new transactions.
@@ -145,7 +152,9 @@ exist yet, the row says so.
      - minor
      - Overflow marks the semaphore faulted, and a WAIT on it faults.
      - ``unit-csr`` and instance case ``semaphore`` (saturation and fault).
-       WAIT is not built yet.
+       ``unit-cmd`` (WAIT on a faulted semaphore, and a blocked WAIT whose
+       semaphore faults) and instance case ``entry_invalid`` (WAIT on a
+       saturated semaphore faults with SEMAPHORE).
    * - R18
      - The plan's conv tile exceeded the 4,096-cycle TILE_LIMIT with fill
        and drain.
