@@ -1076,8 +1076,9 @@ resume in priority order once no higher ring has work. The resume:
    pointer included. Tile n keeps half n mod 2.
 
 Tiles, their order and every accumulation are those of an uninterrupted
-run, so the layer's output in DRAM is bit-exact. RING_STATE shows RUNNING
-from the pick onwards. A fault during a resume (a watchdog, an ECC error, a
+run, so the layer's output in DRAM is bit-exact. The entry and descriptor
+may be read ahead while another layer runs. RING_STATE shows PREEMPTED until
+the resumed layer starts and RUNNING from then on. A fault during a resume (a watchdog, an ECC error, a
 load error on a restore read) faults the layer as usual and clears VALID.
 
 Rings nest: with rings 3, 2 and 1 preempted in turn, three contexts are
@@ -1093,10 +1094,11 @@ ring, its descriptor and the failing ARADDR, with RING_FAULT of that ring.
 The running layer is not affected. An error on a store or save write of the
 old context faults that context in the same way with STORE_ERROR.
 
-When a preemption waits on a compute tile that has run for
-TILE_LIMIT_ACTIVE cycles (and TILE_LIMIT_ACTIVE is not 0), the tile is
-flushed and the old layer faults with TILE_ABORTED (code 11) instead of
-being preempted. Its ring becomes FAULTED with no context saved. The
+When a higher ring has work while a compute tile of a lower ring's layer
+has run for TILE_LIMIT_ACTIVE cycles or more (and TILE_LIMIT_ACTIVE is not
+0), the tile is flushed and the layer faults with TILE_ABORTED (code 11)
+instead of being preempted. This holds whether the work arrives before or
+after the tile reaches the limit, and for the last tile of a layer too. Its ring becomes FAULTED with no context saved. The
 aborted tile does not count as a TILE_OVERRUN. A tile that ends within
 TILE_LIMIT_ACTIVE cycles is never aborted.
 

@@ -538,8 +538,9 @@ module cn_cmd_layer
   // reduction and the region is not an input or output of the layer.
   assign boundary_free = !psum_writer || (!psum_carry && tile_first_next);
   assign preempt_now = preempt_request && !computes_started_all && boundary_free;
-  assign tile_aborted = preempt_request && tile_running && tile_limit != '0 && tile_cycles == tile_limit &&
-      busy_next != '0;
+  // A request that arrives after the tile passed the limit aborts it at once.
+  assign tile_aborted = preempt_request && tile_running && busy_next != '0 &&
+      (tile_over || (tile_limit != '0 && tile_cycles == tile_limit));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1606,6 +1606,24 @@ module tb_cmd;
     check(layers_done == 1 && ring_done_log.size() == 1 && ring_done_log[0] == 0, "ring 0 completes");
     clear_ring(3);
 
+    // a doorbell after the tile has passed the limit aborts it at once
+    start_test("TILE_ABORTED for a tile already past the limit");
+    tile_min = 400;
+    tile_max = 410;
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4000);
+    ring_doorbell(3);
+    while (tile_log.size() == 0) @(negedge clk);
+    repeat (200) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4200);
+    ring_doorbell(0);
+    wait_idle(40000, "late doorbell");
+    check(fault_log.size() == 1 && fault_log[0].code == FAULT_TILE_ABORTED && fault_log[0].ring == 2'd3,
+          "ring 3 faults with TILE_ABORTED");
+    if (fault_log.size() != 0 && tile_log.size() != 0) begin
+      check(fault_log[0].at < tile_log[0].started + 300, "aborted without waiting for the tile to end");
+    end
+    clear_ring(3);
+
     // a tile within the limit is never aborted
     start_test("tile within TILE_LIMIT is not aborted");
     tile_min = 60;
