@@ -1004,8 +1004,8 @@ both banks. The save area at RING_SAVE of the old ring holds:
 So each 32-byte block is one psum word, lanes 0 to 7 in order, and the area
 is 32 N W bytes long. Nothing else is written to the save area. A layer
 resumes exactly only if every psum word it carries between tiles, and every
-row its psum reader reads, lies in the save rows. The mapper keeps the
-reader and writer regions equal.
+row its psum reader reads, lies in the save rows, as when the reader and
+writer walk the same rows.
 
 A descriptor fails at decode with DESC_INVALID when its save plus one output
 half is more than 65,536 bytes (2,048 cycles of GLB reads at 32 bytes per
