@@ -417,18 +417,25 @@ Header
      - [7:0]
      - format version, 1
    * - 0
+     - [10:8]
+     - pooling channel groups minus one (Post-processor)
+   * - 0
      - [31:16]
      - PE enable mask, bit p enables PE p of every cluster
    * - 1
      - [1:0]
-     - MAC mode: 0 INT8, 1 INT4 weights, 2 FP8 E4M3, 3 FP8 E5M2. Only INT8
-       is built in this release
+     - MAC mode: 0 INT8, 1 INT4 weights, 2 FP8 E4M3, 3 FP8 E5M2. The
+       output format follows the mode (MAC arithmetic)
    * - 1
      - [2]
      - lane mode: 0 broadcast, 1 elementwise
    * - 1
      - [3]
-     - pooling enable. Not built in this release, must be 0
+     - pooling enable
+   * - 1
+     - [4], [5], [6], [7]
+     - pooling kind (0 max, 1 average), window (0 2 x 2, 1 3 x 3), stride
+       (0 one, 1 two), average counts padded elements
    * - 1
      - [15:8]
      - node mask, bit n enables node n
@@ -444,6 +451,9 @@ Header
    * - 1
      - [27]
      - add the GLB psum region in every tile's drain
+   * - 1
+     - [29:28], [31:30]
+     - pooling top pad and left pad, 0 to 2
    * - 2
      - [31:0]
      - tile counts minus one, level l in bits [8l+7:8l]. Level 0 is the
@@ -570,8 +580,9 @@ Words 72 to 93 configure every cluster:
      - [31:16]
      - weight plane of PE p (bit 16+p)
    * - 73
-     -
-     - reserved
+     - [7:0], [15:8], [23:16], [31:24]
+     - pooling input width, input height, output width, output height, each
+       minus one (Post-processor)
    * - 74 + p/2
      - [16(p%2)+15 : 16(p%2)]
      - PE p IDs: [3:0] iact row, [7:4] iact column, [11:8] weight row,
@@ -637,7 +648,8 @@ Post-processor
      - output base in 8-byte units (bank, row, half), streaming, enable
    * - 122
      - [23:16], [31:24]
-     - output zero point, clamp minimum (signed)
+     - output zero point, clamp minimum (signed). In the FP8 modes the zero
+       point is ignored and the clamp minimum is an FP8 value
    * - 123
      - [8l+7:8l]
      - count minus one of level l
@@ -652,21 +664,29 @@ Post-processor
      - parameter base local row, streaming
    * - 127
      - [22:16], [31:24]
-     - parameter channels (0 to 64), clamp maximum (signed)
+     - parameter channels (0 to 64), clamp maximum (signed, or an FP8
+       value in the FP8 modes)
 
 Checks at decode
 ~~~~~~~~~~~~~~~~
 
 A descriptor fails with DESC_INVALID, before any of its work starts, when:
-the version is not 1; the MAC mode is not INT8; pooling is enabled; the
+the version is not 1; pooling is enabled; the
 group size exceeds 16; the drain destination is 1 or 3; a routing-table
 entry names a destination or source node outside the node mask; a psum
 table names one source node twice or a node as its own source; clamp
 minimum exceeds clamp maximum; parameter channels exceed 64; an enabled
 stream has a zero count or element size; the store stream is static; or a
-sequencer release exceeds the register-file depth. It fails with
+sequencer release exceeds the register-file depth. In the FP8 modes it also
+fails when the group size is above 1, the psum table has a valid entry, the
+tile reduction mask is not zero or bit 27 is set, because the drain adds
+integers only. It fails with
 ROUTE_CONFLICT when two different source nodes of one plane need the same
 router output.
+
+The clamp check compares the two bytes as signed integers in every mode, so
+an FP8 range whose bounds are both negative must also satisfy it. Pooling is
+specified under Post-processor but is not built in this release.
 
 Tile loop
 ---------
@@ -769,11 +789,123 @@ never be satisfied and ends in WATCHDOG.
 MAC arithmetic
 ~~~~~~~~~~~~~~
 
-In INT8 broadcast mode lane i computes ``x * w_i``, with x the signed iact
-byte selected by ``a & 7`` and ``w_i`` signed weight byte i. In elementwise
-mode lane i computes ``x_i * w_i`` with iact byte i. With *init* the lane
-writes the product to the psum entry, otherwise it adds the product to it.
-Sums are 32-bit two's complement and wrap.
+Every mode reads one iact entry and one weight entry per step, selects the
+iact byte by ``a & 7`` in broadcast mode and accumulates into one psum entry.
+With *init* a lane writes its product to the psum entry, otherwise it adds
+the product to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - products per step
+     - psum entry
+     - output format
+   * - INT8
+     - 8
+     - one word of eight int32 lanes
+     - int8
+   * - INT4 weights, broadcast
+     - 16
+     - two words, 16 int32 accumulators
+     - int8
+   * - INT4 weights, elementwise
+     - 8
+     - one word of eight int32 lanes
+     - int8
+   * - FP8 E4M3, FP8 E5M2
+     - 8, over two cycles
+     - one word of eight FP32 lanes
+     - the same FP8 format as the operands
+
+There is no FP8 layer with an int8 output, and no field can request one.
+
+**INT8.** In broadcast mode lane i computes ``x * w_i``, with x the signed
+iact byte and ``w_i`` signed weight byte i. In elementwise mode lane i
+computes ``x_i * w_i`` with iact byte i. Sums are 32-bit two's complement
+and wrap.
+
+**INT4 weights.** A weight entry holds 16 signed 4-bit weights, two per byte
+with the low nibble first, so weight k is nibble ``k mod 2`` of byte
+``k / 2`` and ranges from -8 to 7. Iacts stay int8.
+
+* Broadcast mode. Lane i computes ``x * w_2i`` and ``x * w_2i+1``, and
+  accumulator k (0 to 15) sums the products of weight k, so a step updates
+  16 output channels. The psum file is then viewed as 8 entries of 16
+  accumulators: psum entry e is taken modulo 8 and holds accumulators 0 to 7
+  in file word 2e and accumulators 8 to 15 in file word 2e + 1, each as
+  lanes 0 to 7. At a drain step every PE hands word 2e to the drain and then
+  word 2e + 1, as two consecutive drain steps. The sequencer issues no step
+  in the cycle after a drain step.
+* Elementwise mode. Lane i computes ``x_i * w_i`` with weights 0 to 7 of the
+  entry (bytes 0 to 3). Weights 8 to 15 are ignored, and the psum file keeps
+  its INT8 view of 16 words.
+
+Sums are 32-bit two's complement and wrap, as in INT8.
+
+**FP8.** Iacts and weights are both E4M3 (mode 2) or both E5M2 (mode 3), as
+defined by the OCP 8-bit Floating Point Specification:
+
+.. list-table::
+   :header-rows: 1
+
+   * - format
+     - exponent bias
+     - subnormals (exponent field 0)
+     - largest finite
+     - infinity
+     - NaN
+   * - E4M3
+     - 7
+     - ``m/8 * 2^-6``
+     - 448 (0x7E)
+     - none
+     - ``S.1111.111``
+   * - E5M2
+     - 15
+     - ``m/4 * 2^-14``
+     - 57,344 (0x7B)
+     - ``S.11111.00``
+     - ``S.11111.mm``, mm not 0
+
+Byte 0x80 is negative zero in both formats. A step computes the eight
+products of the INT8 mode (broadcast or elementwise) on four multipliers,
+lanes 0 to 3 in the first cycle and lanes 4 to 7 in the second, so FP8
+issues at most one step every two cycles. Each product ``p = x * w`` is
+exact in IEEE 754 binary32: the product of two E4M3 values is a multiple of
+2^-18 below 2^18, and of two E5M2 values a multiple of 2^-32 below 2^32.
+Special operands follow IEEE 754: a NaN operand, or infinity times zero,
+gives NaN; infinity times a non-zero value gives infinity; a zero product
+has the sign ``sign(x) xor sign(w)``.
+
+The lane then computes ``psum = p`` with *init*, otherwise
+``psum = fl32(psum + p)``: one IEEE 754 binary32 addition with round to
+nearest, ties to even. The steps of one lane and entry are added in the
+order the loop nest issues them. In detail:
+
+* an exact sum of zero from non-zero operands is +0, and (-0) + (-0) = -0;
+* infinity plus a finite value is that infinity, and infinities of opposite
+  sign give NaN;
+* every NaN result is written as 0x7FC00000;
+* a sum that overflows becomes infinity with the sign of the exact sum.
+
+Subnormal FP32 values never arise in a psum. Every product is zero or a
+multiple of 2^-32 of magnitude at least 2^-32, so every rounded sum is too.
+The adder therefore has no subnormal path, and flushing or keeping them
+gives the same results.
+
+**Pipeline.** The psum entry is read in the multiply stage and written in
+the write-back stage. A step that reads an entry waits until every earlier
+step that writes the same entry has written it, comparing entries modulo 8
+in the INT4 broadcast mode. The read-to-write loop is 2 cycles in the
+integer modes, so a mapping that reuses an entry 3 or more steps later
+never stalls. In the FP8 modes the FP32 add takes three stages and the
+loop is 5 cycles, so with one step every two cycles a reuse distance of 3
+or more steps never stalls. *Init* steps read nothing and never wait.
+
+The drain adds psums as integers. The FP8 modes therefore drain each PE on
+its own (group size 1) with no psum-in add, and the checks at decode enforce
+this.
 
 Drain
 ~~~~~
@@ -823,6 +955,76 @@ produces:
 
 Byte i of the 8-byte output is y. ReLU is clamp_min equal to the zero point.
 
+**FP8 output.** In the FP8 modes the psum lanes are FP32 and channel k's
+record holds bytes 0 to 3 bias and bytes 4 to 7 scale, both IEEE 754
+binary32. A subnormal bias or scale is read as zero of the same sign. The
+clamp fields are FP8 values of the layer's format, decoded as under MAC
+arithmetic and written ``lo`` and ``hi`` below. Lane i produces:
+
+.. code-block:: text
+
+   t = fl32(psum_i + bias)        # IEEE 754 binary32, ties to even
+   u = fl32(t * scale)            # IEEE 754 binary32, ties to even
+   if u < lo: u = lo              # by value, false when either is NaN
+   if u > hi: u = hi
+   y = fp8(u)
+
+The two FP32 operations follow IEEE 754, subnormal results included, with
+the special cases listed under MAC arithmetic (0 times infinity is NaN).
+Because -0 and +0 compare equal, ReLU (``lo`` = 0x00) keeps a -0 as 0x80 and
+turns every negative value into 0x00. ``fp8(u)`` is:
+
+* 0x7F when u is NaN, in both formats;
+* otherwise u rounded to the format's precision (3 fraction bits for E4M3, 2
+  for E5M2, subnormal spacing 2^-9 and 2^-16) with ties to even, as if the
+  exponent range had no upper end;
+* when that magnitude exceeds the largest finite value (448 or 57,344), or u
+  is infinite, the largest finite value with the sign of u, so an E5M2
+  output is never infinity;
+* a result of zero keeps the sign of u.
+
+Byte i of the 8-byte output is y, as in the integer path.
+
+**Pooling.** With descriptor word 1 bit 3 set, the post-processor pools the
+tile's output block after its last output is in the GLB, and the tile ends
+when the last pooled output is in the GLB. The block holds G = word 0
+[10:8] + 1 channel groups of eight channels for W x H pixels, where W and H
+are the input width and height from word 73. Group g of pixel (y, x) is the
+8-byte unit at ``out_base + (y*W + x)*G + g``, so the output nest must write
+the block in this order. Pooled output (yo, xo), for yo below the output
+height P and xo below the output width Q, is written to
+``pool_base + (yo*Q + xo)*G + g`` with ``pool_base = out_base + W*H*G``.
+Every address wraps at 13 bits and has its bank bit flipped for half 1 when
+the output is streaming, as for the output nest.
+
+Byte lane i of a pooled unit pools byte lane i of the window's units. With
+window k (2 or 3), stride s (1 or 2), top pad pt and left pad pl, the window
+of (yo, xo) holds the rows ``yo*s - pt + r`` and columns ``xo*s - pl + c``
+for r and c from 0 to k - 1, in that order with c innermost. A row outside
+0 to H - 1 or a column outside 0 to W - 1 is a padded element. A window
+never reads outside the tile's own block, so the mapper overlaps tiles
+where windows overlap (a 3 x 3 stride-2 window shares one input row between
+tiles) and aligns them where windows do not (2 x 2 stride 2). Padding
+applies at the edges of every tile's block.
+
+* Max ignores padded elements. The int8 result is the largest element. In
+  the FP8 modes elements compare by value, the first element in window
+  order wins a tie (so -0 and +0 keep the first one met), and any NaN
+  element gives 0x7F. A window of padded elements only is not allowed.
+* Average is for the integer modes only. With n the window size k*k when
+  padded elements are counted (word 1 bit 7), or the number of unpadded
+  elements otherwise, and zp the output zero point:
+
+.. code-block:: text
+
+   d = sum over unpadded elements of (y - zp)    # padded elements add 0
+   q = (d * R[n]) / 2^15, rounded half to even   # exact
+   out = min(max(q + zp, -128), 127)
+
+``R[n]`` is a fixed table, ``R = [32768, 16384, 10923, 8192, 6554, 5461,
+4681, 4096, 3641]`` for n from 1 to 9, so no divider is needed. In the FP8
+modes average pooling is not offered.
+
 Global buffer
 -------------
 
@@ -849,7 +1051,14 @@ a descriptor can walk is legal.
   input. Consecutive 32-byte pieces go to consecutive nodes, so that the
   DMA writes two rows per cycle to two different banks.
 * INT4 weights are packed two per byte, low nibble first. A row with an odd
-  count leaves the last high nibble zero.
+  count leaves the last high nibble zero. Convolution weights are then
+  blocked by 16 output channels, and entry (r, s, c) of block m holds
+  ``W[16m+k][c][r][s]`` as weight k. Fully connected entries hold 16 output
+  channels for one input. The nibbles of channels at or beyond the layer's
+  channel count are zero, so an odd count leaves the last high nibble of
+  each entry zero. An INT4 depthwise entry holds eight channels in bytes 0
+  to 3 and zero in bytes 4 to 7.
+* FP8 tensors use the same layouts as int8, one byte per element.
 
 Faults
 ------
