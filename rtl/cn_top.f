@@ -18,6 +18,7 @@ rtl/common/cn_sem_if.sv
 rtl/common/cn_store_if.sv
 rtl/common/cn_tile_if.sv
 rtl/common/cn_fifo.sv
+rtl/common/cn_fp32_add.sv
 rtl/common/cn_loop_nest.sv
 rtl/common/cn_ram_1r1w.sv
 rtl/common/cn_ram_sp.sv
@@ -61,6 +62,7 @@ rtl/noc/cn_psum_queue.sv
 rtl/noc/cn_psum_reader.sv
 rtl/noc/cn_psum_writer.sv
 rtl/noc/cn_wnoc.sv
+rtl/mac/cn_fp8_mul.sv
 rtl/mac/cn_mac.sv
 rtl/cluster/cn_cluster.sv
 rtl/cluster/cn_cluster_cfg.sv

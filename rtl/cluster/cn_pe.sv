@@ -13,8 +13,9 @@ module cn_pe
 ) (
     input logic clk,
     input logic rst_n,
-    input logic clear,
-    input logic elementwise,
+    input logic         clear,
+    input cn_mac_mode_e mac_mode,
+    input logic         elementwise,
 
     // FILL
     input  logic [1:0]                  iact_write,
@@ -42,13 +43,20 @@ module cn_pe
     input  logic                   acc_init,
     input  logic                   write_valid,
     input  logic [PSUM_ADDR_W-1:0] write_entry,
+    input  logic                   write_high,   // second drain word of an INT4 entry
     output logic [PSUM_WORD_W-1:0] psum          // accumulate result in the write-back stage
 );
 
-  logic [NOC_ENTRY_W-1:0] iact_word;
-  logic [NOC_ENTRY_W-1:0] wgt_word;
-  logic [PSUM_WORD_W-1:0] psum_rf    [PSUM_DEPTH];
-  logic [PSUM_WORD_W-1:0] psum_old_q;
+  logic                                      wide;  // INT4 weights, broadcast
+  logic [   NOC_ENTRY_W-1:0]                 iact_word;
+  logic [   NOC_ENTRY_W-1:0]                 wgt_word;
+  logic [   PSUM_WORD_W-1:0]                 psum_rf         [PSUM_DEPTH];
+  logic [               1:0][PSUM_WORD_W-1:0] psum_old_q;
+  logic [               1:0][PSUM_WORD_W-1:0] psum_new;
+  logic [               1:0][PSUM_ADDR_W-1:0] read_word;
+  logic [               1:0][PSUM_ADDR_W-1:0] write_word;
+
+  assign wide = mac_mode == MAC_INT4W && !elementwise;
 
   // INPUT REGISTER FILES
   cn_pe_rf #(
@@ -88,13 +96,22 @@ module cn_pe
   );
 
   // PSUM READ
+  // With INT4 weights entry e is the file word pair 2e and 2e + 1.
+  assign read_word[0] = wide ? {mul_entry[PSUM_ADDR_W-2:0], 1'b0} : mul_entry;
+  assign read_word[1] = {mul_entry[PSUM_ADDR_W-2:0], 1'b1};
+
   always_ff @(posedge clk) begin
-    if (mul_valid) psum_old_q <= psum_rf[mul_entry];
+    if (mul_valid) begin
+      psum_old_q[0] <= psum_rf[read_word[0]];
+      psum_old_q[1] <= psum_rf[read_word[1]];
+    end
   end
 
   // MULTIPLY AND ACCUMULATE
   cn_mac u_mac (
       .clk        (clk),
+      .rst_n      (rst_n),
+      .mode       (mac_mode),
       .elementwise(elementwise),
       .mul_valid  (mul_valid),
       .iact       (iact_word),
@@ -103,12 +120,20 @@ module cn_pe
       .acc_valid  (acc_valid),
       .acc_init   (acc_init),
       .psum_old   (psum_old_q),
-      .psum_new   (psum)
+      .psum_new   (psum_new)
   );
 
   // WRITE BACK
+  assign write_word[0] = wide ? {write_entry[PSUM_ADDR_W-2:0], 1'b0} : write_entry;
+  assign write_word[1] = {write_entry[PSUM_ADDR_W-2:0], 1'b1};
+
   always_ff @(posedge clk) begin
-    if (write_valid) psum_rf[write_entry] <= psum;
+    if (write_valid) begin
+      psum_rf[write_word[0]] <= psum_new[0];
+      if (wide) psum_rf[write_word[1]] <= psum_new[1];
+    end
   end
+
+  assign psum = write_high ? psum_new[1] : psum_new[0];
 
 endmodule
