@@ -89,6 +89,7 @@ module cn_cluster
   logic                                                                    write_valid;
   logic            [    PSUM_ADDR_W-1:0]                                   write_entry;
   logic                                                                    write_drain;
+  logic                                                                    write_high;
   logic                                                                    seq_busy;
   logic                                                                    seq_pipe_empty;
   logic            [            PES-1:0][PSUM_WORD_W-1:0]                  pe_psum;
@@ -258,6 +259,8 @@ module cn_cluster
       .pe_enable   (pe_enable),
       .start       (tile.start && !tile.abort),
       .clear       (tile.abort),
+      .mac_mode    (flags.mac_mode),
+      .elementwise (flags.elementwise),
       .iact_held   (iact_held),
       .wgt_held    (wgt_held),
       .drain_pop   (drain_step_pop),
@@ -275,6 +278,7 @@ module cn_cluster
       .write_valid (write_valid),
       .write_entry (write_entry),
       .write_drain (write_drain),
+      .write_high  (write_high),
       .busy        (seq_busy),
       .pipe_empty  (seq_pipe_empty)
   );
@@ -292,6 +296,7 @@ module cn_cluster
         .clk         (clk),
         .rst_n       (rst_n),
         .clear       (tile.start || tile.abort),
+        .mac_mode    (flags.mac_mode),
         .elementwise (flags.elementwise),
         .iact_write  (iact_write[p]),
         .iact_entry  (iact_entry[p]),
@@ -314,6 +319,7 @@ module cn_cluster
         .acc_init    (acc_init),
         .write_valid (write_valid),
         .write_entry (write_entry),
+        .write_high  (write_high),
         .psum        (pe_psum[p])
     );
   end

@@ -20,6 +20,8 @@ module cn_cluster_seq
     input logic          [       PES-1:0] pe_enable,
     input logic                           start,
     input logic                           clear,
+    input cn_mac_mode_e                   mac_mode,
+    input logic                           elementwise,
 
     // OPERAND STATUS
     input logic [PES-1:0] iact_held,
@@ -43,6 +45,7 @@ module cn_cluster_seq
     output logic                   write_valid,
     output logic [PSUM_ADDR_W-1:0] write_entry,
     output logic                   write_drain,
+    output logic                   write_high,
 
     // STATUS
     output logic busy,
@@ -57,6 +60,7 @@ module cn_cluster_seq
   localparam int unsigned IACT_ENTRY_W = ADDR_W - BYTE_SEL_W;
   localparam int unsigned PENDING_W = $clog2(DRAIN_DEPTH + 1);
   localparam int unsigned LEVEL_COUNT_W = $bits(level[0].count_m1);
+  localparam int unsigned FLOAT_EXTRA = 3;  // FP32 add stages beyond the integer accumulate
 
   typedef struct packed {
     logic                   valid;
@@ -81,6 +85,13 @@ module cn_cluster_seq
   step_t read_q;
   step_t mul_q;
   step_t acc_q;
+  step_t [FLOAT_EXTRA-1:0] float_q;
+  logic wide;
+  logic float_mode;
+  logic [PSUM_ADDR_W-1:0] entry_mask;
+  logic pace_hold;
+  logic float_busy;
+  logic [1:0] drain_words;
   // Byte select and init are dead by write-back.
   /* verilator lint_off UNUSEDSIGNAL */
   step_t write_q;
@@ -138,7 +149,7 @@ module cn_cluster_seq
   always_comb begin
     head.valid = nest_valid;
     head.byte_sel = address[OUT_IACT][BYTE_SEL_W-1:0];
-    head.entry = address[OUT_PSUM][PSUM_ADDR_W-1:0];
+    head.entry = address[OUT_PSUM][PSUM_ADDR_W-1:0] & entry_mask;
     head.init = &(at_first | ~reduce);
     head.drain = &(at_last | ~reduce);
   end
@@ -158,28 +169,47 @@ module cn_cluster_seq
   assign wgt_release = (wgt_level_release[0] + wgt_level_release[1]) + (wgt_level_release[2]
       + wgt_level_release[3]) + (wgt_level_release[4] + wgt_level_release[5]);
 
+  // MAC MODE
+  // INT4 broadcast entries are file word pairs, so entries compare modulo 8.
+  assign wide = mac_mode == MAC_INT4W && !elementwise;
+  assign float_mode = mac_mode == MAC_E4M3 || mac_mode == MAC_E5M2;
+  assign entry_mask = wide ? {1'b0, {(PSUM_ADDR_W - 1) {1'b1}}} : '1;
+  assign drain_words = wide ? 2'd2 : 2'd1;
+
+  // An FP8 step holds the multipliers for two cycles, and an INT4 drain step
+  // leaves a free write-back cycle for its second word.
+  assign pace_hold = read_q.valid && (float_mode || (wide && read_q.drain));
+
   // STALLS
   // The psum entry is read in the multiply stage and written back two cycles
-  // later, so a step stalls on an entry held by either of the two older
-  // steps. An init step does not read the entry and never stalls.
+  // later, or five in FP8, so a step stalls on an entry held by an older step
+  // that writes at or after its read. An init step does not read the entry
+  // and never stalls.
   assign operands_held = &(iact_held | ~pe_enable) && &(wgt_held | ~pe_enable);
   assign psum_hazard = !head.init && ((read_q.valid && read_q.entry == head.entry)
-      || (mul_q.valid && mul_q.entry == head.entry));
-  assign drain_room = !head.drain || drain_pending < PENDING_W'(DRAIN_DEPTH);
-  assign issue = nest_valid && operands_held && !psum_hazard && drain_room;
+      || (mul_q.valid && mul_q.entry == head.entry)
+      || (float_mode && acc_q.valid && acc_q.entry == head.entry)
+      || (float_mode && float_q[0].valid && float_q[0].entry == head.entry)
+      || (float_mode && float_q[1].valid && float_q[1].entry == head.entry));
+  assign drain_room = !head.drain || drain_pending + PENDING_W'(drain_words) <= PENDING_W'(DRAIN_DEPTH);
+  assign issue = nest_valid && operands_held && !psum_hazard && drain_room && !pace_hold;
 
   // STEP PIPELINE
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      read_q  <= '0;
-      mul_q   <= '0;
-      acc_q   <= '0;
-      write_q <= '0;
+      read_q     <= '0;
+      mul_q      <= '0;
+      acc_q      <= '0;
+      float_q    <= '0;
+      write_q    <= '0;
+      write_high <= 1'b0;
     end else begin
-      read_q  <= issue ? head : '0;
-      mul_q   <= read_q;
-      acc_q   <= mul_q;
-      write_q <= acc_q;
+      read_q     <= issue ? head : '0;
+      mul_q      <= read_q;
+      acc_q      <= mul_q;
+      float_q    <= {float_q[FLOAT_EXTRA-2:0], float_mode ? acc_q : '0};
+      write_q    <= float_mode ? float_q[FLOAT_EXTRA-1] : acc_q;
+      write_high <= wide && write_q.valid && write_q.drain;
     end
   end
 
@@ -191,7 +221,7 @@ module cn_cluster_seq
   assign acc_init = acc_q.init;
   assign write_valid = write_q.valid;
   assign write_entry = write_q.entry;
-  assign write_drain = write_q.valid && write_q.drain;
+  assign write_drain = (write_q.valid && write_q.drain) || write_high;
 
   // DRAIN SPACE
   // Counts drain steps issued and not yet taken from the PE drain queues, so
@@ -200,12 +230,18 @@ module cn_cluster_seq
     if (!rst_n || clear) begin
       drain_pending <= '0;
     end else begin
-      drain_pending <= drain_pending + PENDING_W'(issue && head.drain) - PENDING_W'(drain_pop);
+      drain_pending <= drain_pending + (issue && head.drain ? PENDING_W'(drain_words) : '0) - PENDING_W'(drain_pop);
     end
   end
 
   assign busy = nest_valid;
-  assign pipe_empty = !(read_q.valid || mul_q.valid || acc_q.valid || write_q.valid) && drain_pending == '0;
+  always_comb begin
+    float_busy = 1'b0;
+    for (int s = 0; s < FLOAT_EXTRA; s++) float_busy |= float_q[s].valid;
+  end
+
+  assign pipe_empty = !(read_q.valid || mul_q.valid || acc_q.valid || float_busy || write_q.valid || write_high)
+      && drain_pending == '0;
 
   // WALK END
   // The walk ends when the final step issues and the nest drops its valid.

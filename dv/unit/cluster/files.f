@@ -5,7 +5,9 @@ rtl/common/cn_noc_port_if.sv
 rtl/common/cn_psum_in_if.sv
 rtl/common/cn_drain_if.sv
 rtl/common/cn_fifo.sv
+rtl/common/cn_fp32_add.sv
 rtl/common/cn_loop_nest.sv
+rtl/mac/cn_fp8_mul.sv
 rtl/mac/cn_mac.sv
 rtl/cluster/cn_pe_rf.sv
 rtl/cluster/cn_pe.sv
