@@ -23,6 +23,8 @@ module tb_mac;
   logic                          acc_init;
   logic        [PSUM_WORD_W-1:0] psum_old;
   logic        [PSUM_WORD_W-1:0] psum_new;
+  logic                          rst_n;
+  logic    [2*PSUM_WORD_W-1:0]   psum_new_pair;
 
   int                            passed;
   int                            failed;
@@ -31,6 +33,8 @@ module tb_mac;
 
   cn_mac u_mac (
       .clk        (clk),
+      .rst_n      (rst_n),
+      .mode       (MAC_INT8),
       .elementwise(elementwise),
       .mul_valid  (mul_valid),
       .iact       (iact),
@@ -38,9 +42,11 @@ module tb_mac;
       .weight     (weight),
       .acc_valid  (acc_valid),
       .acc_init   (acc_init),
-      .psum_old   (psum_old),
-      .psum_new   (psum_new)
+      .psum_old   ({PSUM_WORD_W'(0), psum_old}),
+      .psum_new   (psum_new_pair)
   );
+
+  assign psum_new = psum_new_pair[PSUM_WORD_W-1:0];
 
   initial begin
     clk = 1'b0;
@@ -181,7 +187,9 @@ module tb_mac;
     weight = '0;
     iact_byte = '0;
     psum_old = '0;
+    rst_n = 1'b0;
     repeat (2) @(posedge clk);
+    rst_n = 1'b1;
 
     // CORNERS
     for (int mode = 0; mode < 2; mode++) begin
