@@ -11,8 +11,8 @@ module cn_pe
     localparam int unsigned PSUM_ADDR_W   = $clog2(PSUM_DEPTH),
     localparam int unsigned BYTE_SEL_W    = $clog2(NOC_ENTRY_W / 8)
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic         clk,
+    input logic         rst_n,
     input logic         clear,
     input cn_mac_mode_e mac_mode,
     input logic         elementwise,
@@ -47,14 +47,14 @@ module cn_pe
     output logic [PSUM_WORD_W-1:0] psum          // accumulate result in the write-back stage
 );
 
-  logic                                      wide;  // INT4 weights, broadcast
-  logic [   NOC_ENTRY_W-1:0]                 iact_word;
-  logic [   NOC_ENTRY_W-1:0]                 wgt_word;
-  logic [   PSUM_WORD_W-1:0]                 psum_rf         [PSUM_DEPTH];
-  logic [               1:0][PSUM_WORD_W-1:0] psum_old_q;
-  logic [               1:0][PSUM_WORD_W-1:0] psum_new;
-  logic [               1:0][PSUM_ADDR_W-1:0] read_word;
-  logic [               1:0][PSUM_ADDR_W-1:0] write_word;
+  logic                                    wide;  // INT4 weights, broadcast
+  logic [NOC_ENTRY_W-1:0]                  iact_word;
+  logic [NOC_ENTRY_W-1:0]                  wgt_word;
+  logic [PSUM_WORD_W-1:0]                  psum_rf                          [PSUM_DEPTH];
+  logic [            1:0][PSUM_WORD_W-1:0] psum_old_q;
+  logic [            1:0][PSUM_WORD_W-1:0] psum_new;
+  logic [            1:0][PSUM_ADDR_W-1:0] read_word;
+  logic [            1:0][PSUM_ADDR_W-1:0] write_word;
 
   assign wide = mac_mode == MAC_INT4W && !elementwise;
 

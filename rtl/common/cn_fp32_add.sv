@@ -21,21 +21,21 @@ module cn_fp32_add (
   // ==========================================================================
   // Inputs with a zero exponent field are taken as zero. The datapaths that
   // feed this adder never produce subnormal values.
-  logic                 a_zero;
-  logic                 b_zero;
-  logic                 a_inf;
-  logic                 b_inf;
-  logic                 a_nan;
-  logic                 b_nan;
-  logic [         30:0] a_mag;
-  logic [         30:0] b_mag;
-  logic                 swap;
-  logic [         31:0] larger;
-  logic [         30:0] smaller;
-  logic [    EXP_W-1:0] distance;
-  logic [    SIG_W-1:0] smaller_sig;
-  logic [  2*EXT_W-1:0] smaller_wide;
-  logic [    EXT_W-1:0] aligned;
+  logic               a_zero;
+  logic               b_zero;
+  logic               a_inf;
+  logic               b_inf;
+  logic               a_nan;
+  logic               b_nan;
+  logic [       30:0] a_mag;
+  logic [       30:0] b_mag;
+  logic               swap;
+  logic [       31:0] larger;
+  logic [       30:0] smaller;
+  logic [  EXP_W-1:0] distance;
+  logic [  SIG_W-1:0] smaller_sig;
+  logic [2*EXT_W-1:0] smaller_wide;
+  logic [  EXT_W-1:0] aligned;
 
   always_comb begin
     a_zero = a[30:23] == '0;
@@ -55,7 +55,9 @@ module cn_fp32_add (
     if (distance > EXP_W'(SHIFT_LIMIT)) begin
       aligned = {{(EXT_W - 1) {1'b0}}, smaller_sig != '0};
     end else begin
-      aligned = {smaller_wide[2*EXT_W-1:EXT_W+1], smaller_wide[EXT_W] | (smaller_wide[EXT_W-1:0] != '0)};
+      aligned = {
+        smaller_wide[2*EXT_W-1:EXT_W+1], smaller_wide[EXT_W] | (smaller_wide[EXT_W-1:0] != '0)
+      };
     end
   end
 

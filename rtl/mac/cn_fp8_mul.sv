@@ -1,8 +1,8 @@
 // Exact binary32 product of two E4M3 or two E5M2 operands.
 module cn_fp8_mul (
-    input  logic       e5m2,
-    input  logic [7:0] x,
-    input  logic [7:0] w,
+    input  logic        e5m2,
+    input  logic [ 7:0] x,
+    input  logic [ 7:0] w,
     output logic [31:0] product
 );
 
@@ -15,10 +15,10 @@ module cn_fp8_mul (
 
   typedef struct packed {
     logic             zero;
-    logic             inf;
+    logic infinite;
     logic             nan;
     logic [SIG_W-1:0] sig;
-    logic [EXP_W-1:0] exp;  // unbiased, two's complement
+    logic [EXP_W-1:0] exp;   // unbiased, two's complement
   } operand_t;
 
   // E5M2 fractions get a zero third bit, so both formats share the 4 x 4 multiplier.
@@ -28,13 +28,13 @@ module cn_fp8_mul (
     o.zero = value[6:0] == '0;
     if (is_e5m2) begin
       field = value[6:2];
-      o.inf = field == 5'h1F && value[1:0] == '0;
+      o.infinite = field == 5'h1F && value[1:0] == '0;
       o.nan = field == 5'h1F && value[1:0] != '0;
       o.sig = {field != '0, value[1:0], 1'b0};
       o.exp = EXP_W'((field == '0) ? 5'd1 : field) - EXP_W'(15);
     end else begin
       field = {1'b0, value[6:3]};
-      o.inf = 1'b0;
+      o.infinite = 1'b0;
       o.nan = value[6:0] == 7'h7F;
       o.sig = {field != '0, value[2:0]};
       o.exp = EXP_W'((field == '0) ? 5'd1 : field) - EXP_W'(7);
@@ -63,9 +63,9 @@ module cn_fp8_mul (
     fraction = (PRODUCT_SIG_W - 1)'(sig << (3'(PRODUCT_SIG_W - 1) - top));
     exponent = 8'(a.exp + b.exp + EXP_W'(top) - EXP_W'(SIG_FRACTION_W) + EXP_W'(FP32_BIAS));
 
-    if (a.nan || b.nan || (a.inf && b.zero) || (a.zero && b.inf)) begin
+    if (a.nan || b.nan || (a.infinite && b.zero) || (a.zero && b.infinite)) begin
       product = QUIET_NAN;
-    end else if (a.inf || b.inf) begin
+    end else if (a.infinite || b.infinite) begin
       product = {sign, 8'hFF, 23'd0};
     end else if (a.zero || b.zero) begin
       product = {sign, 31'd0};

@@ -18,7 +18,7 @@ module cn_mac
     // ACCUMULATE STAGE
     input  logic                     acc_valid,
     input  logic                     acc_init,
-    input  logic [2*PSUM_WORD_W-1:0] psum_old,  // file words 2e and 2e + 1
+    input  logic [2*PSUM_WORD_W-1:0] psum_old,   // file words 2e and 2e + 1
     output logic [2*PSUM_WORD_W-1:0] psum_new
 );
 
@@ -37,10 +37,10 @@ module cn_mac
   assign wide = mode == MAC_INT4W && !elementwise;
   assign float_mode = mode == MAC_E4M3 || mode == MAC_E5M2;
 
-  logic [LANES-1:0][OPERAND_W-1:0] iact_bytes;
-  logic [LANES-1:0][OPERAND_W-1:0] weight_bytes;
-  logic [2*LANES-1:0][NIBBLE_W-1:0] weight_nibbles;
-  logic [LANES-1:0][OPERAND_W-1:0] lane_iact;
+  logic [  LANES-1:0][OPERAND_W-1:0] iact_bytes;
+  logic [  LANES-1:0][OPERAND_W-1:0] weight_bytes;
+  logic [2*LANES-1:0][ NIBBLE_W-1:0] weight_nibbles;
+  logic [  LANES-1:0][OPERAND_W-1:0] lane_iact;
 
   assign iact_bytes = iact;
   assign weight_bytes = weight;
@@ -128,14 +128,14 @@ module cn_mac
   // Four units take lanes 0 to 3 in the mul_valid cycle and lanes 4 to 7 in
   // the next one. The upper operands are captured first because the iact
   // byte select is only valid in the mul_valid cycle.
-  logic                                       float_second;
-  logic [FLOAT_UNITS-1:0][     OPERAND_W-1:0] upper_iact_q;
-  logic [FLOAT_UNITS-1:0][     OPERAND_W-1:0] upper_weight_q;
-  logic [FLOAT_UNITS-1:0][     OPERAND_W-1:0] unit_iact;
-  logic [FLOAT_UNITS-1:0][     OPERAND_W-1:0] unit_weight;
-  logic [FLOAT_UNITS-1:0][         ACC_W-1:0] float_product;
-  logic [FLOAT_UNITS-1:0][         ACC_W-1:0] float_product_q;
-  logic                                       float_first;
+  logic                                  float_second;
+  logic [FLOAT_UNITS-1:0][OPERAND_W-1:0] upper_iact_q;
+  logic [FLOAT_UNITS-1:0][OPERAND_W-1:0] upper_weight_q;
+  logic [FLOAT_UNITS-1:0][OPERAND_W-1:0] unit_iact;
+  logic [FLOAT_UNITS-1:0][OPERAND_W-1:0] unit_weight;
+  logic [FLOAT_UNITS-1:0][    ACC_W-1:0] float_product;
+  logic [FLOAT_UNITS-1:0][    ACC_W-1:0] float_product_q;
+  logic                                  float_first;
 
   assign float_first = mul_valid && float_mode;
 
@@ -178,14 +178,14 @@ module cn_mac
   // ==========================================================================
   // An init step adds its product to -0, which returns the product exactly,
   // negative zero included.
-  logic                                       add_first;
-  logic                                       add_second;
-  logic                                       init_second;
-  logic [FLOAT_LATENCY-1:0]                   first_done;
-  logic [FLOAT_LATENCY-1:0]                   second_done;
-  logic [FLOAT_UNITS-1:0][         ACC_W-1:0] adder_old;
-  logic [FLOAT_UNITS-1:0][         ACC_W-1:0] adder_sum;
-  logic [    LANES-1:0][         ACC_W-1:0] float_word_q;
+  logic                                add_first;
+  logic                                add_second;
+  logic                                init_second;
+  logic [FLOAT_LATENCY-1:0]            first_done;
+  logic [FLOAT_LATENCY-1:0]            second_done;
+  logic [  FLOAT_UNITS-1:0][ACC_W-1:0] adder_old;
+  logic [  FLOAT_UNITS-1:0][ACC_W-1:0] adder_sum;
+  logic [        LANES-1:0][ACC_W-1:0] float_word_q;
 
   assign add_first = acc_valid && float_mode;
 
