@@ -74,8 +74,10 @@ rtl/cluster/cn_pe_rf.sv
 rtl/ppu/cn_ppu.sv
 rtl/ppu/cn_ppu_cfg.sv
 rtl/ppu/cn_ppu_lane.sv
+rtl/ppu/cn_ppu_float_lane.sv
 rtl/ppu/cn_ppu_nest.sv
 rtl/ppu/cn_ppu_out.sv
+rtl/ppu/cn_ppu_pool.sv
 rtl/ppu/cn_ppu_param.sv
 rtl/ppu/cn_ppu_word.sv
 rtl/top/cn_node.sv

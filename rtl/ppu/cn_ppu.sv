@@ -31,10 +31,11 @@ module cn_ppu
   // ==========================================================================
   // TILE CONTROL
   // ==========================================================================
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_LOAD,
     ST_RUN,
+    ST_POOL,
     ST_FLUSH
   } state_e;
 
@@ -47,6 +48,9 @@ module cn_ppu
   logic   param_error;
   logic   out_busy;
   logic   final_granted;
+  logic   pool_busy;
+  logic   pool_granted;
+  logic   pool_error;
 
   assign tile_active = tile.start && !tile.abort && active.tile_enable && tile.last;
 
@@ -72,13 +76,21 @@ module cn_ppu
           end
           ST_LOAD: if (param_loaded) state <= ST_RUN;
           ST_RUN: begin
-            if (final_granted) begin
+            if (final_granted && active.pool.enable) begin
+              state <= ST_POOL;
+            end else if (final_granted) begin
+              state <= ST_IDLE;
+              done  <= 1'b1;
+            end
+          end
+          ST_POOL: begin
+            if (pool_granted) begin
               state <= ST_IDLE;
               done  <= 1'b1;
             end
           end
           ST_FLUSH: begin
-            if (!param_busy && !out_busy) begin
+            if (!param_busy && !out_busy && !pool_busy) begin
               state <= ST_IDLE;
               done  <= 1'b1;
             end
@@ -90,8 +102,8 @@ module cn_ppu
   end
 
   assign tile.done = done;
-  assign tile.fault = param_error;
-  assign tile.fault_code = param_error ? FAULT_ECC : FAULT_NONE;
+  assign tile.fault = param_error || pool_error;
+  assign tile.fault_code = (param_error || pool_error) ? FAULT_ECC : FAULT_NONE;
   assign tile.empty = 1'b1;
 
   // ==========================================================================
@@ -187,7 +199,8 @@ module cn_ppu
   // ==========================================================================
   // The step after the last captured one is the walker's current step, so
   // pairing with it is decided one cycle after capture.
-  function automatic logic same_row_other_half(input logic [OUT_ADDR_W-1:0] a, input logic [OUT_ADDR_W-1:0] b);
+  function automatic logic same_row_other_half(input logic [OUT_ADDR_W-1:0] a,
+                                               input logic [OUT_ADDR_W-1:0] b);
     return a[OUT_ADDR_W-1:1] == b[OUT_ADDR_W-1:1] && a[0] != b[0];
   endfunction
 
@@ -228,24 +241,60 @@ module cn_ppu
 
   for (genvar w = 0; w < OUT_WORDS; w++) begin : g_word
     cn_ppu_word u_word (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .flush     (tile.abort),
-        .in_valid  (lane_valid[w]),
-        .psum      (lane_psum[w]),
-        .param     (lane_param[w]),
-        .in_meta   (lane_meta[w]),
-        .zero_point(active.zero_point),
-        .clamp_min (active.clamp_min),
-        .clamp_max (active.clamp_max),
-        .out_valid (result_valid[w]),
-        .out_entry (result_entry[w])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .flush          (tile.abort),
+        .in_valid       (lane_valid[w]),
+        .psum           (lane_psum[w]),
+        .param          (lane_param[w]),
+        .in_meta        (lane_meta[w]),
+        .zero_point     (active.zero_point),
+        .clamp_min      (active.clamp_min),
+        .clamp_max      (active.clamp_max),
+        .float_mode     (active.float_mode),
+        .e5m2           (active.e5m2),
+        .float_clamp_min(active.float_clamp_min),
+        .float_clamp_max(active.float_clamp_max),
+        .out_valid      (result_valid[w]),
+        .out_entry      (result_entry[w])
     );
   end
 
   // ==========================================================================
   // OUTPUT
   // ==========================================================================
+  // The output queue and the pooling pass share the port. The pass starts
+  // only after the last output write is granted, so they never overlap.
+  cn_glb_port_if queue_port ();
+  cn_glb_port_if pool_port ();
+
+  assign out_port.req = state == ST_POOL ? pool_port.req : queue_port.req;
+  assign out_port.we = state == ST_POOL ? pool_port.we : queue_port.we;
+  assign out_port.addr = state == ST_POOL ? pool_port.addr : queue_port.addr;
+  assign out_port.wdata = state == ST_POOL ? pool_port.wdata : queue_port.wdata;
+  assign out_port.lane_we = state == ST_POOL ? pool_port.lane_we : queue_port.lane_we;
+  assign queue_port.gnt = state != ST_POOL && out_port.gnt;
+  assign pool_port.gnt = state == ST_POOL && out_port.gnt;
+  assign pool_port.rvalid = out_port.rvalid;
+  assign pool_port.rdata = out_port.rdata;
+  assign pool_port.rerr = out_port.rerr;
+  assign queue_port.rvalid = 1'b0;
+  assign queue_port.rdata = '0;
+  assign queue_port.rerr = 1'b0;
+
+  cn_ppu_pool u_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (state == ST_RUN && final_granted && active.pool.enable && !tile.abort),
+      .abort        (tile.abort),
+      .cfg          (active.pool),
+      .flip         (out_flip),
+      .busy         (pool_busy),
+      .final_granted(pool_granted),
+      .ecc_error    (pool_error),
+      .port         (pool_port)
+  );
+
   cn_ppu_out u_out (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -256,7 +305,7 @@ module cn_ppu
       .space        (out_space),
       .busy         (out_busy),
       .final_granted(final_granted),
-      .port         (out_port)
+      .port         (queue_port)
   );
 
 endmodule

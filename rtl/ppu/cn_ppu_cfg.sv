@@ -18,7 +18,9 @@ module cn_ppu_cfg
   // ==========================================================================
   // Reserved and foreign fields of these words are captured but never decoded.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] header_word;
   logic [31:0] flags_word;
+  logic [31:0] pool_word;
   logic [31:0] psum_route_word;
   logic [PPU_WORDS-1:0][31:0] ppu_words;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -29,11 +31,15 @@ module cn_ppu_cfg
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      header_word <= '0;
       flags_word <= '0;
+      pool_word <= '0;
       psum_route_word <= '0;
       ppu_words <= '0;
     end else if (cfg.valid) begin
+      if (cfg.addr == CFG_ADDR_W'(DW_HEADER)) header_word <= cfg.data;
       if (cfg.addr == CFG_ADDR_W'(DW_FLAGS)) flags_word <= cfg.data;
+      if (cfg.addr == CFG_ADDR_W'(DW_POOL)) pool_word <= cfg.data;
       if (cfg.addr == CFG_ADDR_W'(DW_PSUM_ROUTE)) psum_route_word <= cfg.data;
       if (cfg.addr >= CFG_ADDR_W'(DW_PPU) && cfg.addr < CFG_ADDR_W'(DW_PPU + PPU_WORDS)) begin
         ppu_words[ppu_word_index] <= cfg.data;
@@ -44,7 +50,7 @@ module cn_ppu_cfg
   // ==========================================================================
   // DECODE
   // ==========================================================================
-  // Only the node mask and the drain destination of the flags are used here.
+  // Only the node mask, the drain destination and the MAC mode of the flags are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   cn_layer_flags_t flags;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -58,7 +64,8 @@ module cn_ppu_cfg
   always_comb begin
     psum_source = 1'b0;
     for (int d = 0; d < MAX_NODES; d++) begin
-      if (psum_route_word[4*d+3] && psum_route_word[4*d+:NODE_ID_W] == NODE_ID_W'(NODE)) psum_source = 1'b1;
+      if (psum_route_word[4*d+3] && psum_route_word[4*d+:NODE_ID_W] == NODE_ID_W'(NODE))
+        psum_source = 1'b1;
     end
   end
 
@@ -94,6 +101,41 @@ module cn_ppu_cfg
     decoded.zero_point = ppu.zero_point;
     decoded.clamp_min = ppu.clamp_min;
     decoded.clamp_max = ppu.clamp_max;
+    decoded.float_mode = flags.mac_mode == MAC_E4M3 || flags.mac_mode == MAC_E5M2;
+    decoded.e5m2 = flags.mac_mode == MAC_E5M2;
+    decoded.float_clamp_min = fp8_value(ppu.clamp_min, decoded.e5m2);
+    decoded.float_clamp_max = fp8_value(ppu.clamp_max, decoded.e5m2);
+  end
+
+  // POOLING
+  logic [OUT_ADDR_W-1:0] groups;
+  logic [OUT_ADDR_W-1:0] row_stride;
+
+  assign groups = OUT_ADDR_W'(header_word[10:8]) + 1'b1;
+  assign row_stride = (OUT_ADDR_W'(pool_word[7:0]) + 1'b1) * groups;
+
+  always_comb begin
+    decoded.pool.enable = flags_word[3];
+    decoded.pool.average = flags_word[4];
+    decoded.pool.window3 = flags_word[5];
+    decoded.pool.stride2 = flags_word[6];
+    decoded.pool.count_pad = flags_word[7];
+    decoded.pool.pad_top = flags_word[29:28];
+    decoded.pool.pad_left = flags_word[31:30];
+    decoded.pool.in_width_m1 = pool_word[7:0];
+    decoded.pool.in_height_m1 = pool_word[15:8];
+    decoded.pool.out_width_m1 = pool_word[23:16];
+    decoded.pool.out_height_m1 = pool_word[31:24];
+    decoded.pool.groups_m1 = header_word[10:8];
+    decoded.pool.row_stride = row_stride;
+    decoded.pool.first_addr = ppu.out_base - OUT_ADDR_W'(flags_word[29:28]) * row_stride
+        - OUT_ADDR_W'(flags_word[31:30]) * groups;
+    decoded.pool.pool_base = ppu.out_base + (OUT_ADDR_W'(pool_word[15:8]) + 1'b1) * row_stride;
+    decoded.pool.column_step = flags_word[6] ? groups << 1 : groups;
+    decoded.pool.line_step = flags_word[6] ? row_stride << 1 : row_stride;
+    decoded.pool.float_mode = decoded.float_mode;
+    decoded.pool.e5m2 = decoded.e5m2;
+    decoded.pool.zero_point = ppu.zero_point;
   end
 
   // ==========================================================================

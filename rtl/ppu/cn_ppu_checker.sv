@@ -66,7 +66,7 @@ module cn_ppu_checker
   // ==========================================================================
   // OUTPUT PORT
   // ==========================================================================
-  assert property (@(posedge clk) disable iff (!rst_n) out_req |-> out_we && out_lane_we inside {4'b0011, 4'b1100, 4'b1111})
+  assert property (@(posedge clk) disable iff (!rst_n) out_req && out_we |-> out_lane_we inside {4'b0011, 4'b1100, 4'b1111})
   else $error("output write with an illegal lane enable");
   assert property (@(posedge clk) disable iff (!rst_n) out_req && !out_gnt |=> out_req && $stable(
       out_addr

@@ -20,14 +20,14 @@ module cn_ppu_lane
   localparam logic signed [ROUNDED_W-1:0] ROUNDED_MAX = ROUNDED_W'(4095);
   localparam logic signed [ROUNDED_W-1:0] ROUNDED_MIN = -ROUNDED_W'(4096);
 
-  logic [LANE_LATENCY-1:0] stage_valid;
+  logic [INT_LANE_LATENCY-1:0] stage_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage_valid <= '0;
-    else stage_valid <= {stage_valid[LANE_LATENCY-2:0], in_valid};
+    else stage_valid <= {stage_valid[INT_LANE_LATENCY-2:0], in_valid};
   end
 
-  assign out_valid = stage_valid[LANE_LATENCY-1];
+  assign out_valid = stage_valid[INT_LANE_LATENCY-1];
 
   // ==========================================================================
   // BIAS ADD
@@ -40,7 +40,7 @@ module cn_ppu_lane
     if (in_valid) begin
       biased <= psum + param.bias;
       multiplier_1 <= param.multiplier;
-      shift_1 <= param.shift;
+      shift_1 <= param.scale_high[5:0];
     end
   end
 

@@ -13,6 +13,10 @@ module cn_ppu_word
     input  logic signed   [      7:0]       zero_point,
     input  logic signed   [      7:0]       clamp_min,
     input  logic signed   [      7:0]       clamp_max,
+    input  logic                            float_mode,
+    input  logic                            e5m2,
+    input  logic          [     31:0]       float_clamp_min,
+    input  logic          [     31:0]       float_clamp_max,
     output logic                            out_valid,
     output cn_ppu_entry_t                   out_entry
 );
@@ -22,25 +26,64 @@ module cn_ppu_word
   // ==========================================================================
   // Each lane keeps its own valid chain for its register enables. The record
   // valid below is the one that is flushed, and the checker compares the two.
+  // The integer result takes one more register to match the FP8 lane.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LANES-1:0] lane_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0] int_valid;
+  logic [LANES-1:0] int_valid_q;
+  logic [LANES-1:0] float_valid;
+  logic [LANES-1:0][7:0] int_result;
+  logic [LANES-1:0][7:0] int_result_q;
+  logic [LANES-1:0][7:0] float_result;
   logic [LANES-1:0][7:0] lane_result;
+  logic int_in_valid;
+  logic float_in_valid;
+
+  assign int_in_valid   = in_valid && !float_mode;
+  assign float_in_valid = in_valid && float_mode;
 
   for (genvar i = 0; i < LANES; i++) begin : g_lane
     cn_ppu_lane u_lane (
         .clk       (clk),
         .rst_n     (rst_n),
-        .in_valid  (in_valid),
+        .in_valid  (int_in_valid),
         .psum      (psum[i]),
         .param     (param[i]),
         .zero_point(zero_point),
         .clamp_min (clamp_min),
         .clamp_max (clamp_max),
-        .out_valid (lane_valid[i]),
-        .result    (lane_result[i])
+        .out_valid (int_valid[i]),
+        .result    (int_result[i])
+    );
+
+    cn_ppu_float_lane u_float_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (float_in_valid),
+        .psum      (psum[i]),
+        .param     (param[i]),
+        .e5m2      (e5m2),
+        .clamp_low (float_clamp_min),
+        .clamp_high(float_clamp_max),
+        .out_valid (float_valid[i]),
+        .result    (float_result[i])
     );
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) int_valid_q <= '0;
+    else int_valid_q <= int_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      if (int_valid[i]) int_result_q[i] <= int_result[i];
+    end
+  end
+
+  assign lane_valid  = int_valid_q | float_valid;
+  assign lane_result = float_mode ? float_result : int_result_q;
 
   // ==========================================================================
   // OUTPUT RECORD

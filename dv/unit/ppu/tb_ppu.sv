@@ -77,8 +77,20 @@ module tb_ppu;
 
   assign param_port.gnt = param_port.req && param_roll && rst_n;
   assign out_port.gnt = out_port.req && out_roll && rst_n;
-  assign out_port.rvalid = 1'b0;
-  assign out_port.rdata = '0;
+  logic [GLB_RD_LATENCY-1:0] out_read_valid;
+  logic [GLB_RD_LATENCY-1:0][11:0] out_read_row;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_read_valid <= '0;
+    end else begin
+      out_read_valid <= {out_read_valid[GLB_RD_LATENCY-2:0], out_port.req && out_port.gnt && !out_port.we};
+      out_read_row <= {out_read_row[GLB_RD_LATENCY-2:0], out_port.addr};
+    end
+  end
+
+  assign out_port.rvalid = out_read_valid[GLB_RD_LATENCY-1];
+  assign out_port.rdata = out_read_valid[GLB_RD_LATENCY-1] ? mem[out_read_row[GLB_RD_LATENCY-1]] : 'x;
   assign out_port.rerr = 1'b0;
 
   always @(negedge clk) begin
@@ -102,7 +114,7 @@ module tb_ppu;
   end
 
   always @(posedge clk) begin
-    if (rst_n && out_port.req && out_port.gnt) begin
+    if (rst_n && out_port.req && out_port.gnt && out_port.we) begin
       write_t got;
       got.row   = out_port.addr;
       got.lanes = out_port.lane_we;
@@ -196,15 +208,20 @@ module tb_ppu;
       row = tc.param_base + 12'(k / 2);
       if (half && tc.param_streaming) row = row ^ 12'h800;
       record = {8'($urandom), 2'($urandom), channels[k].shift, channels[k].multiplier, channels[k].bias};
+      if (tc.mac_mode[1]) record = {channels[k].scale, channels[k].bias};
       mem[row][64*(k%2)+:64] = record;
     end
   endtask
 
   task automatic commit_cfg();
-    bit [31:0] words[8];
-    int        addrs[8];
-    addrs = '{DW_FLAGS, DW_ROUTE + PLANE_PSUM, DW_PPU, DW_PPU + 1, DW_PPU + 2, DW_PPU + 3, DW_PPU + 4, DW_PPU + 5};
-    words[0] = {6'd0, tc.drain_dest, 8'd0, tc.node_mask, 8'd0};
+    bit [31:0] words[10];
+    int        addrs[10];
+    addrs = '{DW_FLAGS, DW_ROUTE + PLANE_PSUM, DW_PPU, DW_PPU + 1, DW_PPU + 2, DW_PPU + 3, DW_PPU + 4, DW_PPU + 5,
+              DW_HEADER, DW_CLUSTER + 1};
+    words[0] = {tc.pad_left, tc.pad_top, 2'd0, tc.drain_dest, 8'd0, tc.node_mask, tc.pool_count_pad,
+                tc.pool_stride2, tc.pool_window3, tc.pool_average, tc.pool_enable, 1'b0, tc.mac_mode};
+    words[8] = {16'($urandom), 5'd0, tc.groups_m1, 8'd1};
+    words[9] = {tc.out_height_m1, tc.out_width_m1, tc.in_height_m1, tc.in_width_m1};
     words[1] = tc.psum_route;
     words[2] = {tc.clamp_min, tc.zero_point, tc.enable, 1'b0, tc.out_streaming, tc.out_base};
     words[3] = tc.count_m1;
@@ -212,7 +229,7 @@ module tb_ppu;
     words[5] = {tc.out_stride[3], tc.out_stride[2]};
     words[6] = {2'd0, tc.chan_step, tc.chan_base};
     words[7] = {tc.clamp_max, 1'b0, tc.param_channels, 3'd0, tc.param_streaming, tc.param_base};
-    for (int w = 0; w < 8; w++) begin
+    for (int w = 0; w < 10; w++) begin
       cfg.valid <= 1'b1;
       cfg.addr  <= 8'(addrs[w]);
       cfg.data  <= words[w];
@@ -222,6 +239,67 @@ module tb_ppu;
     cfg.commit_compute <= 1'b1;
     @(posedge clk);
     cfg.commit_compute <= 1'b0;
+  endtask
+
+  // ==========================================================================
+  // POOLING REFERENCE
+  // ==========================================================================
+  // The block is read from a copy of the buffer with this tile's outputs applied.
+  task automatic expect_pool(input bit half);
+    logic [127:0] image[int];
+    int k;
+    int s;
+    int groups;
+    int width;
+    int height;
+    int block;
+    foreach (expected_writes[n]) begin
+      write_t w;
+      w = expected_writes[n];
+      if (!image.exists(w.row)) image[w.row] = mem[w.row];
+      for (int l = 0; l < 4; l++) if (w.lanes[l]) image[w.row][32*l+:32] = w.data[32*l+:32];
+    end
+    k = tc.pool_window3 ? 3 : 2;
+    s = tc.pool_stride2 ? 2 : 1;
+    groups = int'(tc.groups_m1) + 1;
+    width = int'(tc.in_width_m1) + 1;
+    height = int'(tc.in_height_m1) + 1;
+    block = width * height * groups;
+    for (int yo = 0; yo <= int'(tc.out_height_m1); yo++) begin
+      for (int xo = 0; xo <= int'(tc.out_width_m1); xo++) begin
+        for (int g = 0; g < groups; g++) begin
+          bit [7:0] values[LANES][$];
+          bit [63:0] pooled;
+          int unit;
+          write_t w;
+          for (int r = 0; r < k; r++) begin
+            for (int c = 0; c < k; c++) begin
+              int y;
+              int x;
+              y = yo * s - int'(tc.pad_top) + r;
+              x = xo * s - int'(tc.pad_left) + c;
+              if (y >= 0 && y < height && x >= 0 && x < width) begin
+                logic [127:0] row_data;
+                unit = (int'(tc.out_base) + (y * width + x) * groups + g) & 32'h1FFF;
+                if (half && tc.out_streaming) unit = unit ^ 32'h1000;
+                row_data = image.exists(unit >> 1) ? image[unit>>1] : mem[unit>>1];
+                for (int i = 0; i < LANES; i++) values[i].push_back(row_data[64*(unit%2)+8*i+:8]);
+              end
+            end
+          end
+          for (int i = 0; i < LANES; i++) pooled[8*i+:8] = pool_byte(tc, values[i], k * k);
+          unit = (int'(tc.out_base) + block + (yo * (int'(tc.out_width_m1) + 1) + xo) * groups + g) & 32'h1FFF;
+          if (half && tc.out_streaming) unit = unit ^ 32'h1000;
+          w.row = 12'(unit >> 1);
+          w.lanes = unit % 2 == 1 ? 4'b1100 : 4'b0011;
+          w.data = '0;
+          w.data[64*(unit%2)+:64] = pooled;
+          expected_writes.push_back(w);
+          if (!image.exists(w.row)) image[w.row] = mem[w.row];
+          image[w.row][64*(unit%2)+:64] = pooled;
+        end
+      end
+    end
   endtask
 
   // ==========================================================================
@@ -256,12 +334,14 @@ module tb_ppu;
           case (psum_mode)
             1: w[i] = ($urandom % 4 == 0) ? random_psum() : tie_psum(ch);
             2: w[i] = ($urandom % 2 == 1) ? 32'h7FFF_0000 + $urandom % 65536 : 32'h8000_0000 + $urandom % 65536;
+            3: w[i] = random_float(1'b0);
             default: w[i] = random_psum();
           endcase
         end
         words.push_back(w);
       end
       expect_outputs(tc, channels, step_addr, step_chan, words, expected_writes);
+      if (tc.pool_enable) expect_pool(tile_half);
       foreach (words[j]) drain_queue.push_back(words[j]);
     end
     writes_open = abort_after >= 0;
@@ -333,7 +413,10 @@ module tb_ppu;
   // SCENARIOS
   // ==========================================================================
   task automatic randomize_channels();
-    for (int k = 0; k < 64; k++) channels[k] = random_channel();
+    for (int k = 0; k < 64; k++) begin
+      channels[k] = random_channel();
+      if (tc.mac_mode[1] && $urandom % 4 != 0) channels[k].bias = random_float(1'b1);
+    end
   endtask
 
   task automatic scenario_dense(input int tiles);
@@ -344,6 +427,29 @@ module tb_ppu;
       tile_last = 1'b1;
       commit_cfg();
       run_tile(0, -1, 1'b0);
+    end
+  endtask
+
+  task automatic scenario_float(input int tiles);
+    repeat (tiles) begin
+      tc = random_float_cfg(TB_NODE);
+      randomize_channels();
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(3, -1, 1'b0);
+    end
+  endtask
+
+  task automatic scenario_pool(input int tiles);
+    repeat (tiles) begin
+      tc = ($urandom % 3 == 0) ? random_float_cfg(TB_NODE) : random_cfg(TB_NODE);
+      tc = random_pool_cfg(tc);
+      randomize_channels();
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(tc.mac_mode[1] ? 3 : 0, -1, 1'b0);
     end
   endtask
 
@@ -612,6 +718,8 @@ module tb_ppu;
     @(posedge clk);
 
     scenario_dense(40);
+    scenario_float(60);
+    scenario_pool(60);
     scenario_ties();
     scenario_extremes();
     scenario_layouts();
@@ -640,6 +748,8 @@ module tb_ppu;
     drain_two_percent = 90;
     drain_overrun_percent = 50;
     scenario_dense(40);
+    scenario_float(30);
+    scenario_pool(30);
     scenario_layouts();
 
     $display("%0d passed, %0d failed", passed, failed);

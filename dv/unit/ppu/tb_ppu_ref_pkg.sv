@@ -20,12 +20,26 @@ package tb_ppu_ref_pkg;
     bit [11:0]      param_base;
     bit             param_streaming;
     bit [6:0]       param_channels;
+    bit [1:0]       mac_mode;
+    bit             pool_enable;
+    bit             pool_average;
+    bit             pool_window3;
+    bit             pool_stride2;
+    bit             pool_count_pad;
+    bit [1:0]       pad_top;
+    bit [1:0]       pad_left;
+    bit [7:0]       in_width_m1;
+    bit [7:0]       in_height_m1;
+    bit [7:0]       out_width_m1;
+    bit [7:0]       out_height_m1;
+    bit [2:0]       groups_m1;
   } tile_cfg_t;
 
   typedef struct {
     bit [31:0] bias;
     bit [15:0] multiplier;
     bit [5:0]  shift;
+    bit [31:0] scale;  // FP8 layers
   } channel_t;
 
   typedef struct {
@@ -66,6 +80,136 @@ package tb_ppu_ref_pkg;
     if (y < 128'($signed(clamp_min))) y = 128'($signed(clamp_min));
     if (y > 128'($signed(clamp_max))) y = 128'($signed(clamp_max));
     return y[7:0];
+  endfunction
+
+  // ==========================================================================
+  // FP8 REFERENCE
+  // ==========================================================================
+  // Binary32 results are formed in double precision and rounded once more.
+  // Because 53 >= 2 * 24 + 2, that double rounding of a sum or product is
+  // exact, so the model shares no structure with the hardware.
+  // Tests on the bit pattern, because a simulator may fold x != x to false.
+  function automatic bit real_is_nan(input real x);
+    bit [63:0] b;
+    b = $realtobits(x);
+    return b[62:52] == 11'h7FF && b[51:0] != 0;
+  endfunction
+
+  function automatic bit real_is_inf(input real x);
+    bit [63:0] b;
+    b = $realtobits(x);
+    return b[62:52] == 11'h7FF && b[51:0] == 0;
+  endfunction
+
+  function automatic real signed_zero(input bit negative);
+    return $bitstoreal({negative, 63'd0});
+  endfunction
+
+  function automatic real power_of_two(input int e);
+    return $bitstoreal({1'b0, 11'(e + 1023), 52'd0});
+  endfunction
+
+  // round to a format with frac_bits fraction bits and smallest normal exponent min_exp, unbounded above
+  function automatic real round_format(input real x, input int frac_bits, input int min_exp);
+    bit [63:0] b;
+    int e;
+    real ulp;
+    real q;
+    real below;
+    real r;
+    if (real_is_nan(x) || real_is_inf(x) || x == 0.0) return x;
+    b = $realtobits(x);
+    e = int'(b[62:52]) - 1023;
+    if (e < min_exp) e = min_exp;
+    ulp = power_of_two(e - frac_bits);
+    q = (x < 0.0 ? -x : x) / ulp;
+    below = $floor(q);
+    if (q - below > 0.5) r = below + 1.0;
+    else if (q - below < 0.5) r = below;
+    else r = ($rtoi($floor(below / 2.0) * 2.0) == $rtoi(below)) ? below : below + 1.0;
+    r = r * ulp;
+    if (r == 0.0) return signed_zero(x < 0.0);
+    return x < 0.0 ? -r : r;
+  endfunction
+
+  function automatic real fl32(input real x);
+    real r;
+    r = round_format(x, 23, -126);
+    if (real_is_nan(r)) return r;
+    if (r >= power_of_two(128)) return $bitstoreal(64'h7FF0_0000_0000_0000);
+    if (r <= -power_of_two(128)) return $bitstoreal(64'hFFF0_0000_0000_0000);
+    return r;
+  endfunction
+
+  // binary32 bits to a real; subnormals only where allowed
+  function automatic real f32_value(input bit [31:0] v, input bit flush);
+    if (v[30:23] == 8'hFF) return $bitstoreal({v[31], 11'h7FF, v[22:0] != 0 ? 52'h8_0000_0000_0000 : 52'd0});
+    if (v[30:23] == 0) begin
+      if (flush || v[22:0] == 0) return signed_zero(v[31]);
+      return (v[31] ? -1.0 : 1.0) * real'(v[22:0]) * power_of_two(-149);
+    end
+    return $bitstoreal({v[31], 11'(int'(v[30:23]) - 127 + 1023), v[22:0], 29'd0});
+  endfunction
+
+  function automatic real fp8_real(input bit [7:0] v, input bit e5m2);
+    int frac_bits;
+    int bias;
+    int field;
+    int fraction;
+    real magnitude;
+    frac_bits = e5m2 ? 2 : 3;
+    bias = e5m2 ? 15 : 7;
+    field = int'(v[6:0]) >> frac_bits;
+    fraction = int'(v[6:0]) & ((1 << frac_bits) - 1);
+    if (!e5m2 && v[6:0] == 7'h7F) return $bitstoreal(64'h7FF8_0000_0000_0000);
+    if (e5m2 && field == 31) return fraction != 0 ? $bitstoreal(64'h7FF8_0000_0000_0000) :
+        $bitstoreal({v[7], 63'h7FF0_0000_0000_0000});
+    if (field == 0) magnitude = real'(fraction) * power_of_two(1 - bias - frac_bits);
+    else magnitude = real'((1 << frac_bits) + fraction) * power_of_two(field - bias - frac_bits);
+    return v[7] ? -magnitude : (magnitude == 0.0 ? signed_zero(1'b0) : magnitude);
+  endfunction
+
+  function automatic bit [7:0] fp8_code(input real u, input bit e5m2);
+    int frac_bits;
+    int bias;
+    int min_exp;
+    real largest;
+    real r;
+    real a;
+    bit [63:0] b;
+    int e;
+    int m;
+    bit negative;
+    frac_bits = e5m2 ? 2 : 3;
+    bias = e5m2 ? 15 : 7;
+    min_exp = 1 - bias;
+    largest = e5m2 ? 57344.0 : 448.0;
+    if (real_is_nan(u)) return 8'h7F;
+    negative = $realtobits(u) >> 63;
+    r = round_format(u, frac_bits, min_exp);
+    a = r < 0.0 ? -r : r;
+    if (a > largest) return {negative, e5m2 ? 7'h7B : 7'h7E};
+    if (a == 0.0) return {negative, 7'd0};
+    b = $realtobits(a);
+    e = int'(b[62:52]) - 1023;
+    if (e < min_exp) return {negative, 7'($rtoi(a / power_of_two(min_exp - frac_bits)))};
+    m = $rtoi(a / power_of_two(e - frac_bits)) - (1 << frac_bits);
+    return {negative, 7'(((e + bias) << frac_bits) + m)};
+  endfunction
+
+  function automatic bit [7:0] float_output(input bit [31:0] psum, input channel_t ch, input bit [7:0] clamp_min,
+                                            input bit [7:0] clamp_max, input bit e5m2);
+    real t;
+    real u;
+    real low;
+    real high;
+    t = fl32(f32_value(psum, 1'b0) + f32_value(ch.bias, 1'b1));
+    u = fl32(t * f32_value(ch.scale, 1'b1));
+    low = fp8_real(clamp_min, e5m2);
+    high = fp8_real(clamp_max, e5m2);
+    if (u < low) u = low;
+    if (u > high) u = high;
+    return fp8_code(u, e5m2);
   endfunction
 
   function automatic bit tile_is_active(input tile_cfg_t c, input bit last, input int node);
@@ -123,8 +267,10 @@ package tb_ppu_ref_pkg;
     for (int j = 0; j < n; j++) begin
       bit [63:0] bytes;
       for (int i = 0; i < 8; i++) begin
-        bytes[8*i+:8] = requantize(words[j][i], channel_of(c, channels, (int'(step_chan[j]) + i) % 64), c.zero_point,
-                                   c.clamp_min, c.clamp_max);
+        channel_t ch;
+        ch = channel_of(c, channels, (int'(step_chan[j]) + i) % 64);
+        if (c.mac_mode[1]) bytes[8*i+:8] = float_output(words[j][i], ch, c.clamp_min, c.clamp_max, c.mac_mode[0]);
+        else bytes[8*i+:8] = requantize(words[j][i], ch, c.zero_point, c.clamp_min, c.clamp_max);
       end
       out.push_back(bytes);
     end
@@ -160,8 +306,27 @@ package tb_ppu_ref_pkg;
     endcase
   endfunction
 
+  // a binary32 value of any class. A psum is never below 2^-32 in magnitude
+  // unless zero, so psums take exponent 95 where parameters take subnormals.
+  function automatic bit [31:0] random_float(input bit subnormals);
+    bit [31:0] v;
+    v = $urandom;
+    case ($urandom % 12)
+      0: v[30:0] = '0;
+      1: v[30:23] = 8'hFF;
+      2: v[30:0] = {8'hFF, 23'd0};
+      3: v[30:23] = subnormals ? 8'd0 : 8'd95;
+      4: v[30:23] = 8'((subnormals ? 1 : 95) + $urandom % 10);  // far below every FP8 value
+      5: v[30:23] = 8'(150 + $urandom % 30);  // far above
+      6: v[15:0] = '0;
+      default: v[30:23] = 8'(112 + $urandom % 30);
+    endcase
+    return v;
+  endfunction
+
   function automatic channel_t random_channel();
     channel_t c;
+    c.scale = random_float(1'b1);
     c.bias = ($urandom % 4 == 0) ? $urandom : 32'($signed($urandom % 8192) - 4096);
     c.multiplier = 16'($urandom);
     case ($urandom % 8)
@@ -215,6 +380,107 @@ package tb_ppu_ref_pkg;
     c.param_base = 12'($urandom);
     c.param_streaming = 1'($urandom);
     c.param_channels = 7'd64;
+    c.mac_mode = 2'd0;
+    c.pool_enable = 1'b0;
+    return c;
+  endfunction
+
+  // a pooling layer: the output nest writes the block as (y, x, group) units
+  function automatic tile_cfg_t random_pool_cfg(input tile_cfg_t base);
+    tile_cfg_t c;
+    int k;
+    int s;
+    int w;
+    int h;
+    int g;
+    c = base;
+    c.pool_enable = 1'b1;
+    c.pool_average = !c.mac_mode[1] && $urandom % 2 == 1;
+    c.pool_window3 = 1'($urandom);
+    c.pool_stride2 = 1'($urandom);
+    c.pool_count_pad = 1'($urandom);
+    k = c.pool_window3 ? 3 : 2;
+    s = c.pool_stride2 ? 2 : 1;
+    c.pad_top = 2'($urandom % k);
+    c.pad_left = 2'($urandom % k);
+    w = 1 + $urandom % 7;
+    h = 1 + $urandom % 5;
+    g = 1 + $urandom % 3;
+    c.in_width_m1 = 8'(w - 1);
+    c.in_height_m1 = 8'(h - 1);
+    c.groups_m1 = 3'(g - 1);
+    c.out_width_m1 = 8'($urandom % ((w - 1 + int'(c.pad_left)) / s + 1));
+    c.out_height_m1 = 8'($urandom % ((h - 1 + int'(c.pad_top)) / s + 1));
+    c.count_m1 = {8'(g - 1), 8'(w - 1), 8'(h - 1), 8'd0};
+    c.out_stride = {16'd1, 16'(g), 16'(w * g), 16'd0};
+    c.chan_step = {6'd8, 6'd0, 6'd0, 6'd0};
+    return c;
+  endfunction
+
+  // R[n] of the pooling average
+  function automatic int pool_reciprocal(input int n);
+    int table_r[10];
+    table_r = '{0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096, 3641};
+    return table_r[n];
+  endfunction
+
+  // one pooled byte from the window's unpadded bytes, in window order
+  function automatic bit [7:0] pool_byte(input tile_cfg_t c, input bit [7:0] values[$], input int window_size);
+    if (!c.pool_average) begin
+      bit [7:0] best;
+      if (values.size() == 0) return 8'h00;
+      if (c.mac_mode[1]) begin
+        foreach (values[e]) if (real_is_nan(fp8_real(values[e], c.mac_mode[0]))) return 8'h7F;
+        best = values[0];
+        foreach (values[e]) if (fp8_real(values[e], c.mac_mode[0]) > fp8_real(best, c.mac_mode[0])) best = values[e];
+      end else begin
+        best = values[0];
+        foreach (values[e]) if ($signed(values[e]) > $signed(best)) best = values[e];
+      end
+      return best;
+    end else begin
+      longint d;
+      longint p;
+      longint low;
+      longint remainder;
+      longint q;
+      int n;
+      d = 0;
+      foreach (values[e]) d += longint'($signed(values[e])) - longint'($signed(c.zero_point));
+      n = c.pool_count_pad ? window_size : values.size();
+      p = d * longint'(pool_reciprocal(n));
+      low = p >>> 15;
+      remainder = p - (low <<< 15);
+      if (remainder > 16384 || (remainder == 16384 && low[0])) q = low + 1;
+      else q = low;
+      q = q + longint'($signed(c.zero_point));
+      if (q > 127) q = 127;
+      if (q < -128) q = -128;
+      return 8'(q);
+    end
+  endfunction
+
+  // an FP8 configuration with a clamp range ordered both by value and as signed bytes
+  function automatic tile_cfg_t random_float_cfg(input int node);
+    tile_cfg_t c;
+    bit e5m2;
+    c = random_cfg(node);
+    e5m2 = 1'($urandom);
+    c.mac_mode = {1'b1, e5m2};
+    case ($urandom % 4)
+      0: {c.clamp_min, c.clamp_max} = {8'h00, e5m2 ? 8'h7B : 8'h7E};  // ReLU
+      1: {c.clamp_min, c.clamp_max} = {e5m2 ? 8'hFB : 8'hFE, e5m2 ? 8'h7B : 8'h7E};
+      default: begin
+        bit [7:0] a;
+        bit [7:0] b;
+        do begin
+          a = 8'($urandom);
+          b = 8'($urandom);
+        end while (real_is_nan(fp8_real(a, e5m2)) || real_is_nan(fp8_real(b, e5m2))
+            || fp8_real(a, e5m2) > fp8_real(b, e5m2) || $signed(a) > $signed(b));
+        {c.clamp_min, c.clamp_max} = {a, b};
+      end
+    endcase
     return c;
   endfunction
 
