@@ -122,7 +122,7 @@ Data path budgets
      - multicast to the 16 PEs by tag
    * - PE
      - 8 INT8 MACs
-     - 16 INT4 x INT8 and 4 FP8 MACs in later releases
+     - 16 INT4 x INT8 MACs, or 4 FP8 MACs with FP32 accumulation
    * - cluster drain
      - two psum words
      - half a word per cycle through the GLB psum region
@@ -196,6 +196,24 @@ multiply, 32-bit accumulate and write back, each in its own stage. The
 accumulate is a read-modify-write of the psum file, so a scoreboard stalls a
 step that would read an entry still in flight.
 
+Each lane multiplies the iact byte by the two nibbles of its weight byte
+separately (8 x 4 and 8 x 5 signed products). INT8 recombines the two parts
+in the multiply stage. With INT4 weights in broadcast mode they stay apart as
+two products for two output channels, so 16 accumulators are updated per
+step. The psum file then works as eight pairs of words, written together,
+and a drain step hands out the second word of the pair one cycle after the
+first. The sequencer keeps the cycle after an INT4 drain step free for it.
+
+FP8 uses four multipliers, each forming the exact binary32 product of two
+E4M3 or E5M2 bytes, and four binary32 adders. A step takes two cycles, lanes
+0 to 3 and then lanes 4 to 7, so the sequencer issues FP8 steps at most
+every other cycle. The adder (``cn_fp32_add``) has three stages: align,
+add, and normalize with rounding. Its output goes into the psum word
+register, so the read-to-write loop grows from two cycles to five and the
+scoreboard watches five steps instead of two. The adder has no subnormal
+path, since accumulated FP8 products are never subnormal. The drain adds
+integers only, so an FP8 layer reduces inside each PE.
+
 When a reduction ends, the drain sums the words of each reduction group in
 PE order, then adds the psum-network input and the GLB psum-region input
 where the layer routes them, and sends the result to the psum network, the
@@ -208,7 +226,23 @@ The post-processor adds the per-channel bias, multiplies by a 16-bit
 multiplier, shifts right with round half to even, adds the output zero point
 and clamps to the activation range, which also saturates to INT8. The
 parameters of up to 64 channels are read from the GLB at tile start.
-Pooling and FP8 output conversion are later features.
+
+FP8 layers go through a separate lane per channel (``cn_ppu_float_lane``):
+a binary32 bias add on the adder of the MAC, a binary32 scale multiply split
+into two 24 x 12 products, the clamp and the conversion to FP8 with
+saturation. It has seven stages against six for the integer lane, so the
+integer result takes one extra register and both kinds leave together. A
+scaled value that binary32 rounds to a non-zero subnormal is kept as the
+smallest normal of its sign, which converts and compares against FP8 bounds
+exactly as the subnormal would. Values that round to zero become zero.
+
+Pooling (``cn_ppu_pool``) runs after the last output write of a tile, on the
+same GLB port. It walks the pooled outputs in (row, column, group) order,
+reads the unpadded units of each window one per cycle, keeps a running
+maximum or sum per byte lane, and writes the pooled unit. Averages multiply
+by a fixed reciprocal table and round half to even in two more cycles. The
+pass is not pipelined across windows, so a 3 x 3 window costs about 14
+cycles per 8 channels.
 
 DMA
 ---

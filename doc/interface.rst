@@ -671,7 +671,7 @@ Checks at decode
 ~~~~~~~~~~~~~~~~
 
 A descriptor fails with DESC_INVALID, before any of its work starts, when:
-the version is not 1; pooling is enabled; the
+the version is not 1; the
 group size exceeds 16; the drain destination is 1 or 3; a routing-table
 entry names a destination or source node outside the node mask; a psum
 table names one source node twice or a node as its own source; clamp
@@ -685,8 +685,8 @@ ROUTE_CONFLICT when two different source nodes of one plane need the same
 router output.
 
 The clamp check compares the two bytes as signed integers in every mode, so
-an FP8 range whose bounds are both negative must also satisfy it. Pooling is
-specified under Post-processor but is not built in this release.
+an FP8 range whose bounds are both negative must also satisfy it. Average pooling
+in the FP8 modes also fails with DESC_INVALID.
 
 Tile loop
 ---------
@@ -1010,7 +1010,7 @@ applies at the edges of every tile's block.
 * Max ignores padded elements. The int8 result is the largest element. In
   the FP8 modes elements compare by value, the first element in window
   order wins a tie (so -0 and +0 keep the first one met), and any NaN
-  element gives 0x7F. A window of padded elements only is not allowed.
+  element gives 0x7F. A window of padded elements only gives 0x00.
 * Average is for the integer modes only. With n the window size k*k when
   padded elements are counted (word 1 bit 7), or the number of unpadded
   elements otherwise, and zp the output zero point:
@@ -1022,7 +1022,9 @@ applies at the edges of every tile's block.
    out = min(max(q + zp, -128), 127)
 
 ``R[n]`` is a fixed table, ``R = [32768, 16384, 10923, 8192, 6554, 5461,
-4681, 4096, 3641]`` for n from 1 to 9, so no divider is needed. In the FP8
+4681, 4096, 3641]`` for n from 1 to 9, so no divider is needed. A window
+of padded elements only that does not count them has n = 0, and its result
+is the zero point. In the FP8
 modes average pooling is not offered.
 
 Global buffer
