@@ -321,6 +321,7 @@ package tb_ppu_ref_pkg;
       6: v[15:0] = '0;
       default: v[30:23] = 8'(112 + $urandom % 30);
     endcase
+    if (!subnormals && v[30:0] != '0 && v[30:23] < 8'd95) v[30:23] = 8'd95;
     return v;
   endfunction
 
