@@ -264,17 +264,21 @@ module cn_ppu
   // OUTPUT
   // ==========================================================================
   // The output queue and the pooling pass share the port. The pass starts
-  // only after the last output write is granted, so they never overlap.
+  // only after the last output write is granted, so they never overlap. The
+  // pass keeps the port after an abort until its presented request is granted.
   cn_glb_port_if queue_port ();
   cn_glb_port_if pool_port ();
+  logic pool_owns;
 
-  assign out_port.req = state == ST_POOL ? pool_port.req : queue_port.req;
-  assign out_port.we = state == ST_POOL ? pool_port.we : queue_port.we;
-  assign out_port.addr = state == ST_POOL ? pool_port.addr : queue_port.addr;
-  assign out_port.wdata = state == ST_POOL ? pool_port.wdata : queue_port.wdata;
-  assign out_port.lane_we = state == ST_POOL ? pool_port.lane_we : queue_port.lane_we;
-  assign queue_port.gnt = state != ST_POOL && out_port.gnt;
-  assign pool_port.gnt = state == ST_POOL && out_port.gnt;
+  assign pool_owns = state == ST_POOL || pool_busy;
+
+  assign out_port.req = pool_owns ? pool_port.req : queue_port.req;
+  assign out_port.we = pool_owns ? pool_port.we : queue_port.we;
+  assign out_port.addr = pool_owns ? pool_port.addr : queue_port.addr;
+  assign out_port.wdata = pool_owns ? pool_port.wdata : queue_port.wdata;
+  assign out_port.lane_we = pool_owns ? pool_port.lane_we : queue_port.lane_we;
+  assign queue_port.gnt = !pool_owns && out_port.gnt;
+  assign pool_port.gnt = pool_owns && out_port.gnt;
   assign pool_port.rvalid = out_port.rvalid;
   assign pool_port.rdata = out_port.rdata;
   assign pool_port.rerr = out_port.rerr;

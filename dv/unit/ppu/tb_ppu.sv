@@ -453,6 +453,18 @@ module tb_ppu;
     end
   endtask
 
+  // aborts land in the output walk or in the pooling pass
+  task automatic scenario_pool_abort(input int tiles);
+    repeat (tiles) begin
+      tc = random_pool_cfg(random_cfg(TB_NODE));
+      randomize_channels();
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(0, 20 + $urandom % 400, 1'b0);
+    end
+  endtask
+
   task automatic scenario_ties();
     repeat (6) begin
       tc = random_cfg(TB_NODE);
@@ -737,6 +749,7 @@ module tb_ppu;
     scenario_extremes();
     scenario_layouts();
     scenario_abort();
+    scenario_pool_abort(20);
     scenario_ecc();
     scenario_reset();
     out_grant_percent   = 10;
