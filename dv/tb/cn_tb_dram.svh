@@ -8,11 +8,13 @@ class cn_tb_dram;
     int unsigned     sent;
     longint unsigned due;
     bit [1:0]        resp;
+    int              log_index;
   } read_t;
 
   typedef struct {
     bit [39:0]   addr;
     int unsigned beats;
+    int          log_index;
   } write_t;
 
   typedef struct {
@@ -24,6 +26,7 @@ class cn_tb_dram;
   typedef struct {
     bit [1:0]        resp;
     longint unsigned due;
+    int              log_index;
   } bresp_t;
 
   typedef struct {
@@ -37,7 +40,20 @@ class cn_tb_dram;
     bit [5:0]        id;
     bit [39:0]       addr;
     int unsigned     beats;
+    longint unsigned first_beat;  // cycle of the first R beat, 0 before it
   } ar_record_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    bit [39:0]       addr;
+    int unsigned     beats;
+    longint unsigned b_cycle;  // 0 until the B handshake
+  } aw_record_t;
+
+  typedef struct {
+    bit [39:0] addr;
+    bit [40:0] len;
+  } region_t;
 
   virtual cn_tb_axi_if vif;
 
@@ -48,8 +64,10 @@ class cn_tb_dram;
   int unsigned latency_min;
   int unsigned latency_max;
   int unsigned backpressure;  // percent of cycles a ready or valid is held low
+  int r_backpressure;  // R channel alone, -1 follows backpressure
   error_range_t read_errors[$];
   error_range_t write_errors[$];
+  region_t writable[$];
 
   // OUTSTANDING TRAFFIC
   read_t reads[64][$];  // per ID, oldest first
@@ -59,8 +77,11 @@ class cn_tb_dram;
   bresp_t bresps[$];
   int unsigned writes_outstanding;
   ar_record_t ar_log[$];
+  aw_record_t aw_log[$];
   longint unsigned read_beats;
   longint unsigned write_beats;
+  longint unsigned write_bytes;  // bytes with their strobe set
+  int unsigned stray_writes;
 
   // DRIVEN VALUES
   bit ar_ready;
@@ -79,6 +100,7 @@ class cn_tb_dram;
     latency_min = 100;
     latency_max = 400;
     backpressure = 10;
+    r_backpressure = -1;
     abandon();
   endfunction
 
@@ -162,11 +184,84 @@ class cn_tb_dram;
     write_errors.delete();
   endfunction
 
+  // Gives the youngest outstanding read that overlaps the range the response kind.
+  function automatic bit error_in_flight(input bit [39:0] addr, input bit [40:0] len, input bit [1:0] resp);
+    int best_id;
+    int best_slot;
+    int best_log;
+    best_id = -1;
+    best_slot = -1;
+    best_log = -1;
+    for (int i = 0; i < 64; i++) begin
+      for (int j = 0; j < reads[i].size(); j++) begin
+        bit [40:0] first;
+        first = {1'b0, reads[i][j].addr};
+        if (first < 41'(addr) + len && 41'(addr) < first + 41'(reads[i][j].beats * 32) && reads[i][j].sent == 0 &&
+            reads[i][j].log_index > best_log) begin
+          best_id = i;
+          best_slot = j;
+          best_log = reads[i][j].log_index;
+        end
+      end
+    end
+    if (best_id < 0) return 1'b0;
+    reads[best_id][best_slot].resp = resp;
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // WRITABLE REGIONS
+  // ==========================================================================
+  function automatic void add_writable(input bit [39:0] addr, input bit [40:0] len);
+    region_t region;
+    region.addr = addr;
+    region.len  = len;
+    writable.push_back(region);
+  endfunction
+
+  function automatic bit is_writable(input bit [39:0] addr);
+    foreach (writable[i]) begin
+      if ({1'b0, addr} >= 41'(writable[i].addr) && {1'b0, addr} < 41'(writable[i].addr) + writable[i].len) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Lines "ADDR LEN" in hex; a case without the file may write nowhere.
+  function automatic void load_writable(input string path);
+    int fd;
+    int line_no;
+    string line;
+    string words[$];
+    bit [255:0] addr;
+    bit [255:0] len;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    line_no = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_no++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 2 || !parse_hex(words[0], addr) || !parse_hex(words[1], len)) begin
+        fail($sformatf("%s line %0d: malformed", path, line_no));
+        continue;
+      end
+      add_writable(addr[39:0], len[40:0]);
+    end
+    $fclose(fd);
+  endfunction
+
   // ==========================================================================
   // CHANNEL HELPERS
   // ==========================================================================
   function automatic bit stall();
     return backpressure != 0 && $urandom_range(99, 0) < backpressure;
+  endfunction
+
+  function automatic bit stall_r();
+    if (r_backpressure < 0) return stall();
+    return r_backpressure != 0 && $urandom_range(99, 0) < r_backpressure;
   endfunction
 
   function automatic longint unsigned due_cycle();
@@ -194,6 +289,7 @@ class cn_tb_dram;
     bresps.delete();
     writes_outstanding = 0;
     ar_log.delete();
+    aw_log.delete();
     ar_ready = 1'b0;
     aw_ready = 1'b0;
     w_ready = 1'b0;
@@ -221,18 +317,21 @@ class cn_tb_dram;
     request.sent = 0;
     request.due = due_cycle();
     request.resp = error_for(read_errors, vif.ar_addr, request.beats * 32);
+    request.log_index = ar_log.size();
     reads[vif.ar_id].push_back(request);
     reads_outstanding++;
     record.cycle = cycle;
     record.id = vif.ar_id;
     record.addr = vif.ar_addr;
     record.beats = request.beats;
+    record.first_beat = 0;
     ar_log.push_back(record);
   endfunction
 
   function automatic void retire_r();
     if (!(vif.r_valid && vif.r_ready)) return;
     read_beats++;
+    if (reads[r_id][0].sent == 0) ar_log[reads[r_id][0].log_index].first_beat = cycle;
     reads[r_id][0].sent++;
     if (reads[r_id][0].sent == reads[r_id][0].beats) begin
       void'(reads[r_id].pop_front());
@@ -247,7 +346,7 @@ class cn_tb_dram;
     bit [5:0] id;
     read_t request;
     if (r_valid) return;
-    if (reads_outstanding == 0 || stall()) return;
+    if (reads_outstanding == 0 || stall_r()) return;
     for (int i = 0; i < 64; i++) begin
       if (reads[i].size() > 0 && reads[i][0].due <= cycle) ready_ids.push_back(6'(i));
     end
@@ -266,13 +365,20 @@ class cn_tb_dram;
   // ==========================================================================
   function automatic void accept_aw();
     write_t request;
+    aw_record_t record;
     if (!(vif.aw_valid && vif.aw_ready)) return;
     check_burst("AW", vif.aw_addr, vif.aw_len, vif.aw_size, vif.aw_burst);
     check(vif.aw_id == 6'd0, $sformatf("AW addr %010h: AWID %0d is not 0", vif.aw_addr, vif.aw_id));
     check(writes_outstanding < 64, $sformatf("AW addr %010h: more than 64 writes await B", vif.aw_addr));
-    request.addr  = vif.aw_addr;
+    request.addr = vif.aw_addr;
     request.beats = int'(vif.aw_len) + 1;
+    request.log_index = aw_log.size();
     writes.push_back(request);
+    record.cycle = cycle;
+    record.addr = vif.aw_addr;
+    record.beats = request.beats;
+    record.b_cycle = 0;
+    aw_log.push_back(record);
     writes_outstanding++;
   endfunction
 
@@ -294,6 +400,7 @@ class cn_tb_dram;
       int last_at;
       bit [1:0] resp;
       bit lasts_ok;
+      int stray_at;
       bresp_t response;
       request = writes[0];
       last_at = -1;
@@ -313,20 +420,34 @@ class cn_tb_dram;
       check(lasts_ok, $sformatf(
             "W burst at %010h: %0d beats expected, WLAST after beat %0d", request.addr, request.beats, last_at + 1));
       resp = error_for(write_errors, request.addr, request.beats * 32);
+      stray_at = -1;
       for (int i = 0; i < take; i++) begin
         wbeat_t beat;
         beat = wbeats.pop_front();
+        for (int b = 0; b < 32; b++) begin
+          if (beat.strb[b]) begin
+            write_bytes++;
+            if (stray_at < 0 && !is_writable(request.addr + 40'(i * 32 + b))) stray_at = i * 32 + b;
+          end
+        end
         if (resp == RESP_OKAY) write_line(request.addr + 40'(i * 32), beat.data, beat.strb);
+      end
+      if (stray_at >= 0) begin
+        stray_writes++;
+        fail($sformatf("AW addr %010h len %0d: byte %010h lies outside every writable region", request.addr,
+                       request.beats - 1, request.addr + 40'(stray_at)));
       end
       void'(writes.pop_front());
       response.resp = resp;
-      response.due  = due_cycle();
+      response.due = due_cycle();
+      response.log_index = request.log_index;
       bresps.push_back(response);
     end
   endfunction
 
   function automatic void retire_b();
     if (!(vif.b_valid && vif.b_ready)) return;
+    aw_log[bresps[0].log_index].b_cycle = cycle;
     void'(bresps.pop_front());
     writes_outstanding--;
     b_valid = 1'b0;

@@ -4,6 +4,7 @@ class cn_tb_host;
   virtual cn_tb_axil_if vif;
   int unsigned max_delay;  // cycles between AW and W, and before BREADY or RREADY
   int unsigned timeout;  // cycles an access may take
+  longint unsigned write_accepted;  // cycle of the later of AW and W of the last write
 
   function new(virtual cn_tb_axil_if vif);
     this.vif  = vif;
@@ -58,6 +59,7 @@ class cn_tb_host;
       @(negedge vif.clk);
       if (vif.aw_valid && vif.aw_ready) aw_done = 1'b1;
       if (vif.w_valid && vif.w_ready) w_done = 1'b1;
+      if ((vif.aw_valid && vif.aw_ready || vif.w_valid && vif.w_ready) && aw_done && w_done) write_accepted = cycle;
       if (vif.b_valid && vif.b_ready) begin
         check(aw_done && w_done, $sformatf("host write %03h: B before AW and W", addr));
         b_done = 1'b1;

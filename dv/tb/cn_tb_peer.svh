@@ -6,10 +6,17 @@ class cn_tb_peer;
     bit [3:0] index;
   } send_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    bit [1:0]        dest;
+    bit [3:0]        index;
+  } receipt_t;
+
   virtual cn_tb_sem_if vif;
   int unsigned max_delay;
   int unsigned tx_count[4][16];  // increments seen, by destination and index
   send_t sends[$];
+  receipt_t receipts[$];  // every increment received since reset, oldest first
 
   int unsigned tx_wait;
   int unsigned rx_wait;
@@ -27,6 +34,7 @@ class cn_tb_peer;
   function automatic void abandon();
     foreach (tx_count[d, i]) tx_count[d][i] = 0;
     sends.delete();
+    receipts.delete();
     tx_wait  = 0;
     rx_wait  = 0;
     tx_ready = 1'b0;
@@ -59,6 +67,11 @@ class cn_tb_peer;
 
         // receive
         if (vif.tx_valid && vif.tx_ready) begin
+          receipt_t receipt;
+          receipt.cycle = cycle;
+          receipt.dest  = vif.tx_dest;
+          receipt.index = vif.tx_index;
+          receipts.push_back(receipt);
           tx_count[vif.tx_dest][vif.tx_index]++;
           tx_wait = $urandom_range(max_delay, 0);
         end else if (vif.tx_valid && tx_wait > 0) begin

@@ -38,6 +38,7 @@ class cn_tb_script;
   int unsigned ring_log2[4];
   int unsigned host_head[4];
   longint unsigned marks[string];
+  longint unsigned worst_cycles[string];  // largest window of expect_cycles and report_cycles, by label
   expect_t expects[$];
 
   string where;  // "script.txt line N" of the command running
@@ -256,6 +257,52 @@ class cn_tb_script;
     return -1;
   endfunction
 
+  function automatic void note_worst(input string label, input longint unsigned cycles);
+    if (!worst_cycles.exists(label) || cycles > worst_cycles[label]) worst_cycles[label] = cycles;
+  endfunction
+
+  function automatic bit overlaps(input bit [39:0] addr, input int unsigned beats, input bit [39:0] first,
+                                  input bit [40:0] len);
+    return {1'b0, addr} < 41'(first) + len && 41'(first) < {1'b0, addr} + 41'(beats * 32);
+  endfunction
+
+  // First AR, first R beat or first AW at or after a cycle that overlaps the range, as a cycle, or 0.
+  function automatic longint unsigned first_after(input string kind, input longint unsigned start,
+                                                  input bit [39:0] first, input bit [40:0] len);
+    case (kind)
+      "ar":
+      foreach (dram.ar_log[i]) begin
+        if (dram.ar_log[i].cycle >= start && overlaps(dram.ar_log[i].addr, dram.ar_log[i].beats, first, len))
+          return dram.ar_log[i].cycle;
+      end
+      "r": begin
+        longint unsigned best;
+        best = 0;
+        foreach (dram.ar_log[i]) begin
+          longint unsigned beat;
+          beat = dram.ar_log[i].first_beat;
+          if (beat != 0 && beat >= start && (best == 0 || beat < best) &&
+              overlaps(dram.ar_log[i].addr, dram.ar_log[i].beats, first, len))
+            best = beat;
+        end
+        return best;
+      end
+      default:
+      foreach (dram.aw_log[i]) begin
+        if (dram.aw_log[i].cycle >= start && overlaps(dram.aw_log[i].addr, dram.aw_log[i].beats, first, len))
+          return dram.aw_log[i].cycle;
+      end
+    endcase
+    return 0;
+  endfunction
+
+  function automatic int unsigned count_reads(input bit [39:0] first, input bit [40:0] len);
+    int unsigned count;
+    count = 0;
+    foreach (dram.ar_log[i]) if (overlaps(dram.ar_log[i].addr, dram.ar_log[i].beats, first, len)) count++;
+    return count;
+  endfunction
+
   function automatic bit [255:0] make_entry(input string kind, input bit [39:0] a, input bit [39:0] b, input bit irq);
     bit [7:0][31:0] word;
     word = '0;
@@ -432,7 +479,248 @@ class cn_tb_script;
       "doorbell": begin
         int unsigned ring;
         ring = ring_arg(1);
-        if (syntax_ok) reg_write(ring_reg(ring, RING_HEAD), 32'(host_head[ring]));
+        if (syntax_ok) begin
+          reg_write(ring_reg(ring, RING_HEAD), 32'(host_head[ring]));
+          if (words.size() > 2) marks[words[2]] = host.write_accepted;
+        end
+      end
+
+      "wait_until": begin
+        longint unsigned start;
+        longint unsigned cycles;
+        start  = mark_arg(1);
+        cycles = dec_arg(2);
+        if (syntax_ok) while (cycle < start + cycles) host.next_cycle();
+      end
+
+      "wait_read_count": begin
+        bit [39:0] addr;
+        bit [40:0] len;
+        longint unsigned count;
+        longint unsigned timeout;
+        longint unsigned start;
+        addr = addr_arg(1);
+        len = 41'(hex_arg(2));
+        count = dec_arg(3);
+        timeout = dec_arg(4);
+        if (syntax_ok) begin
+          start = cycle;
+          while (64'(count_reads(addr, len)) < count) begin
+            if (cycle - start > timeout)
+              abort_run($sformatf("%s: %0d reads of the range, waited for %0d", where, count_reads(addr, len), count));
+            host.next_cycle();
+          end
+          check(1'b1, where);
+        end
+      end
+
+      "wait_outstanding": begin
+        longint unsigned count;
+        longint unsigned timeout;
+        longint unsigned start;
+        count   = dec_arg(1);
+        timeout = dec_arg(2);
+        if (syntax_ok) begin
+          start = cycle;
+          while (64'(dram.reads_outstanding) < count) begin
+            if (cycle - start > timeout)
+              abort_run($sformatf("%s: %0d reads outstanding, waited for %0d", where, dram.reads_outstanding, count));
+            host.next_cycle();
+          end
+          check(1'b1, where);
+        end
+      end
+
+      "error_in_flight": begin
+        bit [39:0] addr;
+        bit [40:0] len;
+        bit [ 1:0] kind;
+        addr = addr_arg(1);
+        len  = 41'(hex_arg(2));
+        kind = kind_arg(3);
+        if (syntax_ok) check(dram.error_in_flight(addr, len, kind), $sformatf("%s: no read of the range in flight", where));
+      end
+
+      "wait_read_after", "wait_rdata_after", "wait_write_after": begin
+        longint unsigned start;
+        bit [39:0] addr;
+        bit [40:0] len;
+        longint unsigned timeout;
+        longint unsigned found;
+        string kind;
+        kind = command == "wait_read_after" ? "ar" : command == "wait_rdata_after" ? "r" : "aw";
+        start = mark_arg(1);
+        addr = addr_arg(3);
+        len = 41'(hex_arg(4));
+        timeout = dec_arg(5);
+        if (words.size() < 3) syntax_ok = 1'b0;
+        if (syntax_ok) begin
+          found = first_after(kind, start, addr, len);
+          while (found == 0) begin
+            if (cycle - start > timeout) abort_run($sformatf("%s: nothing in %0d cycles", where, timeout));
+            host.next_cycle();
+            found = first_after(kind, start, addr, len);
+          end
+          marks[words[2]] = found;
+          check(1'b1, where);
+        end
+      end
+
+      "writable": begin
+        bit [39:0] addr;
+        bit [40:0] len;
+        addr = addr_arg(1);
+        len  = 41'(hex_arg(2));
+        if (syntax_ok) dram.add_writable(addr, len);
+      end
+
+      "backpressure_r": begin
+        longint unsigned percent;
+        percent = dec_arg(1);
+        if (percent > 99) syntax_ok = 1'b0;
+        if (syntax_ok) dram.r_backpressure = int'(percent);
+      end
+
+      // LO then HI, which returns the snapshot the LO read took
+      "mark_reg64": begin
+        bit [31:0] high;
+        longint unsigned started;
+        bit [11:0] offset;
+        offset = reg_arg(2);
+        if (words.size() < 3) syntax_ok = 1'b0;
+        if (syntax_ok) begin
+          started = cycle;
+          reg_read(offset, data);
+          marks[{words[1], ".before"}] = started;
+          marks[{words[1], ".after"}] = cycle;
+          reg_read(offset + 12'd4, high);
+          marks[words[1]] = {high, data};
+        end
+      end
+
+      "mark_count": begin
+        if (words.size() < 3) syntax_ok = 1'b0;
+        else
+          case (words[2])
+            "cycle": marks[words[1]] = cycle;
+            "read_beats": marks[words[1]] = dram.read_beats;
+            "read_bytes": marks[words[1]] = 32 * dram.read_beats;
+            "write_beats": marks[words[1]] = dram.write_beats;
+            "write_bytes": marks[words[1]] = 32 * dram.write_beats;
+            "strobe_bytes": marks[words[1]] = dram.write_bytes;
+            "ar": marks[words[1]] = longint'(dram.ar_log.size());
+            "aw": marks[words[1]] = longint'(dram.aw_log.size());
+            default: syntax_ok = 1'b0;
+          endcase
+      end
+
+      "expect_delta": begin
+        longint unsigned first;
+        longint unsigned second;
+        longint unsigned value;
+        first  = mark_arg(1);
+        second = mark_arg(2);
+        value  = dec_arg(3);
+        if (syntax_ok)
+          check(second - first == value, $sformatf(
+                "%s: %s - %s = %0d, expected %0d", where, words[2], words[1], second - first, value));
+      end
+
+      "expect_delta_equal": begin
+        longint unsigned first;
+        longint unsigned second;
+        first  = mark_arg(2) - mark_arg(1);
+        second = mark_arg(4) - mark_arg(3);
+        if (syntax_ok)
+          check(first == second, $sformatf(
+                "%s: %s - %s = %0d, %s - %s = %0d", where, words[2], words[1], first, words[4], words[3], second));
+      end
+
+      // The counter was sampled somewhere inside each read, so its step lies between the read windows.
+      "expect_counter_cycles": begin
+        longint unsigned low;
+        longint unsigned high;
+        longint unsigned step;
+        step = mark_arg(2) - mark_arg(1);
+        if (syntax_ok) begin
+          low  = marks[{words[2], ".before"}] - marks[{words[1], ".after"}];
+          high = marks[{words[2], ".after"}] - marks[{words[1], ".before"}];
+          $display("counter %s..%s = %0d, testbench %0d to %0d", words[1], words[2], step, low, high);
+          check(step >= low && step <= high, $sformatf("%s: step %0d outside %0d to %0d", where, step, low, high));
+        end
+      end
+
+      "report_cycles": begin
+        longint unsigned start;
+        longint unsigned stop;
+        start = mark_arg(1);
+        stop  = mark_arg(2);
+        if (syntax_ok && stop >= start) begin
+          $display("cycles %s..%s = %0d", words[1], words[2], stop - start);
+          note_worst(words.size() > 3 ? words[3] : "", stop - start);
+        end else begin
+          syntax_ok = 1'b0;
+        end
+      end
+
+      "report_worst": begin
+        if (words.size() < 2 || !worst_cycles.exists(words[1])) syntax_ok = 1'b0;
+        if (syntax_ok) $display("worst %s = %0d cycles", words[1], worst_cycles[words[1]]);
+      end
+
+      "wait_sem_tx": begin
+        longint unsigned dest;
+        longint unsigned index;
+        longint unsigned count;
+        longint unsigned timeout;
+        longint unsigned start;
+        dest = dec_arg(1);
+        index = dec_arg(2);
+        count = dec_arg(3);
+        timeout = dec_arg(4);
+        if (dest > 3 || index > 15) syntax_ok = 1'b0;
+        if (syntax_ok) begin
+          start = cycle;
+          while (64'(peer.tx_count[dest[1:0]][index[3:0]]) < count) begin
+            if (cycle - start > timeout)
+              abort_run($sformatf("%s: peer saw %0d increments", where, peer.tx_count[dest[1:0]][index[3:0]]));
+            host.next_cycle();
+          end
+          check(1'b1, where);
+        end
+      end
+
+      // Every write burst into the range has its B before the first increment of (DEST, INDEX).
+      "expect_sem_after_writes": begin
+        longint unsigned dest;
+        longint unsigned index;
+        bit [39:0] addr;
+        bit [40:0] len;
+        longint unsigned first;
+        int unsigned bursts;
+        int unsigned late;
+        dest = dec_arg(1);
+        index = dec_arg(2);
+        addr = addr_arg(3);
+        len = 41'(hex_arg(4));
+        if (dest > 3 || index > 15) syntax_ok = 1'b0;
+        if (syntax_ok) begin
+          first = 0;
+          foreach (peer.receipts[i]) begin
+            if (first == 0 && peer.receipts[i].dest == dest[1:0] && peer.receipts[i].index == index[3:0])
+              first = peer.receipts[i].cycle;
+          end
+          bursts = 0;
+          late   = 0;
+          foreach (dram.aw_log[i]) begin
+            if (overlaps(dram.aw_log[i].addr, dram.aw_log[i].beats, addr, len)) begin
+              bursts++;
+              if (dram.aw_log[i].b_cycle == 0 || dram.aw_log[i].b_cycle >= first) late++;
+            end
+          end
+          check(first != 0 && bursts > 0 && late == 0, $sformatf(
+                "%s: increment at cycle %0d, %0d of %0d write bursts without B before it", where, first, late, bursts));
+        end
       end
 
       "wait_ring": begin
@@ -667,6 +955,7 @@ class cn_tb_script;
         limit = dec_arg(3);
         if (syntax_ok) begin
           $display("cycles %s..%s = %0d", words[1], words[2], stop - start);
+          note_worst(words.size() > 4 ? words[4] : "", stop - start);
           check(stop >= start && stop - start <= limit, $sformatf("%s: %0d cycles", where, stop - start));
         end
       end
@@ -760,6 +1049,7 @@ class cn_tb_script;
     int line_no;
     string line;
     dram.load_hex({case_dir, "/dram.hex"});
+    dram.load_writable({case_dir, "/writable.txt"});
     load_expect({case_dir, "/expect.hex"});
     fd = $fopen({case_dir, "/script.txt"}, "r");
     host.next_cycle();

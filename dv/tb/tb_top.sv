@@ -132,6 +132,7 @@ module tb_top;
     if ($value$plusargs("lat_max=%d", value)) dram.latency_max = value;
     if (dram.latency_max < dram.latency_min) dram.latency_max = dram.latency_min;
     if ($value$plusargs("backpressure=%d", value)) dram.backpressure = value > 99 ? 99 : value;
+    if ($value$plusargs("backpressure_r=%d", value)) dram.r_backpressure = value > 99 ? 99 : value;
     script = new(clock_if, dram, host, peer, case_dir, instance_id);
     $display("case %s, seed %0d, instance %0d", case_dir, seed, instance_id);
 
