@@ -87,6 +87,15 @@ top: cases $(TB)
 
 test: unit model-check onnx-check top
 
+# RANDOM LAYERS
+# fresh layers for each SEED, checked by the second model and then on the instance
+.PHONY: random
+random: $(TB)
+	@rm -rf $(BUILD)/random && mkdir -p $(BUILD)/random
+	$(PYTHON) dv/model/gen_random.py --seed $(SEED) --out $(BUILD)/random > $(BUILD)/random.log 2>&1 || (tail -20 $(BUILD)/random.log; exit 1)
+	$(PYTHON) dv/model/test_model.py --cases $(BUILD)/random > $(BUILD)/random_model.log 2>&1 || (tail -5 $(BUILD)/random_model.log; exit 1)
+	scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(BUILD)/random/*/
+
 # FORMAL
 # bounded proofs of exactly-once in-order delivery at 2 x 2, and the same properties as SVA in simulation
 FORMAL_PROOFS := cn_wnoc cn_inoc cn_pnoc

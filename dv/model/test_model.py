@@ -115,7 +115,10 @@ class Host:
             npu.run()
             mismatches = compare_dram(self.dram, self.expected)
             self.check(not mismatches, f"{len(mismatches)} DRAM bytes differ, first {mismatches[:3]}")
-        elif op in ("wait", "wait_reg", "latency", "backpressure", "mark", "mark_reg", "report_util", "report_bound"):
+        elif op in ("wait", "wait_reg", "latency", "backpressure", "mark", "mark_reg", "report_util", "report_bound",
+                    "backpressure_r", "mark_reg64", "mark_count", "expect_delta", "expect_delta_equal",
+                    "expect_counter_cycles", "wait_until", "wait_read_count", "wait_read_after",
+                    "wait_rdata_after", "wait_write_after", "expect_cycles", "report_worst", "writable"):
             pass
         else:
             self.check(False, f"unknown command {op}")
