@@ -10,7 +10,7 @@ import gen_cases
 
 LAYERS_PER_CASE = 3
 DRAW_ATTEMPTS = 200
-MAX_MACS = 1 << 21                  # keeps one layer near a few thousand cycles
+MAX_CYCLES = 4000                   # mapper's ideal cycles, so that a case runs in minutes
 MAX_TILES = 16
 
 
@@ -102,7 +102,7 @@ def accepted(layer, rng):
         mapping = cn_mapper.map_layer("draw", layer, tensors, cn_mapper.DramAllocator(0x100000))
     except (cn_mapper.MappingError, cn_hw.ModelError):
         return False
-    return mapping.macs <= MAX_MACS and mapping.tiles <= MAX_TILES
+    return mapping.ideal_cycles <= MAX_CYCLES and mapping.tiles <= MAX_TILES
 
 
 def draw_layer(rng):
