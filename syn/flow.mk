@@ -1,10 +1,12 @@
 SYN_BUILD ?= $(abspath $(or $(BUILD),build))/syn
-SYN_CORES ?= 4
+SYN_CORES ?= 2
 PNR_STAGE ?= finish
 
 ORFS = $(MAKE) --no-print-directory -C $(or $(FLOW_HOME),$(error FLOW_HOME is not set)) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES)
-syn_netlist = $(SYN_BUILD)/results/asap7/$(1)/base/1_2_yosys.v
+	WORK_HOME=$(SYN_BUILD) NUM_CORES=$(SYN_CORES) SYN_MODEL_BLOCKS=cn_pe
+syn_results = $(SYN_BUILD)/results/asap7/$(1)/base
+syn_netlist = $(call syn_results,$(1))/1_2_yosys.v
+syn_report = syn/check_synth.sh $(SYN_BUILD)/reports/asap7 $(1)
 
 # FILE LISTS
 # Packages first, then interfaces, then modules. Checkers and bind files are
@@ -18,27 +20,25 @@ SYN_TOP_FILES = $(call syn_files,$(filter-out rtl/common,$(patsubst %/,%,$(wildc
 
 # UNITS
 # A unit is synthesized as its own top from its folder and rtl/common.
-SYN_UNITS := cn_dma cn_glb cn_glb_fabric cn_wnoc cn_inoc cn_pnoc cn_noc_router cn_cluster cn_pe cn_mac \
+SYN_UNITS := cn_node cn_dma cn_glb cn_glb_fabric cn_wnoc cn_inoc cn_pnoc cn_noc_router cn_cluster cn_pe cn_mac \
 	cn_ppu cn_cmd cn_csr
 unit_dirs = $(patsubst %/,%,$(dir $(wildcard rtl/*/$(1).sv))) $(if $(filter cn_cluster cn_pe,$(1)),rtl/mac)
+unit_files = $(if $(filter cn_node,$(1)),$(SYN_TOP_FILES),$(call syn_files,$(call unit_dirs,$(1))))
 
 # The front end gives every instance its own module, so the PEs are
-# synthesized once as cn_pe and linked in as a netlist. A black box has no area
-# for the size threshold, so these runs keep every module.
-SYN_PE_BLOCK = SYNTH_BLACKBOXES=cn_pe SYN_BLOCK_NETLISTS=$(call syn_netlist,cn_pe) SYNTH_MINIMUM_KEEP_SIZE= \
+# synthesized once as cn_pe and linked in as a timing model. A black box has no
+# area for the size threshold, so these runs keep every module.
+SYN_PE_BLOCK = SYNTH_BLACKBOXES=cn_pe SYN_BLOCK_DIRS=$(call syn_results,cn_pe) SYNTH_MINIMUM_KEEP_SIZE= \
 	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/pe_block.tcl
-unit_blocks = $(if $(filter cn_cluster,$(1)),$(SYN_PE_BLOCK))
+unit_blocks = $(if $(filter cn_cluster cn_node,$(1)),$(SYN_PE_BLOCK))
 
 # BUILDS
-SYN_FULL_PARAMS := MESH_ROWS 2 MESH_COLS 4
 SYN_LAYOUT_PARAMS := MESH_ROWS 1 MESH_COLS 2 PES 4 IACT_DEPTH 8 WGT_DEPTH 8 PSUM_DEPTH 4
 
-orfs_full = $(ORFS) DESIGN_NAME=cn_top DESIGN_NICKNAME=cn_top $(SYN_PE_BLOCK) \
-	VERILOG_TOP_PARAMS='$(SYN_FULL_PARAMS)' VERILOG_FILES='$(SYN_TOP_FILES)'
 orfs_layout = $(ORFS) DESIGN_NAME=cn_top DESIGN_NICKNAME=cn_top_1x2 \
 	VERILOG_TOP_PARAMS='$(SYN_LAYOUT_PARAMS)' VERILOG_FILES='$(SYN_TOP_FILES)'
 orfs_unit = $(ORFS) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) $(call unit_blocks,$(1)) \
-	VERILOG_FILES='$(call syn_files,$(call unit_dirs,$(1)))'
+	VERILOG_FILES='$(call unit_files,$(1))'
 
 # Early timing of the synthesized netlist at the slow corner
 syn_sta = RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
@@ -48,35 +48,64 @@ syn_signoff = RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=7_signoff r
 .PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
 
 # SYNTHESIS
-synth: synth-cn_pe
-	$(orfs_full) $(call syn_netlist,cn_top)
-	$(orfs_full) $(syn_sta)
+# The instance is too large to synthesize flat, so its repeated parts are
+# synthesized once: cn_pe, then one mesh node with the PEs linked in as a
+# timing model, then the units outside the mesh. Node 0 stands for all eight,
+# because the nodes differ only in constants that depend on NODE
+# (configuration addresses and route matches). Every run is timed on its own
+# against the port delays of the SDC, and the instance figures are the runs
+# times their instance counts.
+SYN_INSTANCE := cn_node:8 cn_dma:1 cn_glb_fabric:1 cn_cmd:1 cn_csr:1
 
-synth-cn_cluster: synth-cn_pe
+synth:
+	status=0; \
+	for run in $(SYN_INSTANCE); do $(MAKE) --no-print-directory synth-$${run%%:*} || status=1; done; \
+	$(call syn_report,$(SYN_INSTANCE)) && exit $$status
+
+synth-cn_cluster synth-cn_node: synth-cn_pe
 
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	$(call orfs_unit,$*) $(call syn_netlist,$*)
 	$(call orfs_unit,$*) $(syn_sta)
+	$(call syn_report,$*)
 
 synth-layout:
 	$(orfs_layout) $(call syn_netlist,cn_top_1x2)
 	$(orfs_layout) $(syn_sta)
+	$(call syn_report,cn_top_1x2)
 
 # LAYOUT
 # The two-cluster build at reduced sizes goes first, then the units listed in
-# PNR_UNITS, one at a time. PNR_STAGE=grt stops a build after global routing,
-# and its sign-off step then fails because nothing was signed off.
+# PNR_UNITS, one at a time. Every build is attempted and the target fails if
+# any of them does. PNR_STAGE=grt stops a build after global routing, and its
+# sign-off step then reports the global-route timing and fails.
 PNR_UNITS ?= cn_noc_router cn_csr cn_glb
 
+# Routing 60,000 ASAP7 cells takes 18 GB, so a larger netlist is refused
+# before floorplanning rather than left to exhaust the machine.
+PNR_MAX_CELLS ?= 60000
+pnr_size_check = @cells=$$(awk '$$1 == "cells" { print $$2 }' $(SYN_BUILD)/reports/asap7/$(1)/base/synth_sta.rpt); \
+	if [ -z "$$cells" ] || [ "$$cells" -gt $(PNR_MAX_CELLS) ]; then \
+	  echo "FAIL pnr $(1): $${cells:-no count of} cells after synthesis, limit $(PNR_MAX_CELLS)"; exit 1; \
+	fi
+
 pnr:
-	$(MAKE) --no-print-directory pnr-layout
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || exit 1; done
+	status=0; \
+	$(MAKE) --no-print-directory pnr-layout || status=1; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	exit $$status
 
 pnr-layout:
+	$(orfs_layout) $(call syn_netlist,cn_top_1x2)
+	$(orfs_layout) $(syn_sta)
+	$(call pnr_size_check,cn_top_1x2)
 	$(orfs_layout) $(PNR_STAGE)
 	$(orfs_layout) $(syn_signoff)
 
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
+	$(call orfs_unit,$*) $(call syn_netlist,$*)
+	$(call orfs_unit,$*) $(syn_sta)
+	$(call pnr_size_check,$*)
 	$(call orfs_unit,$*) $(PNR_STAGE)
 	$(call orfs_unit,$*) $(syn_signoff)
 

@@ -5,18 +5,39 @@ set spef $::env(RESULTS_DIR)/6_final.spef
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 set report_file $::env(REPORTS_DIR)/signoff.rpt
 
-# A build that stopped before the final stage has nothing to sign off.
-if { ![file exists $final_odb] || ![file exists $spef] } {
-  puts "FAIL signoff $::env(DESIGN_NICKNAME): no routed and extracted design"
-  exit 1
-}
-
-load_design 6_final.odb 6_final.sdc
-read_spef $spef
-set_propagated_clock [all_clocks]
-
 set out [open $report_file w]
 set failures 0
+
+# A build stopped after global routing (PNR_STAGE=grt) is timed on its global
+# routes and reported, but it fails because nothing was detail-routed.
+if { [file exists $final_odb] && [file exists $spef] } {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $spef
+  set routed 1
+} elseif { [file exists $::env(RESULTS_DIR)/5_1_grt.odb] } {
+  load_design 5_1_grt.odb 5_1_grt.sdc
+  if { [catch { estimate_parasitics -global_routing }] } {
+    estimate_parasitics -placement
+    puts $out "global routing only, no detailed route, placement parasitics"
+  } else {
+    puts $out "global routing only, no detailed route"
+  }
+  set routed 0
+  incr failures
+} else {
+  puts "FAIL signoff $::env(DESIGN_NICKNAME): no routed design"
+  exit 1
+}
+set_propagated_clock [all_clocks]
+
+# Fill, tap and decap cells are left out of the count.
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { ![regexp {^(TAPCELL|FILLER|DECAP)} [[$inst getMaster] getName]] } {
+    incr cells
+  }
+}
+puts $out "cells $cells"
 
 # SLACK PER CORNER
 foreach corner $::env(CORNERS) {
@@ -31,6 +52,13 @@ foreach corner $::env(CORNERS) {
 }
 
 # ROUTING
+if { !$routed } {
+  close $out
+  puts [exec cat $report_file]
+  puts "FAIL signoff $::env(DESIGN_NICKNAME)"
+  exit 1
+}
+
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
   if { [$net getSigType] != "SIGNAL" } {

@@ -7,11 +7,28 @@ foreach lef $::env(ADDITIONAL_LEFS) {
   read_lef $lef
 }
 
-# Blocks synthesized on their own (SYNTH_BLACKBOXES) are linked in from their
-# netlists, so the whole design is timed flat.
-foreach netlist [concat [env_var_or_empty SYN_BLOCK_NETLISTS] $::env(RESULTS_DIR)/1_2_yosys.v] {
-  read_verilog $netlist
+# Blocks synthesized on their own (SYNTH_BLACKBOXES) come in as the timing
+# model and pin outline written by their own runs. Their register-to-register
+# paths are timed there, and every path that crosses their ports is timed here.
+# The model is of the slow corner and stands in at every corner, so only the
+# slow-corner figures of this report hold.
+set block_sizes {}
+set block_outline_um2 1.0
+foreach block_dir [env_var_or_empty SYN_BLOCK_DIRS] {
+  set block [file tail [file dirname $block_dir]]
+  read_lef $block_dir/$block.lef
+  foreach corner $::env(CORNERS) {
+    read_liberty -corner $corner $block_dir/${block}_WC.lib
+  }
+  set block_report [string map {/results/ /reports/} $block_dir]/synth_sta.rpt
+  set text [exec cat $block_report]
+  if { ![regexp -line {^cells (\d+)$} $text -> block_cells]
+       || ![regexp -line {^area_um2 (\S+)$} $text -> block_area] } {
+    error "no cell count or area in $block_report"
+  }
+  dict set block_sizes $block [list $block_cells $block_area]
 }
+read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 source $::env(PLATFORM_DIR)/setRC.tcl
@@ -20,8 +37,7 @@ set report_file $::env(REPORTS_DIR)/synth_sta.rpt
 set paths_file $::env(REPORTS_DIR)/synth_paths.rpt
 set path_count 50000
 
-# The reset is synchronous and timed like any other input. Its slack is listed
-# apart because its net is only buffered in placement.
+# RESET
 set reset_slack {}
 set reset_ports [get_ports -quiet rst_n]
 if { [llength $reset_ports] > 0 } {
@@ -29,6 +45,34 @@ if { [llength $reset_ports] > 0 } {
   if { [llength $reset_paths] > 0 } {
     set reset_slack [get_property [lindex $reset_paths 0] slack]
   }
+}
+
+# BLOCK MODEL
+# A block that is linked into larger runs leaves a slow-corner model of its
+# ports and a pin outline for the linker. The model is written before the
+# reset paths are cut below.
+if { [lsearch -exact [env_var_or_empty SYN_MODEL_BLOCKS] $::env(DESIGN_NAME)] >= 0 } {
+  set block $::env(DESIGN_NAME)
+  write_timing_model -scene WC -library_name ${block}_WC -cell_name $block \
+    $::env(RESULTS_DIR)/${block}_WC.lib
+
+  set lef [open $::env(RESULTS_DIR)/$block.lef w]
+  puts $lef "VERSION 5.8 ;\nBUSBITCHARS \"\[\]\" ;\nDIVIDERCHAR \"/\" ;\n"
+  puts $lef "MACRO $block\n  CLASS BLOCK ;\n  ORIGIN 0 0 ;\n  SIZE 1 BY 1 ;"
+  foreach port [get_ports *] {
+    set name [get_full_name $port]
+    puts $lef "  PIN $name\n    DIRECTION [string toupper [get_property $port direction]] ;"
+    puts $lef "    USE SIGNAL ;\n    PORT\n      LAYER M4 ;\n        RECT 0 0 0.024 0.024 ;"
+    puts $lef "    END\n  END $name"
+  }
+  puts $lef "END $block\n\nEND LIBRARY"
+  close $lef
+}
+
+# The reset net is only buffered in placement, so its paths are left out of
+# the worst slack here and listed on their own line.
+if { [llength $reset_ports] > 0 } {
+  set_false_path -from $reset_ports
 }
 
 proc logic_depth { path_end } {
@@ -46,12 +90,18 @@ proc logic_depth { path_end } {
 }
 
 # SUMMARY
+# A block instance counts with the cells and area of its own netlist.
 set cells [llength [get_cells -hierarchical *]]
-set area [rsz::design_area]
+set area [expr { [rsz::design_area] * 1e12 }]
+dict for {block size} $block_sizes {
+  set instances [llength [get_cells -quiet -hierarchical -filter "ref_name == $block" *]]
+  set cells [expr { $cells + $instances * ([lindex $size 0] - 1) }]
+  set area [expr { $area + $instances * ([lindex $size 1] - $block_outline_um2) }]
+}
 set out [open $report_file w]
 puts $out "design $::env(DESIGN_NAME) ($::env(DESIGN_NICKNAME))"
 puts $out "cells $cells"
-puts $out [format "area_um2 %.1f" [expr { $area * 1e12 }]]
+puts $out [format "area_um2 %.1f" $area]
 puts $out [format "wns_ps %.1f" [worst_slack -corner WC -max]]
 puts $out [format "tns_ps %.1f" [total_negative_slack -corner WC -max]]
 if { $reset_slack != {} } {
