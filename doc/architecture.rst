@@ -310,7 +310,150 @@ Implementation
 --------------
 
 The flow is the OpenROAD reference flow on ASAP7 at 2.08 ns with the
-fakeram macros behind the RAM wrappers (``CN_ASAP7_MACROS``). ``make synth``
-synthesizes the full instance with the hierarchy kept. ``make pnr`` runs the
-two-cluster build at reduced sizes and then the units one by one, from one
-configuration and one SDC.
+fakeram macros behind the RAM wrappers (``CN_ASAP7_MACROS``). The wrappers
+map an array of more than 4,096 bits to a macro and keep a smaller one in
+flops. The figures below are synthesized cells and area before placement,
+each from the make target named with it.
+
+Where the cells go
+~~~~~~~~~~~~~~~~~~
+
+A PE is 54,593 cells (7,493 um2, ``make synth-cn_pe``), and 128 of them make
+up most of the instance. Its three register files hold 8,192 bits in flops.
+ASAP7 has no enable flop, so every stored bit also carries a hold
+multiplexer, and the two appends per cycle put a source select and an
+address compare on every entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of cn_pe
+     - contents
+     - cells
+     - area (um2)
+   * - iact register file (``cn_pe_rf``)
+     - 32 x 64 bits, two appends and one read per cycle
+     - 12,700
+     - 1,733
+   * - weight register file (``cn_pe_rf``)
+     - 32 x 64 bits, two appends and one read per cycle
+     - 12,626
+     - 1,729
+   * - psum file and read register (``cn_pe``)
+     - 16 x 256 bits, one read and one write per cycle
+     - 22,078
+     - 3,152
+   * - MAC (``cn_mac``)
+     - eight 8 x 8 multipliers and 32-bit accumulators
+     - 7,189
+     - 878
+
+A mesh node is 1,342,027 cells (``make synth-cn_node``, with its 16 PEs
+counted at 54,593 cells each). The PEs take two thirds of it, and the
+cluster around them and the post-processor most of the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of cn_node
+     - largest contents
+     - cells
+   * - 16 PEs
+     - register files
+     - 873,488
+   * - cluster drain
+     - 16 queues of 4 x 256 bits (85,696), psum-network buffer of
+       16 x 256 bits (21,165), adder tree and output (60,097)
+     - 166,958
+   * - cluster fill
+     - four input buffers of 16 x 144 bits (48,508)
+     - 61,031
+   * - cluster sequencer, configuration and glue
+     - loop nest and address generators
+     - 10,819
+   * - post-processor
+     - 16 lanes (80,432), parameter file of 64 x 54 bits with two
+       eight-channel read ports (32,250)
+     - 133,520
+   * - weight, iact and psum network stops
+     - routers and return buffers
+     - 87,559
+   * - GLB slice
+     - eight ``fakeram7_2048x39`` macros, SECDED and arbitration
+     - 8,526
+
+Eight nodes make 10,736,216 cells. The units outside the mesh add about
+475,000 more from their own runs: the DMA (298,932, ``make synth-cn_dma``
+before the change that gave its submodules separate GLB and fetch ports),
+the GLB fabric (133,437, ``make synth-cn_glb_fabric``), the command
+processor (35,072, ``make synth-cn_cmd``) and the registers (7,027,
+``make synth-cn_csr``).
+
+Storage and macros
+~~~~~~~~~~~~~~~~~~
+
+The platform register files (``fakeregfile_64x64``, ``fakeregfile_128x64``
+and ``fakeregfile_32x46``) have one write and one synchronous read port.
+``fakeregfile_64x64`` is 8.36 x 28.0 um (234 um2) for 4,096 bits, against
+about 1,730 um2 of flops and logic for the 2,048 bits of one PE input
+register file. We list each large storage with the macro question below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - bits
+     - access
+     - macro
+   * - PE iact and weight register files (``cn_pe_rf``)
+     - 2 x 32 x 64 per PE
+     - two appends (tail and tail + 1) and one read per cycle, read
+       address registered a cycle ahead
+     - Fits if each file is split into even and odd entries, because two
+       consecutive appends always land in different halves. Each half is a
+       ``fakeregfile_64x64`` with 16 of its 64 rows in use. The synchronous
+       read matches the registered read word.
+   * - PE psum file (``cn_pe``)
+     - 16 x 256 per PE
+     - one read in the multiply stage into a register, one write in
+       write-back
+     - Fits as four ``fakeregfile_64x64`` (16 of 64 rows in use) or six
+       ``fakeregfile_32x46`` (276 bits, 16 of 32 rows). The macro does not
+       define a read of the entry written in the same cycle, so the
+       scoreboard must stall that case.
+   * - cluster drain queues (``cn_cluster_drain``)
+     - 16 x 4 x 256 per cluster (16 Kbit)
+     - all 16 queues pushed in one step, all heads read together into the
+       adder tree, head read without a clock
+     - Flops are kept. A macro would be 4,096 bits wide and four entries
+       deep, 64 ``fakeregfile_64x64`` with 94% of their rows empty.
+   * - cluster fill buffers and psum-network buffer
+     - 4 x 16 x 144 and 16 x 256 per cluster
+     - one push and one pop per cycle, head read without a clock
+     - Each array is 4,096 bits or fewer, so the wrapper keeps flops. A
+       macro would need a prefetch register for its synchronous read.
+   * - post-processor channel parameters (``cn_ppu_param``)
+     - 64 x 54 per node
+     - two words of eight consecutive channels read per cycle at any start
+       channel
+     - Flops are kept. Sixteen reads per cycle need sixteen read ports.
+   * - DMA reorder buffer (``cn_dma_rob``)
+     - 8 banks x 64 x 256
+     - one beat written and one read per cycle, in different banks or the
+       same one
+     - Already eight ``fakeram7_64x256``. They are one-port, so every bank
+       carries a three-entry skid buffer (8 x 3 x 265 bits in flops) for a
+       beat that meets a read.
+   * - DMA write data and acknowledge queues (``cn_dma_write``)
+     - 12 x 289 and 64 x 36
+     - one push and one pop per cycle, head read without a clock
+     - Each array is 4,096 bits or fewer, so the wrapper keeps flops.
+   * - global buffer banks (``cn_glb``)
+     - 2 x 4 x 2,048 x 39 per node
+     - one access per bank and cycle
+     - ``fakeram7_2048x39``, one per bank and lane.
+
+The register files of the PE are where macros would pay. The wrappers keep
+every array of 4,096 bits or fewer in flops, so ``cn_ram_1r1w`` would need
+a mapping of these small arrays onto ``fakeregfile_64x64`` before
+``cn_pe_rf`` and ``cn_pe`` could use it.
