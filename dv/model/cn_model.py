@@ -62,24 +62,136 @@ def matmul_acc(x, w):
     return wrap32(x.astype(np.int64) @ w.astype(np.int64).T)
 
 
-# FP8 ACCUMULATION
+# INT4 WEIGHTS
+
+INT4_MIN = -8
+INT4_MAX = 7
+
+
+def check_int4(w):
+    if (np.asarray(w) < INT4_MIN).any() or (np.asarray(w) > INT4_MAX).any():
+        raise ValueError("an INT4 weight lies outside -8 to 7")
+
+
+def pack_int4(values):
+    """Signed 4-bit values along the last axis, two per byte with the low nibble first.
+
+    An odd count leaves the high nibble of the last byte zero.
+    """
+    values = np.asarray(values, dtype=np.int64)
+    check_int4(values)
+    if values.shape[-1] % 2:
+        values = np.concatenate([values, np.zeros(values.shape[:-1] + (1,), np.int64)], axis=-1)
+    nibbles = (values & 15).astype(np.uint8)
+    return nibbles[..., 0::2] | nibbles[..., 1::2] << 4
+
+
+def unpack_int4(packed, count):
+    packed = np.asarray(packed, dtype=np.uint8)
+    nibbles = np.stack([packed & 15, packed >> 4], axis=-1).reshape(packed.shape[:-1] + (-1,))
+    return (nibbles[..., :count].astype(np.int64) ^ 8) - 8
+
+
+# FP8 AND FP32 VALUES
 
 FP8_TYPES = {"e4m3": ml_dtypes.float8_e4m3fn, "e5m2": ml_dtypes.float8_e5m2}
+FP8_MAX = {"e4m3": 448.0, "e5m2": 57344.0}
+FP8_NAN = 0x7F                    # output NaN of both formats
+FP32_NAN = 0x7FC00000
 
 
-def fp8_dot(x, w, kind, order):
-    """FP32 sum of exact FP8 products, added one term at a time in the given order.
+def fp8_to_float(bits, kind):
+    return np.asarray(bits, dtype=np.uint8).view(FP8_TYPES[kind]).astype(np.float32)
 
-    x and w hold FP8 bit patterns (uint8) with the reduction in the last axis.
-    order lists the reduction indices in the order the datapath adds them.
-    """
-    dtype = FP8_TYPES[kind]
-    xf = x.view(dtype).astype(np.float32)
-    wf = w.view(dtype).astype(np.float32)
-    total = np.zeros(np.broadcast_shapes(xf.shape[:-1], wf.shape[:-1]), dtype=np.float32)
-    for k in order:
-        total = (total + xf[..., k] * wf[..., k]).astype(np.float32)
+
+def float_to_fp8(values, kind):
+    """FP32 to FP8 bits: nearest even, saturation to the largest finite value, NaN to 0x7F."""
+    values = np.asarray(values, dtype=np.float32)
+    limit = np.float32(FP8_MAX[kind])
+    bits = np.clip(values, -limit, limit).astype(FP8_TYPES[kind]).view(np.uint8)
+    return np.where(np.isnan(values), FP8_NAN, bits).astype(np.uint8)
+
+
+def fp32_bits(values):
+    return np.asarray(values, dtype=np.float32).view(np.uint32)
+
+
+def canonical_nan(values):
+    values = np.asarray(values, dtype=np.float32)
+    return np.where(np.isnan(values), np.array(FP32_NAN, np.uint32).view(np.float32), values)
+
+
+def fp32_add(a, b):
+    with np.errstate(invalid="ignore", over="ignore"):
+        return canonical_nan(np.add(a, b, dtype=np.float32))
+
+
+def fp32_mul(a, b):
+    with np.errstate(invalid="ignore", over="ignore", under="ignore"):
+        return canonical_nan(np.multiply(a, b, dtype=np.float32))
+
+
+def flush_subnormal(values):
+    values = np.asarray(values, dtype=np.float32)
+    tiny = np.abs(values) < np.finfo(np.float32).tiny
+    return np.where(tiny, np.copysign(np.float32(0), values), values).astype(np.float32)
+
+
+# FP8 ACCUMULATION
+
+def fp32_accumulate(terms):
+    """Adds the terms one at a time in the order given. The first term is written, not added to zero."""
+    total = None
+    with np.errstate(invalid="ignore"):
+        for term in terms:
+            total = canonical_nan(term) if total is None else fp32_add(total, term)
     return total
+
+
+def reduction_order(c, r, s, channel_block):
+    """Filter taps in the order of the convolution loop nest: r, channel block, s, channel in the block."""
+    order = []
+    for ri in range(r):
+        for block in range(0, c, channel_block):
+            for si in range(s):
+                for ci in range(block, min(block + channel_block, c)):
+                    order.append((ci, ri, si))
+    return order
+
+
+def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), groups=1, pad_value=0,
+                 channel_block=16):
+    """FP32 sums of a grouped convolution of FP8 bit patterns, NHWC in and NPQM out.
+
+    Padded taps multiply the pad value as any other byte, so a NaN weight
+    meeting a padded zero still gives NaN.
+    """
+    n, h, width, c = x.shape
+    m, cg, r, s = w.shape
+    if c != cg * groups or m % groups:
+        raise ValueError("channel counts do not match the group count")
+    xp = fp8_to_float(pad_nhwc(np.asarray(x, np.uint8), pads, pad_value), kind)
+    wf = fp8_to_float(w, kind)
+    p = conv_output_size(h, r, stride[0], dilation[0], pads[0], pads[1])
+    q = conv_output_size(width, s, stride[1], dilation[1], pads[2], pads[3])
+    mg = m // groups
+    out = np.zeros((n, p, q, m), dtype=np.float32)
+    for g in range(groups):
+        def products():
+            for ci, ri, si in reduction_order(cg, r, s, channel_block):
+                y0, x0 = ri * dilation[0], si * dilation[1]
+                window = xp[:, y0:y0 + stride[0] * (p - 1) + 1:stride[0],
+                            x0:x0 + stride[1] * (q - 1) + 1:stride[1], g * cg + ci]
+                yield window[..., None] * wf[g * mg:(g + 1) * mg, ci, ri, si]
+        out[..., g * mg:(g + 1) * mg] = fp32_accumulate(products())
+    return out
+
+
+def fp8_matmul_acc(x, w, kind):
+    """x is (B, K) and w is (N, K) FP8 bit patterns. Products are added with k ascending."""
+    xf = fp8_to_float(x, kind)
+    wf = fp8_to_float(w, kind)
+    return fp32_accumulate(xf[:, k, None] * wf[None, :, k] for k in range(xf.shape[1]))
 
 
 # POST-PROCESSOR
@@ -107,32 +219,76 @@ def requantize(acc, bias, multiplier, shift, zero_point, clamp_min, clamp_max):
     return y.astype(np.int8)
 
 
+def fp8_output(psum, bias, scale, clamp_low, clamp_high, kind):
+    """FP8 bytes of the post-processor for FP32 psums with channels in the last axis.
+
+    clamp_low and clamp_high are the FP8 bytes of the descriptor. A NaN never
+    compares, so it passes both clamps and leaves as 0x7F.
+    """
+    t = fp32_add(psum, flush_subnormal(bias))
+    u = fp32_mul(t, flush_subnormal(scale))
+    low = fp8_to_float(clamp_low, kind)
+    high = fp8_to_float(clamp_high, kind)
+    u = np.where(u < low, low, u)
+    u = np.where(u > high, high, u)
+    return float_to_fp8(u, kind)
+
+
 # POOLING
 
-def max_pool(x, window, stride):
-    n, h, width, c = x.shape
-    p = (h - window[0]) // stride[0] + 1
-    q = (width - window[1]) // stride[1] + 1
-    out = np.full((n, p, q, c), -128, dtype=np.int64)
-    for ri in range(window[0]):
-        for si in range(window[1]):
-            out = np.maximum(out, x[:, ri:ri + stride[0] * (p - 1) + 1:stride[0],
-                                    si:si + stride[1] * (q - 1) + 1:stride[1], :])
-    return out.astype(np.int8)
+POOL_RECIPROCALS = [32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096, 3641]   # round(2**15 / n)
 
 
-def avg_pool(x, window, stride, reciprocal, shift):
-    """Window sum times a per-layer reciprocal, shifted with round half to even."""
-    n, h, width, c = x.shape
-    p = (h - window[0]) // stride[0] + 1
-    q = (width - window[1]) // stride[1] + 1
-    total = np.zeros((n, p, q, c), dtype=np.int64)
-    for ri in range(window[0]):
-        for si in range(window[1]):
-            total += x[:, ri:ri + stride[0] * (p - 1) + 1:stride[0],
-                       si:si + stride[1] * (q - 1) + 1:stride[1], :]
-    q_out = shift_round_half_even(total * reciprocal, shift)
-    return np.clip(q_out, -128, 127).astype(np.int8)
+def pool_windows(height, width, window, stride, pads, out_size):
+    """Per output, the (row, column) of every window element in window order, None where padded."""
+    windows = {}
+    for yo in range(out_size[0]):
+        for xo in range(out_size[1]):
+            elements = []
+            for r in range(window):
+                for c in range(window):
+                    row, col = yo * stride - pads[0] + r, xo * stride - pads[1] + c
+                    elements.append((row, col) if 0 <= row < height and 0 <= col < width else None)
+            if all(e is None for e in elements):
+                raise ValueError(f"pooling window of output ({yo}, {xo}) holds padding only")
+            windows[yo, xo] = elements
+    return windows
+
+
+def max_pool(y, window, stride, pads, out_size, kind="int8"):
+    """Max pooling of NHWC outputs. Padded elements are skipped.
+
+    FP8 elements compare by value, the first of equal values is kept (so the
+    sign of a zero is that of the first zero met), and any NaN gives 0x7F.
+    """
+    n, height, width, c = y.shape
+    out = np.zeros((n, out_size[0], out_size[1], c), dtype=y.dtype)
+    for (yo, xo), elements in pool_windows(height, width, window, stride, pads, out_size).items():
+        units = [y[:, row, col, :] for row, col in (e for e in elements if e is not None)]
+        if kind == "int8":
+            out[:, yo, xo, :] = np.max(np.stack(units), axis=0)
+            continue
+        best = units[0].copy()
+        nan = np.isnan(fp8_to_float(best, kind))
+        for unit in units[1:]:
+            larger = fp8_to_float(unit, kind) > fp8_to_float(best, kind)
+            best = np.where(larger, unit, best)
+            nan |= np.isnan(fp8_to_float(unit, kind))
+        out[:, yo, xo, :] = np.where(nan, FP8_NAN, best)
+    return out
+
+
+def avg_pool(y, window, stride, pads, out_size, zero_point, count_padded):
+    """Average pooling of int8 outputs by the reciprocal table, rounded half to even."""
+    n, height, width, c = y.shape
+    out = np.zeros((n, out_size[0], out_size[1], c), dtype=np.int8)
+    for (yo, xo), elements in pool_windows(height, width, window, stride, pads, out_size).items():
+        present = [e for e in elements if e is not None]
+        total = sum(y[:, row, col, :].astype(np.int64) - zero_point for row, col in present)
+        count = window * window if count_padded else len(present)
+        q = shift_round_half_even(total * POOL_RECIPROCALS[count - 1], 15)
+        out[:, yo, xo, :] = np.clip(q + zero_point, -128, 127)
+    return out
 
 
 # LAYERS

@@ -1,5 +1,7 @@
 import argparse
 import copy
+import functools
+import math
 import sys
 from fractions import Fraction
 from pathlib import Path
@@ -187,7 +189,12 @@ def decode_faults():
 
     variant("legal descriptor decodes", 0, lambda d: None)
     variant("version 2", 2, lambda d: setattr(d, "version", 2))
-    variant("FP8 mode", 2, lambda d: setattr(d, "mac_mode", 2))
+    variant("INT4 mode decodes", 0, lambda d: setattr(d, "mac_mode", 1))
+    variant("E4M3 mode decodes", 0, lambda d: setattr(d, "mac_mode", 2))
+    variant("E5M2 with a group of 2", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "group_log2", 1))
+    variant("E4M3 with a psum route", 2, lambda d: setattr(d, "mac_mode", 2) or d.routes[4].__setitem__(1, 0))
+    variant("E4M3 with a tile reduction", 2, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "tile_reduce_mask", 1))
+    variant("E5M2 adding the GLB psum region", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
     variant("pooling", 2, lambda d: setattr(d, "pooling", True))
     variant("group of 32", 2, lambda d: setattr(d, "group_log2", 5))
     variant("drain destination 1", 2, lambda d: setattr(d, "drain_dest", 1))
@@ -277,8 +284,277 @@ def hazards():
             ("single-buffered output region is caught", not np.array_equal(outputs(plain_output), expected))]
 
 
+# NUMBER FORMATS
+# The exact references below work on Fractions and share no code with cn_model.
+
+FORMATS = {"e4m3": (4, 3, 7), "e5m2": (5, 2, 15), "fp32": (8, 23, 127)}
+
+
+@functools.lru_cache(maxsize=None)
+def exact_decode(bits, kind):
+    exponent_bits, mantissa_bits, bias = FORMATS[kind]
+    sign = -1 if bits >> (exponent_bits + mantissa_bits) & 1 else 1
+    exponent = bits >> mantissa_bits & ((1 << exponent_bits) - 1)
+    mantissa = bits & ((1 << mantissa_bits) - 1)
+    top = (1 << exponent_bits) - 1
+    if kind == "e4m3" and exponent == top and mantissa == (1 << mantissa_bits) - 1:
+        return math.nan
+    if kind != "e4m3" and exponent == top:
+        return math.nan if mantissa else sign * math.inf
+    if exponent == 0:
+        return sign * Fraction(mantissa, 1 << mantissa_bits) * Fraction(2) ** (1 - bias)
+    return sign * (1 + Fraction(mantissa, 1 << mantissa_bits)) * Fraction(2) ** (exponent - bias)
+
+
+def exact_round(magnitude, kind):
+    """Nearest value of the format's precision to a non-negative Fraction, ties to even, no upper limit."""
+    _, mantissa_bits, bias = FORMATS[kind]
+    if magnitude == 0:
+        return Fraction(0)
+    exponent = magnitude.numerator.bit_length() - magnitude.denominator.bit_length()
+    if Fraction(2) ** exponent > magnitude:
+        exponent -= 1
+    quantum = Fraction(2) ** (max(exponent, 1 - bias) - mantissa_bits)
+    return round(magnitude / quantum) * quantum
+
+
+def exact_encode(value, kind):
+    """Bit pattern of value, a Fraction or a float, on the rules of the FP8 output conversion."""
+    exponent_bits, mantissa_bits, bias = FORMATS[kind]
+    if isinstance(value, float) and math.isnan(value):
+        return 0x7F
+    negative = value < 0 or (isinstance(value, float) and math.copysign(1.0, value) < 0)
+    codes = finite_codes(kind)
+    largest = max(codes)
+    if isinstance(value, float) and math.isinf(value):
+        magnitude = largest
+    else:
+        magnitude = min(exact_round(abs(Fraction(value)), kind), largest)
+    return codes[magnitude] | negative << 7
+
+
+@functools.lru_cache(maxsize=None)
+def finite_codes(kind):
+    """Finite non-negative values of an FP8 format and their bit patterns."""
+    return {exact_decode(b, kind): b for b in range(0x80) if isinstance(exact_decode(b, kind), Fraction)}
+
+
+def fp32_exact_add(a, b):
+    """IEEE binary32 sum of two finite floats with ties to even, returned as a float."""
+    total = Fraction(float(a)) + Fraction(float(b))
+    if total == 0:
+        negative = math.copysign(1.0, float(a)) < 0 and math.copysign(1.0, float(b)) < 0
+        return -0.0 if negative else 0.0
+    rounded = exact_round(abs(total), "fp32")
+    if rounded >= 2 ** 128:
+        return math.copysign(math.inf, total)
+    return math.copysign(float(rounded), total)
+
+
+def check_int4():
+    values = np.arange(-8, 8)
+    packed = cn_model.pack_int4(values)
+    odd = cn_model.pack_int4(np.array([[1, -1, 7], [-8, 0, 3]]))
+    return [("INT4 packing round trip over -8 to 7", np.array_equal(cn_model.unpack_int4(packed, 16), values)),
+            ("INT4 low nibble first", cn_model.pack_int4(np.array([1, -1]))[0] == 0xF1),
+            ("INT4 odd count leaves the last high nibble zero", odd.tolist() == [[0xF1, 0x07], [0x08, 0x03]]),
+            ("INT4 weight of 8 refused", refused_value(cn_model.pack_int4, np.array([8])))]
+
+
+def refused_value(function, *args):
+    try:
+        function(*args)
+    except ValueError:
+        return True
+    return False
+
+
+def check_fp8_decode():
+    checks = []
+    for kind in ("e4m3", "e5m2"):
+        got = cn_model.fp8_to_float(np.arange(256, dtype=np.uint8), kind)
+        ok = True
+        for bits in range(256):
+            want = exact_decode(bits, kind)
+            value = float(got[bits])
+            if isinstance(want, float) and math.isnan(want):
+                ok &= math.isnan(value)
+            elif want == 0:
+                ok &= value == 0 and (math.copysign(1.0, value) < 0) == bool(bits >> 7)
+            else:
+                ok &= value == want
+        checks.append((f"{kind} decode of all 256 patterns (NaN, infinity, subnormals, -0)", ok))
+    return checks
+
+
+def check_fp8_encode():
+    checks = []
+    rng = np.random.default_rng(11)
+    for kind in ("e4m3", "e5m2"):
+        finite = sorted(finite_codes(kind))
+        values = [float(v) for v in finite]
+        for low, high in zip(finite, finite[1:]):
+            middle = (low + high) / 2
+            values += [float(middle), float(np.nextafter(np.float32(middle), np.float32(0))),
+                       float(np.nextafter(np.float32(middle), np.float32(np.inf)))]
+        largest = float(finite[-1])
+        values += [largest * 1.0625, largest * 1.0624, largest * 1.07, 1e30, 3.4e38, math.inf,
+                   1e-45, 2.0 ** -126, 2.0 ** -20, math.nan]
+        values += list(rng.standard_normal(2000).astype(np.float32) * float(rng.choice([1e-3, 1.0, 1e3])))
+        values = np.array(values + [-v for v in values], dtype=np.float32)
+        got = cn_model.float_to_fp8(values, kind)
+        mismatches = [(float(v), int(g), exact_encode(float(v), kind)) for v, g in zip(values, got)
+                      if int(g) != exact_encode(float(v), kind)]
+        checks.append((f"{kind} output conversion: ties, saturation, -0, subnormals, NaN "
+                       f"({len(values)} values{', first mismatch ' + str(mismatches[0]) if mismatches else ''})",
+                       not mismatches))
+    return checks
+
+
+def check_fp8_products():
+    checks = []
+    for kind in ("e4m3", "e5m2"):
+        values = cn_model.fp8_to_float(np.arange(256, dtype=np.uint8), kind)
+        with np.errstate(invalid="ignore"):
+            products = values[:, None] * values[None, :]
+        ok = True
+        for a in range(256):
+            for b in range(256):
+                x, w = exact_decode(a, kind), exact_decode(b, kind)
+                got = float(products[a, b])
+                if isinstance(x, float) or isinstance(w, float):
+                    continue
+                want = x * w
+                ok &= got == want and (want != 0 or (math.copysign(1.0, got) < 0) == bool((a ^ b) >> 7))
+        checks.append((f"{kind} products exact in FP32 for all operand pairs", ok))
+    return checks
+
+
+def check_fp32_add():
+    rng = np.random.default_rng(12)
+    a = (rng.standard_normal(3000) * 2.0 ** rng.integers(-40, 40, 3000)).astype(np.float32)
+    b = (rng.standard_normal(3000) * 2.0 ** rng.integers(-40, 40, 3000)).astype(np.float32)
+    b[:500] = -a[:500] * np.float32(1 + 2 ** -20)
+    b[500:600] = -a[500:600]
+    a[600:700] = np.float32(3e38)
+    b[600:700] = np.float32(1e38)
+    specials = [(0.0, -0.0), (-0.0, -0.0), (2.0 ** -32, -(2.0 ** -32)), (1.0, 2.0 ** -24), (1.0, 3 * 2.0 ** -25)]
+    a = np.concatenate([a, np.array([x for x, _ in specials], np.float32)])
+    b = np.concatenate([b, np.array([y for _, y in specials], np.float32)])
+    got = cn_model.fp32_add(a, b)
+    ok = all(fp32_exact_add(x, y) == float(g) and math.copysign(1, fp32_exact_add(x, y)) == math.copysign(1, g)
+             for x, y, g in zip(a, b, got))
+    nan = cn_model.fp32_bits(cn_model.fp32_add(np.float32(np.inf), np.float32(-np.inf)))
+    return [("FP32 add rounds to nearest even with signed zeros and overflow", ok),
+            ("FP32 add of opposite infinities gives 0x7FC00000", int(nan) == 0x7FC00000)]
+
+
+def exact_fp8_sum(x_bits, w_bits, kind):
+    """Sum of FP8 products one term at a time, each add rounded exactly, for finite operands."""
+    total = None
+    for a, b in zip(x_bits, w_bits):
+        product = exact_decode(int(a), kind) * exact_decode(int(b), kind)
+        sign = (int(a) ^ int(b)) >> 7
+        term = float(product) if product else (-0.0 if sign else 0.0)
+        total = term if total is None else fp32_exact_add(total, term)
+    return total
+
+
+def check_fp8_accumulation():
+    rng = np.random.default_rng(13)
+    checks = []
+    for kind in ("e4m3", "e5m2"):
+        finite = np.array([b for b in range(256) if not math.isnan(float(exact_decode(b, kind)))
+                           and not math.isinf(float(exact_decode(b, kind)))], np.uint8)
+        x = rng.choice(finite, (1, 4, 5, 3))
+        w = rng.choice(finite, (2, 3, 3, 2))
+        x[0, 0, :, 0] = 0x80
+        got = cn_model.fp8_conv_acc(x, w, kind, pads=(1, 0, 0, 1), pad_value=0x80, channel_block=2)
+        xp = np.pad(x, ((0, 0), (1, 0), (0, 1), (0, 0)), constant_values=0x80)
+        ok = True
+        for p in range(got.shape[1]):
+            for q in range(got.shape[2]):
+                for m in range(2):
+                    order = [(c, r, s) for r in range(3) for block in (0, 2) for s in range(2)
+                             for c in range(block, min(block + 2, 3))]
+                    want = exact_fp8_sum([xp[0, p + r, q + s, c] for c, r, s in order],
+                                         [w[m, c, r, s] for c, r, s in order], kind)
+                    value = float(got[0, p, q, m])
+                    ok &= value == want and math.copysign(1, value) == math.copysign(1, want)
+        checks.append((f"{kind} convolution sums in loop-nest order with -0 padding", ok))
+        xf = rng.choice(finite, (2, 24))
+        wf = rng.choice(finite, (3, 24))
+        got = cn_model.fp8_matmul_acc(xf, wf, kind)
+        ok = all(float(got[b, n]) == exact_fp8_sum(xf[b], wf[n], kind) for b in range(2) for n in range(3))
+        checks.append((f"{kind} fully connected sums with k ascending", ok))
+    nan_w = np.zeros((1, 1, 1, 1), np.uint8)
+    nan_w[:] = 0x7F
+    nan = cn_model.fp8_conv_acc(np.zeros((1, 1, 1, 1), np.uint8), nan_w, "e4m3")
+    inf_zero = cn_model.fp8_matmul_acc(np.array([[0x7C, 0x00]], np.uint8), np.array([[0x00, 0x3C]], np.uint8),
+                                       "e5m2")
+    checks.append(("NaN weight gives psum 0x7FC00000", int(cn_model.fp32_bits(nan)[0, 0, 0, 0]) == 0x7FC00000))
+    checks.append(("E5M2 infinity times zero gives NaN", int(cn_model.fp32_bits(inf_zero)[0, 0]) == 0x7FC00000))
+    negative_zero = cn_model.fp8_matmul_acc(np.array([[0x80, 0x80]], np.uint8), np.array([[0x38, 0x38]], np.uint8),
+                                            "e4m3")
+    checks.append(("first product written, so -0 + -0 stays -0",
+                   int(cn_model.fp32_bits(negative_zero)[0, 0]) == 0x80000000))
+    return checks
+
+
+def check_fp8_output():
+    f = np.float32
+    psum = np.array([-0.0, -3.0, 1e30, np.nan, 0.0, np.inf, 1.0, 1.0, 300.0, -1e30, 1.0], f)
+    bias = np.array([-0.0, 0.0, 0.0, 0.0, -1e-40, 0.0, 0.0, -1.0, 0.0, 0.0, 0.0], f)
+    scale = np.array([1.0, 1.0, 1.0, 1.0, 1.0, 0.0, 3 * 2.0 ** -17, 1.0, 1.5, 1.0, 3 * 2.0 ** -10], f)
+    relu = cn_model.fp8_output(psum, bias, scale, 0x00, 0x7E, "e4m3")
+    wide = cn_model.fp8_output(psum, bias, scale, 0xFE, 0x7E, "e4m3")
+    e5 = cn_model.fp8_output(psum, bias, scale, 0xFB, 0x7B, "e5m2")
+    return [("E4M3 output with ReLU: -0 kept, negatives to +0, saturation, NaN, infinity times 0, ties",
+             relu.tolist() == [0x80, 0x00, 0x7E, 0x7F, 0x00, 0x7F, 0x00, 0x00, 0x7E, 0x00, 0x02]),
+            ("E4M3 output without clamp, subnormal bias read as zero",
+             wide.tolist() == [0x80, 0xC4, 0x7E, 0x7F, 0x00, 0x7F, 0x00, 0x00, 0x7E, 0xFE, 0x02]),
+            ("E5M2 output saturates at 57344, subnormal tie to even, NaN as 0x7F",
+             e5.tolist() == [0x80, 0xC2, 0x7B, 0x7F, 0x00, 0x7F, 0x02, 0x00, 0x5F, 0xFB, 0x1A])]
+
+
+def check_pooling():
+    rng = np.random.default_rng(14)
+    y = rng.integers(-128, 128, (1, 7, 6, 16), dtype=np.int8)
+    checks = []
+    for window, stride, pads in ((2, 2, (0, 0)), (3, 2, (1, 1)), (3, 1, (1, 0)), (2, 1, (1, 1))):
+        out_size = ((7 + pads[0] - window) // stride + 1 + (pads[0] > 0), (6 + pads[1] - window) // stride + 1)
+        got_max = cn_model.max_pool(y, window, stride, pads, out_size)
+        got_avg = cn_model.avg_pool(y, window, stride, pads, out_size, 5, False)
+        got_avg_padded = cn_model.avg_pool(y, window, stride, pads, out_size, 5, True)
+        ok = True
+        for yo in range(out_size[0]):
+            for xo in range(out_size[1]):
+                rows = [r for r in range(yo * stride - pads[0], yo * stride - pads[0] + window) if 0 <= r < 7]
+                cols = [c for c in range(xo * stride - pads[1], xo * stride - pads[1] + window) if 0 <= c < 6]
+                block = y[0][np.ix_(rows, cols)].astype(np.int64).reshape(-1, 16)
+                ok &= np.array_equal(got_max[0, yo, xo], block.max(axis=0))
+                for count, got in ((len(block), got_avg), (window * window, got_avg_padded)):
+                    reciprocal = round(Fraction(1 << 15, count))
+                    want = [min(max(round(Fraction(int(d) * reciprocal, 1 << 15)) + 5, -128), 127)
+                            for d in (block - 5).sum(axis=0)]
+                    ok &= got[0, yo, xo].tolist() == want
+        checks.append((f"max and average pooling {window}x{window} stride {stride} pads {pads}", ok))
+    fp = np.array([[0x00, 0x80, 0x38, 0xB8], [0x80, 0x00, 0x7F, 0x40]], np.uint8).reshape(1, 2, 2, 2)
+    got = cn_model.max_pool(fp, 2, 2, (0, 0), (1, 1), "e4m3")
+    checks.append(("E4M3 max pooling keeps the first of equal zeros and gives 0x7F for a NaN",
+                   got.ravel().tolist() == [0x7F, 0x40]))
+    zeros = np.array([0x80, 0x00, 0x00, 0x80], np.uint8).reshape(1, 2, 2, 1)
+    checks.append(("E5M2 max pooling of -0 first keeps -0",
+                   cn_model.max_pool(zeros, 2, 2, (0, 0), (1, 1), "e5m2").ravel().tolist() == [0x80]))
+    checks.append(("window of padding only refused",
+                   refused_value(cn_model.max_pool, y, 2, 2, (2, 0), (2, 2))))
+    return checks
+
+
 def unit_checks():
     checks = [("requantization rounds half to even", check_rounding())]
+    checks += check_int4() + check_fp8_decode() + check_fp8_encode() + check_fp8_products() + check_fp32_add()
+    checks += check_fp8_accumulation() + check_fp8_output() + check_pooling()
     checks += decode_faults() + mapper_refusals() + round_trip() + hazards()
     return checks
 
