@@ -10,6 +10,11 @@ FAULT_LOAD_ERROR = 4
 FAULT_STORE_ERROR = 5
 FAULT_WATCHDOG = 7
 
+MODE_INT8 = 0
+MODE_INT4 = 1
+MODE_E4M3 = 2
+MODE_E5M2 = 3
+
 RING_IDLE = 0
 RING_RUNNING = 1
 RING_FAULTED = 4
@@ -111,10 +116,14 @@ def route_conflict(table):
 
 def check_descriptor(d):
     """Fault code of the decode checks, 0 when the descriptor may run."""
-    if d.version != cn_desc.DESC_VERSION or d.mac_mode != 0 or d.pooling:
+    if d.version != cn_desc.DESC_VERSION or d.pooling:
         return FAULT_DESC_INVALID
     if d.group_log2 > 4 or d.drain_dest in (1, 3):
         return FAULT_DESC_INVALID
+    if d.mac_mode in (MODE_E4M3, MODE_E5M2):
+        psum_routes = any(s is not None for s in d.routes[cn_desc.PLANE_PSUM])
+        if d.group_log2 or psum_routes or d.tile_reduce_mask or d.psum_in_glb:
+            return FAULT_DESC_INVALID
     for table in d.routes:
         for destination, source in enumerate(table):
             if source is None:
