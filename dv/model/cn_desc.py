@@ -137,6 +137,21 @@ class Ppu:
 
 
 @dataclass
+class Pool:
+    average: bool = False
+    window: int = 2               # 2 or 3
+    stride: int = 1               # 1 or 2
+    count_padded: bool = False
+    top: int = 0
+    left: int = 0
+    groups: int = 1               # channel groups of eight per pixel
+    in_width: int = 1
+    in_height: int = 1
+    out_width: int = 1
+    out_height: int = 1
+
+
+@dataclass
 class Descriptor:
     version: int = DESC_VERSION
     pe_mask: int = 0xFFFF
@@ -160,6 +175,7 @@ class Descriptor:
     psum_read: Nest = field(default_factory=Nest)
     psum_write: Nest = field(default_factory=Nest)
     ppu: Ppu = field(default_factory=Ppu)
+    pool: Pool = field(default_factory=Pool)
 
     def pack(self):
         return pack(self)
@@ -273,7 +289,30 @@ def pack(d):
     w[W_PSUM_READ:W_PSUM_READ + 4] = pack_nest(d.psum_read)
     w[W_PSUM_WRITE:W_PSUM_WRITE + 4] = pack_nest(d.psum_write)
     w[W_PPU:W_PPU + 6] = pack_ppu(d.ppu)
+    pack_pool(d.pool, w)
     return w
+
+
+def pack_pool(p, w):
+    w[0] |= field_bits(p.groups - 1, 3) << 8
+    w[1] |= (int(p.average) << 4 | field_bits(p.window - 2, 1) << 5 | field_bits(p.stride - 1, 1) << 6
+             | int(p.count_padded) << 7 | field_bits(p.top, 2) << 28 | field_bits(p.left, 2) << 30)
+    w[W_CLUSTER + 1] = (field_bits(p.in_width - 1, 8) | field_bits(p.in_height - 1, 8) << 8
+                        | field_bits(p.out_width - 1, 8) << 16 | field_bits(p.out_height - 1, 8) << 24)
+
+
+def unpack_pool(w):
+    p = Pool()
+    p.groups = get_bits(w[0], 8, 3) + 1
+    p.average = bool(w[1] >> 4 & 1)
+    p.window = get_bits(w[1], 5, 1) + 2
+    p.stride = get_bits(w[1], 6, 1) + 1
+    p.count_padded = bool(w[1] >> 7 & 1)
+    p.top = get_bits(w[1], 28, 2)
+    p.left = get_bits(w[1], 30, 2)
+    geometry = w[W_CLUSTER + 1]
+    p.in_width, p.in_height, p.out_width, p.out_height = (get_bits(geometry, 8 * k, 8) + 1 for k in range(4))
+    return p
 
 
 # DECODING
@@ -393,6 +432,7 @@ def unpack(w):
     d.psum_read = unpack_nest(w[W_PSUM_READ:W_PSUM_READ + 4])
     d.psum_write = unpack_nest(w[W_PSUM_WRITE:W_PSUM_WRITE + 4])
     d.ppu = unpack_ppu(w[W_PPU:W_PPU + 6])
+    d.pool = unpack_pool(w)
     return d
 
 
