@@ -1,3 +1,5 @@
+import math
+
 import numpy as np
 
 import cn_desc
@@ -424,45 +426,136 @@ class Cluster:
         return streams
 
     def run(self, words_by_plane):
-        """Drain words of one tile: a list of int64 arrays of eight lanes."""
+        """Drain words of one tile: a list of int64 arrays of eight lanes (FP32 bit patterns in the FP8 modes)."""
         d = self.d
         streams = self.pe_streams(words_by_plane)
         steps = self.steps
-        sums = {}
+        int4_pairs = d.mac_mode == MODE_INT4 and not d.elementwise
+        entries = self.psum_entry % 8 if int4_pairs else self.psum_entry
+        operands = {}
         for pe in self.enabled:
             iact = streams.get((self.plane_of(pe, "iact"), pe), np.zeros((0, 8), dtype=np.uint8))
             weight = streams.get((self.plane_of(pe, "weight"), pe), np.zeros((0, 8), dtype=np.uint8))
             if steps and (self.iact_index.max() >= len(iact) or self.weight_index.max() >= len(weight)):
                 raise LayerFault(FAULT_WATCHDOG)
-            iact = iact.view(np.int8).astype(np.int64)
-            weight = weight.view(np.int8).astype(np.int64)
             w = weight[self.weight_index]
-            if d.elementwise:
-                x = iact[self.iact_index]
-            else:
-                x = iact[self.iact_index, self.iact_byte][:, None]
-            products = x * w
-            sums[pe] = self.accumulate(products)
+            x = iact[self.iact_index] if d.elementwise else iact[self.iact_index, self.iact_byte][:, None]
+            operands[pe] = x, w
+        if d.mac_mode in (MODE_E4M3, MODE_E5M2):
+            sums = self.accumulate_fp8(operands, entries)
+        else:
+            sums = {}
+            for pe, (x, w) in operands.items():
+                x = x.view(np.int8).astype(np.int64)
+                if d.mac_mode == MODE_INT4:
+                    w = int4_weights(w)[:, :8 if d.elementwise else 16]
+                else:
+                    w = w.view(np.int8).astype(np.int64)
+                sums[pe] = self.accumulate(x * w, entries)
+
+        # Each INT4 drain step hands over file word 2e (accumulators 0-7) and then 2e+1 (8-15).
         words = []
         group = 1 << d.group_log2
+        halves = (0, 1) if int4_pairs else (0,)
         for t in np.nonzero(self.drain)[0]:
-            for g in range(0, PES, group):
-                members = [pe for pe in range(g, g + group) if pe in sums]
-                if members:
-                    words.append(sum(sums[pe][t] for pe in members))
+            for half in halves:
+                for g in range(0, PES, group):
+                    members = [pe for pe in range(g, g + group) if pe in sums]
+                    if members:
+                        words.append(sum(sums[pe][t, 8 * half:8 * half + 8] for pe in members))
         return words
 
-    def accumulate(self, products):
-        """Psum entry value after each drain step, with init restarting the entry."""
+    def accumulate(self, products, entries):
+        """Psum entry value after each step, with init restarting the entry."""
         out = np.zeros_like(products)
-        for entry in np.unique(self.psum_entry):
-            where = np.nonzero(self.psum_entry == entry)[0]
+        for entry in np.unique(entries):
+            where = np.nonzero(entries == entry)[0]
             running = np.cumsum(products[where], axis=0)
             starts = np.where(self.init[where], np.arange(len(where)), 0)
             starts = np.maximum.accumulate(starts)
             before = np.where(starts[:, None] > 0, running[np.maximum(starts - 1, 0)], 0)
             out[where] = running - before
         return out
+
+    def accumulate_fp8(self, operands, entries):
+        """FP32 psums of every PE after each step, one binary32 add per step in issue order."""
+        kind = "e4m3" if self.d.mac_mode == MODE_E4M3 else "e5m2"
+        table = fp8_values(kind)
+        pes = list(operands)
+        steps = self.steps
+        x = np.stack([np.broadcast_to(table[operands[pe][0]], (steps, 8)) for pe in pes])
+        w = np.stack([table[operands[pe][1]] for pe in pes])
+        with np.errstate(invalid="ignore", over="ignore"):
+            products = x * w
+            files = np.zeros((PSUM_DEPTH, len(pes), 8), dtype=np.float32)
+            out = np.zeros((len(pes), steps, 8), dtype=np.uint32)
+            for t in range(steps):
+                e = entries[t]
+                value = products[:, t] if self.init[t] else np.float32(files[e] + products[:, t])
+                value = np.where(np.isnan(value), np.uint32(FP32_NAN).view(np.float32), value)
+                files[e] = value
+                out[:, t] = value.view(np.uint32)
+        return {pe: out[k].astype(np.int64) for k, pe in enumerate(pes)}
+
+
+# NUMBER FORMATS
+
+FP32_NAN = 0x7FC00000
+FP8_FIELDS = {"e4m3": (4, 3, 7, 0x7E), "e5m2": (5, 2, 15, 0x7B)}   # exponent and fraction bits, bias, largest
+
+
+def int4_weights(entries):
+    """Sixteen signed nibbles per 8-byte entry, weight k in nibble k mod 2 of byte k / 2."""
+    nibbles = np.stack([entries & 15, entries >> 4], axis=-1).reshape(entries.shape[0], 16).astype(np.int64)
+    return nibbles - ((nibbles & 8) << 1)
+
+
+def fp8_values(kind):
+    """FP32 value of each of the 256 FP8 bytes."""
+    exponent_bits, fraction_bits, bias, _ = FP8_FIELDS[kind]
+    top = (1 << exponent_bits) - 1
+    values = []
+    for byte in range(256):
+        exponent = byte >> fraction_bits & top
+        fraction = byte & ((1 << fraction_bits) - 1)
+        if exponent == top and (kind == "e5m2" or fraction == (1 << fraction_bits) - 1):
+            magnitude = float("nan") if fraction else float("inf")
+        elif exponent == 0:
+            magnitude = math.ldexp(fraction, 1 - bias - fraction_bits)
+        else:
+            magnitude = math.ldexp(fraction + (1 << fraction_bits), exponent - bias - fraction_bits)
+        values.append(-magnitude if byte & 0x80 else magnitude)
+    return np.array(values, dtype=np.float32)
+
+
+def fp32_to_fp8(bits, kind):
+    """Output conversion of one FP32 pattern: nearest even, saturation, 0x7F for NaN."""
+    _, fraction_bits, bias, largest = FP8_FIELDS[kind]
+    sign = (bits >> 31 & 1) << 7
+    exponent = bits >> 23 & 0xFF
+    fraction = bits & 0x7FFFFF
+    if exponent == 0xFF:
+        return 0x7F if fraction else sign | largest
+    significand, scale = (fraction, -149) if exponent == 0 else (fraction | 1 << 23, exponent - 150)
+    if significand == 0:
+        return sign
+    quantum = max(scale + significand.bit_length() - 1, 1 - bias) - fraction_bits
+    shift = quantum - scale
+    if shift <= 0:
+        count = significand << -shift
+    else:
+        count, rest = divmod(significand, 1 << shift)
+        half = 1 << (shift - 1)
+        count += rest > half or (rest == half and count & 1)
+    if count == 0:
+        return sign
+    if count >> (fraction_bits + 1):
+        count >>= 1
+        quantum += 1
+    if count >> fraction_bits == 0:
+        return sign | count
+    code = (quantum + fraction_bits + bias) << fraction_bits | (count - (1 << fraction_bits))
+    return sign | min(code, largest)
 
 
 def wrap32(values):
@@ -482,40 +575,139 @@ def round_shift(p, shift):
     return q + ((rem > half) | ((rem == half) & ((q & 1) == 1)))
 
 
-def ppu_params(ppu, node, half, glb):
-    params = []
+def ppu_records(ppu, node, half, glb):
+    records = []
     for k in range(ppu.param_channels):
         row = (ppu.param_base + k // 2) & 0xFFF
         if ppu.param_streaming and half == 1:
             row ^= 1 << 11
         at = (node << 16) + row * 16 + 8 * (k % 2)
-        raw = glb[at:at + 8].tobytes()
-        params.append((int.from_bytes(raw[0:4], "little", signed=True),
-                       int.from_bytes(raw[4:6], "little"), raw[6] & 63))
-    return params
+        records.append(glb[at:at + 8].tobytes())
+    return records
 
 
-def ppu_run(ppu, node, half, glb, words):
-    params = ppu_params(ppu, node, half, glb)
+def ppu_params(ppu, node, half, glb):
+    return [(int.from_bytes(raw[0:4], "little", signed=True), int.from_bytes(raw[4:6], "little"), raw[6] & 63)
+            for raw in ppu_records(ppu, node, half, glb)]
+
+
+def fp32_operand(raw):
+    """A bias or scale: binary32, with a subnormal read as zero of the same sign."""
+    bits = int.from_bytes(raw, "little")
+    if bits >> 23 & 0xFF == 0:
+        bits &= 0x80000000
+    return np.uint32(bits).view(np.float32)
+
+
+def fp8_lane(psum_bits, record, low, high, kind):
+    with np.errstate(invalid="ignore", over="ignore", under="ignore"):
+        t = np.float32(np.uint32(psum_bits).view(np.float32) + fp32_operand(record[0:4]))
+        u = np.float32(t * fp32_operand(record[4:8]))
+    if u < low:
+        u = low
+    if u > high:
+        u = high
+    return fp32_to_fp8(int(np.float32(u).view(np.uint32)), kind)
+
+
+def ppu_unit(d, word, records, channel):
+    """The eight output bytes of one psum word whose lane 0 uses channel."""
+    ppu = d.ppu
+    out = bytearray(8)
+    fp8 = d.mac_mode in (MODE_E4M3, MODE_E5M2)
+    if fp8:
+        kind = "e4m3" if d.mac_mode == MODE_E4M3 else "e5m2"
+        table = fp8_values(kind)
+        low, high = table[ppu.clamp_min & 0xFF], table[ppu.clamp_max & 0xFF]
+    for lane in range(8):
+        k = (channel + lane) % 64
+        if k >= len(records):
+            raise ModelError("a lane uses a channel beyond the parameter count")
+        if fp8:
+            out[lane] = fp8_lane(int(word[lane]) & 0xFFFFFFFF, records[k], low, high, kind)
+            continue
+        bias = int.from_bytes(records[k][0:4], "little", signed=True)
+        multiplier = int.from_bytes(records[k][4:6], "little")
+        shift = records[k][6] & 63
+        s = int(wrap32(int(word[lane]) + bias))
+        q = int(round_shift(np.int64(s * multiplier), shift))
+        out[lane] = min(max(q + ppu.zero_point, ppu.clamp_min), ppu.clamp_max) & 0xFF
+    return bytes(out)
+
+
+def output_unit(ppu, half, unit):
+    unit &= 0x1FFF
+    if ppu.out_streaming and half == 1:
+        unit ^= 1 << 12
+    return unit
+
+
+def ppu_run(d, node, half, glb, words):
+    ppu = d.ppu
+    records = ppu_records(ppu, node, half, glb)
     idx, offsets = nest_steps(ppu.counts, ppu.out_strides)
     channels = (ppu.chan_base + sum(idx[l] * ppu.chan_steps[l] for l in range(4))) % 64
     if len(words) != idx.shape[1]:
         raise LayerFault(FAULT_WATCHDOG)
     for j, word in enumerate(words):
-        unit = (ppu.out_base + int(offsets[j])) & 0x1FFF
-        if ppu.out_streaming and half == 1:
-            unit ^= 1 << 12
-        out = bytearray(8)
-        for lane in range(8):
-            channel = (int(channels[j]) + lane) % 64
-            if channel >= len(params):
-                raise ModelError("a lane uses a channel beyond the parameter count")
-            bias, multiplier, shift = params[channel]
-            s = int(wrap32(int(word[lane]) + bias))
-            q = int(round_shift(np.int64(s * multiplier), shift))
-            out[lane] = min(max(q + ppu.zero_point, ppu.clamp_min), ppu.clamp_max) & 0xFF
-        at = (node << 16) + unit * 8
-        glb[at:at + 8] = np.frombuffer(bytes(out), dtype=np.uint8)
+        at = (node << 16) + output_unit(ppu, half, ppu.out_base + int(offsets[j])) * 8
+        glb[at:at + 8] = np.frombuffer(ppu_unit(d, word, records, int(channels[j])), dtype=np.uint8)
+
+
+# POOLING
+
+POOL_RECIPROCALS = (32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096, 3641)
+
+
+def pool_run(d, node, half, glb):
+    """Pools the tile's output block in the GLB into the units that follow it."""
+    p, ppu = d.pool, d.ppu
+    fp8 = d.mac_mode in (MODE_E4M3, MODE_E5M2)
+    if fp8 and p.average:
+        raise ModelError("average pooling in an FP8 mode")
+    table = fp8_values("e4m3" if d.mac_mode == MODE_E4M3 else "e5m2") if fp8 else None
+    block = p.in_width * p.in_height * p.groups
+
+    def address(unit):
+        return (node << 16) + output_unit(ppu, half, ppu.out_base + unit) * 8
+
+    for yo in range(p.out_height):
+        for xo in range(p.out_width):
+            cells = []
+            for r in range(p.window):
+                for c in range(p.window):
+                    y, x = yo * p.stride - p.top + r, xo * p.stride - p.left + c
+                    if 0 <= y < p.in_height and 0 <= x < p.in_width:
+                        cells.append((y, x))
+            if not cells:
+                raise ModelError("a pooling window holds padded elements only")
+            for g in range(p.groups):
+                units = [glb[address((y * p.in_width + x) * p.groups + g):][:8] for y, x in cells]
+                out = bytearray(8)
+                for lane in range(8):
+                    values = [int(u[lane]) for u in units]
+                    if fp8:
+                        out[lane] = pool_max_fp8(values, table)
+                    elif p.average:
+                        signed = [v - 256 if v > 127 else v for v in values]
+                        total = sum(v - ppu.zero_point for v in signed)
+                        count = p.window * p.window if p.count_padded else len(cells)
+                        q = int(round_shift(np.int64(total * POOL_RECIPROCALS[count - 1]), 15))
+                        out[lane] = min(max(q + ppu.zero_point, -128), 127) & 0xFF
+                    else:
+                        out[lane] = max(v - 256 if v > 127 else v for v in values) & 0xFF
+                at = address(block + (yo * p.out_width + xo) * p.groups + g)
+                glb[at:at + 8] = np.frombuffer(bytes(out), dtype=np.uint8)
+
+
+def pool_max_fp8(values, table):
+    if any(np.isnan(table[v]) for v in values):
+        return 0x7F
+    best = values[0]
+    for v in values[1:]:
+        if table[v] > table[best]:
+            best = v
+    return best
 
 
 # PSUM REGION
@@ -621,7 +813,9 @@ class LayerRun:
                 else:
                     if not d.ppu.enable:
                         raise LayerFault(FAULT_WATCHDOG)
-                    ppu_run(d.ppu, node, half, self.glb, words)
+                    ppu_run(d, node, half, self.glb, words)
+                    if d.pooling:
+                        pool_run(d, node, half, self.glb)
         self.tiles += 1
         return last
 
