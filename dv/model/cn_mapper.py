@@ -97,6 +97,37 @@ def pack_fc_params(records, tiles, nodes):
     return np.ascontiguousarray(pieces.transpose(0, 2, 1, 3)).tobytes()
 
 
+# NUMBER FORMATS
+
+MAC_MODES = {"int8": cn_hw.MODE_INT8, "int4": cn_hw.MODE_INT4, "e4m3": cn_hw.MODE_E4M3, "e5m2": cn_hw.MODE_E5M2}
+
+
+def layer_format(tensors):
+    return tensors.get("format", "int8")
+
+
+def layer_params(tensors, channels):
+    """Parameter records: int32 bias, multiplier and shift, or in the FP8 modes binary32 bias and scale."""
+    if layer_format(tensors) in ("e4m3", "e5m2"):
+        records = np.zeros((channels, 2), dtype="<f4")
+        records[:len(tensors["bias"]), 0] = tensors["bias"]
+        records[:len(tensors["scale"]), 1] = tensors["scale"]
+        return records.tobytes()
+    return pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], channels)
+
+
+def set_output_format(d, tensors):
+    """MAC mode and the post-processor's zero point and clamp fields."""
+    d.mac_mode = MAC_MODES[layer_format(tensors)]
+    ppu = d.ppu
+    if d.mac_mode in (cn_hw.MODE_E4M3, cn_hw.MODE_E5M2):
+        ppu.zero_point = 0
+        ppu.clamp_min, ppu.clamp_max = (int(np.int8(np.uint8(b))) for b in tensors["clamp"])
+    else:
+        ppu.zero_point = tensors["zero_point"]
+        ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+
+
 # MAPPING RESULT
 
 @dataclass
@@ -264,7 +295,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     w_bytes = pack_weights_blocked(tensors["w"])
     w_addr = dram.take(len(w_bytes))
     channels = 8 * nodes
-    p_bytes = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], channels)
+    p_bytes = layer_params(tensors, channels)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
     mp = Mapping(name, Descriptor())
@@ -396,8 +427,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     ppu.out_strides = [out_units_per_pixel, q_out * out_units_per_pixel, strip * out_units_per_pixel, 0]
     ppu.param_base = p_base
     ppu.param_channels = 8
-    ppu.zero_point = tensors["zero_point"]
-    ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+    set_output_format(d, tensors)
 
     mp.tiles = tiles * split
     mp.macs = p_out * q_out * m_total * c * r * s
@@ -435,7 +465,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch * k_in)
     w_bytes = pack_fc_weights(tensors["w"], tiles, nodes, pes)
     w_addr = dram.take(len(w_bytes))
-    p_bytes = pack_fc_params(pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], n_out),
+    p_bytes = pack_fc_params(layer_params(tensors, n_out),
                              tiles, nodes)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch * n_out)
@@ -536,8 +566,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     ppu.chan_steps = [0, 8, 0, 0]
     ppu.param_base, ppu.param_streaming = p_base, True
     ppu.param_channels = pes * 8
-    ppu.zero_point = tensors["zero_point"]
-    ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+    set_output_format(d, tensors)
 
     mp.tiles = tiles
     mp.macs = batch * k_in * n_out
@@ -580,7 +609,7 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h_in * w_in * c)
     record_rows = r * s + 8
     records = bytearray()
-    params = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], c)
+    params = layer_params(tensors, c)
     taps = tensors["w"].reshape(c, r * s).T
     for n in range(nodes):
         records += np.ascontiguousarray(taps[:, 16 * n:16 * n + 16]).tobytes()
@@ -668,8 +697,7 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     ppu.out_strides = [4 * q_out, 2, 1, 2 * strip]
     ppu.chan_steps = [0, 0, 8, 0]
     ppu.param_base, ppu.param_channels = wp_base + r * s, 16
-    ppu.zero_point = tensors["zero_point"]
-    ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+    set_output_format(d, tensors)
 
     mp.tiles = 1
     mp.macs = p_out * q_out * c * r * s
