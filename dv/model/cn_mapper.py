@@ -5,6 +5,7 @@ import numpy as np
 
 import cn_desc
 import cn_hw
+import cn_model
 from cn_desc import Descriptor, SeqLevel, PeIds
 
 BANK_ROWS = 2048
@@ -66,6 +67,23 @@ def pack_weights_blocked(w):
     padded = np.zeros((blocks * 8, c, r, s), dtype=np.int8)
     padded[:m] = w
     return padded.reshape(blocks, 8, c, r, s).transpose(0, 3, 4, 2, 1).tobytes()
+
+
+def pack_int4_weights_blocked(w):
+    """(M, C, R, S) INT4 values to blocks of 16 output channels, entry (r, s, c) holding W[16m+k][c][r][s] as
+    nibble k. Channels beyond M are zero nibbles, which is the rule for an odd channel count."""
+    m, c, r, s = w.shape
+    blocks = (m + 15) // 16
+    padded = np.zeros((blocks * 16, c, r, s), dtype=np.int64)
+    padded[:m] = w
+    return cn_model.pack_int4(padded.reshape(blocks, 16, c, r, s).transpose(0, 3, 4, 2, 1)).tobytes()
+
+
+def pack_int4_fc_weights(w, tiles, nodes, pes):
+    """(N, K) INT4 values to entry pairs (k, k+1) of 16-output blocks, as pack_fc_weights does for eight."""
+    n, k = w.shape
+    blocks = np.asarray(w, np.int64).reshape(tiles, nodes, pes // 2, 2, 16, k // 2, 2)
+    return cn_model.pack_int4(np.ascontiguousarray(blocks.transpose(0, 5, 2, 1, 3, 6, 4))).tobytes()
 
 
 def pack_params(bias, multiplier, shift, channels):
@@ -156,9 +174,14 @@ class Mapping:
     def ideal_cycles(self):
         return max(self.compute_cycles, self.read_bytes // BEAT_BYTES)
 
+    @property
+    def mac_units(self):
+        return MACS_PER_CYCLE * {cn_hw.MODE_INT4: 2, cn_hw.MODE_E4M3: 0.5, cn_hw.MODE_E5M2: 0.5}.get(
+            self.descriptor.mac_mode, 1)
+
     def report(self):
-        utilization = self.macs / (MACS_PER_CYCLE * self.ideal_cycles)
-        compute_utilization = self.macs / (MACS_PER_CYCLE * self.compute_cycles)
+        utilization = self.macs / (self.mac_units * self.ideal_cycles)
+        compute_utilization = self.macs / (self.mac_units * self.compute_cycles)
         bound = self.read_bytes // BEAT_BYTES
         return (f"{self.name}: {self.tiles} tiles x {self.steps_per_tile} MAC cycles, "
                 f"compute {self.compute_cycles} cycles ({compute_utilization:.1%}), "
@@ -265,12 +288,16 @@ def map_conv(name, shape, mapping, tensors, dram):
     p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
     q_out = (w + left + right - (s - 1) * dilation - 1) // stride + 1
     strips = q_out // strip
+    int4 = layer_format(tensors) == "int4"
+    lanes = 16 if int4 else 8                     # output channels per node
 
     if c % (16 * split):
         raise MappingError("input channels of each tile must be a multiple of 16")
     ct = c // split
-    if m_total > 8 * nodes or (m_total > 8 and m_total % 8):
-        raise MappingError("output channels must fill the lanes of every node, or be below eight on one node")
+    if m_total > lanes * nodes or (m_total > lanes and m_total % lanes):
+        raise MappingError("output channels must fill the lanes of every node, or be below a node's count on one node")
+    if int4 and strip > cn_hw.PSUM_DEPTH // 2:
+        raise MappingError("INT4 strips hold at most eight psum entries")
     if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % rows_per_tile:
         raise MappingError("output shape does not split into the PE strips")
     pixels = (strip - 1) * stride + (s - 1) * dilation + 1
@@ -292,9 +319,9 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    w_bytes = pack_weights_blocked(tensors["w"])
+    w_bytes = pack_int4_weights_blocked(tensors["w"]) if int4 else pack_weights_blocked(tensors["w"])
     w_addr = dram.take(len(w_bytes))
-    channels = 8 * nodes
+    channels = lanes * nodes
     p_bytes = layer_params(tensors, channels)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
@@ -309,13 +336,13 @@ def map_conv(name, shape, mapping, tensors, dram):
     glb = GlbAllocator()
     w_rows = r * s * ct // 2
     w_base = glb.take("weights", w_rows, split > 1)
-    p_base = glb.take("params", 4, False)
+    p_base = glb.take("params", lanes // 2, False)
     i_base = glb.take("iacts", rows_in * row_rows, True)
-    packed_output = m_total % 8 == 0
+    packed_output = m_total % lanes == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
     out_units_per_pixel = 2
     o_base = glb.take("output", (rows_per_tile * q_out * out_units_per_pixel + 1) // 2, True)
-    words = strip * rows_per_tile * strips
+    words = strip * rows_per_tile * strips * (2 if int4 else 1)
     if split > 1:
         psum_base = glb.take("psums", words, True)
     mp.glb_rows = max(glb.used)
@@ -359,8 +386,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     pl = d.loads[2]
     pl.enable, pl.static, pl.elem_bytes = True, True, 8
     pl.dram_base, pl.glb_base = p_addr, p_base
-    pl.count1, pl.stride1 = 8, 8
-    pl.count3, pl.stride3, pl.glb_stride3 = nodes, 64, NODE_ROW_STEP
+    pl.count1, pl.stride1 = lanes, 8
+    pl.count3, pl.stride3, pl.glb_stride3 = nodes, 8 * lanes, NODE_ROW_STEP
 
     st = d.store
     st.enable, st.streaming = True, True
@@ -369,8 +396,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     if packed_output:
         # Walk the nodes of one pixel innermost, so the eight-byte elements fill whole DRAM beats and bursts.
         # Node-major order puts every element in its own burst, and B latency then bounds the store.
-        st.elem_bytes = 8
-        st.count2, st.stride2, st.glb_stride2 = nodes, 8, NODE_ROW_STEP
+        st.elem_bytes = lanes
+        st.count2, st.stride2, st.glb_stride2 = nodes, lanes, NODE_ROW_STEP
         st.count3, st.stride3, st.glb_stride3 = rows_per_tile * q_out, m_total, 1
     else:
         st.elem_bytes = m_total
@@ -425,8 +452,13 @@ def map_conv(name, shape, mapping, tensors, dram):
     ppu.out_base = o_base * 2
     ppu.counts = [strip, rows_per_tile, strips, 1]
     ppu.out_strides = [out_units_per_pixel, q_out * out_units_per_pixel, strip * out_units_per_pixel, 0]
+    if int4:
+        # every drain step gives accumulators 0-7 and then 8-15 of each PE, the two units of a pixel
+        ppu.counts = [strip, 2, rows_per_tile, strips]
+        ppu.out_strides = [out_units_per_pixel, 1, q_out * out_units_per_pixel, strip * out_units_per_pixel]
+        ppu.chan_steps = [0, 8, 0, 0]
     ppu.param_base = p_base
-    ppu.param_channels = 8
+    ppu.param_channels = lanes
     set_output_format(d, tensors)
 
     mp.tiles = tiles * split
@@ -450,7 +482,11 @@ def map_fc(name, shape, mapping, tensors, dram):
     batch, k_in, n_out = shape["B"], shape["K"], shape["N"]
     nodes = mapping.get("nodes", 1)
     pes = mapping.get("pes", 8)
-    per_tile = nodes * pes * 8
+    int4 = layer_format(tensors) == "int4"
+    lanes = 16 if int4 else 8                     # outputs per PE
+    per_tile = nodes * pes * lanes
+    if int4 and (batch > cn_hw.PSUM_DEPTH // 2 or pes > 4):
+        raise MappingError("INT4 holds at most eight batch entries and four PEs of 16 channels per node")
     if batch > 16 or (batch > 1 and batch % 2):
         raise MappingError("batch must be 1 or even, at most 16")
     if k_in % 16 or k_in // 2 > 256 or k_in // 8 > 256:
@@ -463,7 +499,10 @@ def map_fc(name, shape, mapping, tensors, dram):
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch * k_in)
-    w_bytes = pack_fc_weights(tensors["w"], tiles, nodes, pes)
+    if int4:
+        w_bytes = pack_int4_fc_weights(tensors["w"], tiles, nodes, pes)
+    else:
+        w_bytes = pack_fc_weights(tensors["w"], tiles, nodes, pes)
     w_addr = dram.take(len(w_bytes))
     p_bytes = pack_fc_params(layer_params(tensors, n_out),
                              tiles, nodes)
@@ -482,8 +521,8 @@ def map_fc(name, shape, mapping, tensors, dram):
     w_base = glb.take("weights", pes * block_rows, True)
     iact_rows = k_in // 16 if batch == 1 else k_in // 8 * batch // 2
     i_base = glb.take("iacts", iact_rows, False)
-    p_base = glb.take("params", pes * 4, True)
-    o_base = glb.take("output", (batch * pes + 1) // 2, True)
+    p_base = glb.take("params", pes * lanes // 2, True)
+    o_base = glb.take("output", (batch * pes * lanes // 8 + 1) // 2, True)
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
@@ -501,7 +540,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     wl.count1, wl.stride1 = 4, 8
     wl.count2, wl.stride2, wl.glb_stride2 = nodes, 32, NODE_ROW_STEP
     wl.count3, wl.stride3, wl.glb_stride3 = pes // 2 * block_rows, nodes * 32, 2
-    wl.tile_stride = [per_tile * k_in, 0, 0, 0]
+    wl.tile_stride = [len(w_bytes) // tiles, 0, 0, 0]
 
     il = d.loads[1]
     il.enable, il.static = True, True
@@ -518,15 +557,15 @@ def map_fc(name, shape, mapping, tensors, dram):
     pl.dram_base, pl.glb_base = p_addr, p_base
     pl.count1, pl.stride1 = 4, 8
     pl.count2, pl.stride2, pl.glb_stride2 = nodes, 32, NODE_ROW_STEP
-    pl.count3, pl.stride3, pl.glb_stride3 = pes * 2, nodes * 32, 2
+    pl.count3, pl.stride3, pl.glb_stride3 = pes * lanes // 4, nodes * 32, 2
     pl.tile_stride = [per_tile * 8, 0, 0, 0]
 
     st = d.store
     st.enable, st.streaming = True, True
     st.glb_base, st.dram_base = o_base, y_addr
-    st.elem_bytes = pes * 8
+    st.elem_bytes = pes * lanes
     st.count1, st.stride1 = batch, n_out
-    st.count3, st.stride3, st.glb_stride3 = nodes, pes * 8, NODE_ROW_STEP
+    st.count3, st.stride3, st.glb_stride3 = nodes, pes * lanes, NODE_ROW_STEP
     st.tile_stride = [per_tile, 0, 0, 0]
 
     # CLUSTER
@@ -564,8 +603,13 @@ def map_fc(name, shape, mapping, tensors, dram):
     ppu.counts = [batch, pes, 1, 1]
     ppu.out_strides = [pes, 1, 0, 0]
     ppu.chan_steps = [0, 8, 0, 0]
+    if int4:
+        # each drain step gives accumulators 0-7 of every PE and then 8-15
+        ppu.counts = [batch, 2, pes, 1]
+        ppu.out_strides = [2 * pes, 1, 2, 0]
+        ppu.chan_steps = [0, 8, 16, 0]
     ppu.param_base, ppu.param_streaming = p_base, True
-    ppu.param_channels = pes * 8
+    ppu.param_channels = pes * lanes
     set_output_format(d, tensors)
 
     mp.tiles = tiles
