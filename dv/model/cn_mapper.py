@@ -224,7 +224,7 @@ def check_mapping(m, nodes, tile_limit):
     cluster = check_multicast(d)
     if not cluster.flow_check(d.routes, nodes):
         raise MappingError("the fill and sequencer deadlock")
-    m.steps_per_tile = cluster.steps
+    m.steps_per_tile = cluster.steps * (2 if d.mac_mode in (cn_hw.MODE_E4M3, cn_hw.MODE_E5M2) else 1)
     held_iact = int((cluster.iact_index - cluster.iact_head[:-1]).max()) + 1
     held_weight = int((cluster.weight_index - cluster.weight_head[:-1]).max()) + 1
     m.rf_entries = (held_iact, held_weight, int(cluster.psum_entry.max()) + 1)
