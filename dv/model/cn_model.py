@@ -302,3 +302,96 @@ def conv_layer(x, w, bias, multiplier, shift, zero_point, clamp_min, clamp_max,
 def fc_layer(x, w, bias, multiplier, shift, zero_point, clamp_min, clamp_max):
     acc = matmul_acc(x, w)
     return acc, requantize(acc, bias, multiplier, shift, zero_point, clamp_min, clamp_max)
+
+
+def pool_layer(y, pool, zero_point, kind="int8"):
+    """Pools the layer output y as the post-processor does, pool being a case's pooling record."""
+    window, stride = pool["window"], pool["stride"]
+    pads = tuple(pool.get("pads", (0, 0)))
+    out_size = tuple(pool["out"])
+    if pool["kind"] == "avg":
+        return avg_pool(y, window, stride, pads, out_size, zero_point, pool.get("count_padded", False))
+    return max_pool(y, window, stride, pads, out_size, kind)
+
+
+# CASE TENSORS
+# Layers of the INT4 and FP8 formats, or with pooling. Integer scales come
+# from the generator's own chooser, passed in as choose_scale.
+
+def special_bytes(kind, names):
+    """FP8 bytes of the named kinds: negative_zero, subnormal (both signs) and nan."""
+    fraction_bits = 3 if kind == "e4m3" else 2
+    table = {"negative_zero": [0x80], "nan": [0x7F],
+             "subnormal": [sign | m for sign in (0x00, 0x80) for m in range(1, 1 << fraction_bits)]}
+    return [b for name in names for b in table[name]]
+
+
+def random_fp8(rng, shape, kind, spread, specials=(), share=0.1):
+    """FP8 bytes of normally distributed values, with a share replaced by the named special bytes."""
+    bits = float_to_fp8((rng.standard_normal(shape) * spread).astype(np.float32), kind)
+    extra = special_bytes(kind, specials)
+    if extra:
+        pick = rng.random(shape) < share
+        bits = np.where(pick, rng.choice(np.array(extra, np.uint8), shape), bits).astype(np.uint8)
+    return bits
+
+
+def format_accumulators(layer, x, w, pad_value):
+    kind, shape = layer.get("format", "int8"), layer["shape"]
+    stride = (shape.get("stride", 1),) * 2
+    dilation = (shape.get("dilation", 1),) * 2
+    fp8 = kind in FP8_TYPES
+    if layer["kind"] in ("conv", "depthwise"):
+        groups = shape["C"] if layer["kind"] == "depthwise" else 1
+        if fp8:
+            return fp8_conv_acc(x, w, kind, stride, dilation, tuple(shape["pads"]), groups, pad_value)
+        return conv2d_acc(x, w, stride, dilation, tuple(shape["pads"]), groups, pad_value)
+    return fp8_matmul_acc(x, w, kind) if fp8 else matmul_acc(x, w)
+
+
+def make_format_tensors(layer, rng, choose_scale, x=None):
+    kind, shape = layer.get("format", "int8"), layer["shape"]
+    quant = layer.get("quant", {})
+    fp8 = kind in FP8_TYPES
+    if layer["kind"] == "fc":
+        x_shape, w_shape = (shape["B"], shape["K"]), (shape["N"], shape["K"])
+    else:
+        x_shape = (1, shape["H"], shape["W"], shape["C"])
+        w_shape = ((shape["C"], 1) if layer["kind"] == "depthwise" else (shape["M"], shape["C"])) + (shape["R"],
+                                                                                                 shape["S"])
+    t = {"format": kind, "pad_value": quant.get("pad_value", 0)}
+
+    if fp8:
+        specials = quant.get("specials", [])
+        if x is None:
+            x = random_fp8(rng, x_shape, kind, quant.get("spread", 2.0), specials)
+        x = np.asarray(x, np.uint8).reshape(x_shape)
+        w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), specials)
+        acc = format_accumulators(layer, x, w, t["pad_value"])
+        sigma = max(float(np.where(np.isfinite(acc), acc, 0).std()), 1e-3)
+        channels = acc.shape[-1]
+        scale = np.full(channels, quant.get("target", FP8_MAX[kind] / 8) / sigma, dtype=np.float32)
+        bias = (rng.standard_normal(channels) * sigma / 4).astype(np.float32)
+        low, high = quant.get("clamp", [0x00 if quant.get("relu") else 0x80 | (0x7E if kind == "e4m3" else 0x7B),
+                                        0x7E if kind == "e4m3" else 0x7B])
+        y = fp8_output(acc, bias, scale, low, high, kind)
+        t.update(x=x, w=w, bias=bias, scale=scale, clamp=[low, high], zero_point=0, acc=acc)
+    else:
+        zero_point = quant.get("zero_point", 0)
+        clamp = quant.get("clamp", [zero_point if quant.get("relu") else -128, 127])
+        if x is None:
+            x = rng.integers(-128, 128, x_shape, dtype=np.int8)
+        x = np.asarray(x, np.int8).reshape(x_shape)
+        low, high = (INT4_MIN, INT4_MAX + 1) if kind == "int4" else (-128, 128)
+        w = rng.integers(low, high, w_shape, dtype=np.int8)
+        acc = format_accumulators(layer, x, w, t["pad_value"])
+        bias, multiplier, shift = choose_scale(acc, rng)
+        y = requantize(acc, bias, multiplier, shift, zero_point, clamp[0], clamp[1])
+        t.update(x=x, w=w, bias=bias, multiplier=multiplier, shift=shift, zero_point=zero_point, clamp=clamp,
+                 acc=acc)
+
+    if "pool" in layer:
+        t["y_block"] = y
+        y = pool_layer(y, layer["pool"], t["zero_point"], kind if fp8 else "int8")
+    t["y"] = y
+    return t
