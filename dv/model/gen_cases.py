@@ -35,6 +35,8 @@ def quant_fields(layer):
 
 
 def make_tensors(layer, rng, x=None):
+    if layer.get("format", "int8") != "int8" or "pool" in layer:
+        return cn_model.make_format_tensors(layer, rng, choose_scale, x)
     pad_value, zero_point, clamp = quant_fields(layer)
     shape = layer["shape"]
     t = {"pad_value": pad_value, "zero_point": zero_point, "clamp": clamp}
