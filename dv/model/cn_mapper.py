@@ -146,6 +146,23 @@ def set_output_format(d, tensors):
         ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
 
 
+# POOLING
+
+def set_pooling(d, pool, block, out, groups):
+    """Pooling fields for a block of (height, width) pixels of groups units each, from a case's pooling record."""
+    d.pooling = True
+    p = d.pool
+    p.average = pool["kind"] == "avg"
+    p.window, p.stride = pool["window"], pool["stride"]
+    p.top, p.left = pool.get("pads", (0, 0))
+    p.count_padded = pool.get("count_padded", False)
+    p.groups = groups
+    p.in_height, p.in_width = block
+    p.out_height, p.out_width = out
+    if (p.out_height - 1) * p.stride - p.top >= p.in_height or (p.out_width - 1) * p.stride - p.left >= p.in_width:
+        raise MappingError("a pooling window would hold padded elements only")
+
+
 # MAPPING RESULT
 
 @dataclass
@@ -308,6 +325,17 @@ def map_conv(name, shape, mapping, tensors, dram):
     if 16 * max(stride, dilation) > 127:
         raise MappingError("iact stride does not fit the sequencer field")
 
+    pool = mapping.get("pool")
+    out_rows, out_cols = p_out, q_out
+    if pool:
+        # Tiles do not overlap here, so windows must not cross a tile edge.
+        if pool["window"] != pool["stride"] or tuple(pool.get("pads", (0, 0))) != (0, 0) \
+                or rows_per_tile % pool["stride"]:
+            raise MappingError("pooling windows must tile the output rows of each tile")
+        out_rows, out_cols = pool["out"]
+        if out_rows != p_out // pool["stride"] or out_cols != q_out // pool["stride"]:
+            raise MappingError("pooled output size does not match the aligned windows")
+
     cpairs = ct // 16
     rows_in = (rows_per_tile - 1) * stride + (r - 1) * dilation + 1
     width_in = (q_out - 1) * stride + (s - 1) * dilation + 1
@@ -324,10 +352,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     channels = lanes * nodes
     p_bytes = layer_params(tensors, channels)
     p_addr = dram.take(len(p_bytes))
-    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * m_total)
     mp = Mapping(name, Descriptor())
     mp.regions = {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
-                  "params": (p_addr, len(p_bytes)), "output": (y_addr, p_out * q_out * m_total)}
+                  "params": (p_addr, len(p_bytes)), "output": (y_addr, out_rows * out_cols * m_total)}
     mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
     if "x_addr" not in tensors:
         mp.images.append((x_addr, tensors["x"].tobytes()))
@@ -341,7 +369,11 @@ def map_conv(name, shape, mapping, tensors, dram):
     packed_output = m_total % lanes == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
     out_units_per_pixel = 2
-    o_base = glb.take("output", (rows_per_tile * q_out * out_units_per_pixel + 1) // 2, True)
+    block_rows = (rows_per_tile * q_out * out_units_per_pixel + 1) // 2
+    tile_pixels = rows_per_tile * q_out
+    if pool:
+        tile_pixels = rows_per_tile // pool["stride"] * out_cols
+    o_base = glb.take("output", block_rows + (tile_pixels if pool else 0), True)
     words = strip * rows_per_tile * strips * (2 if int4 else 1)
     if split > 1:
         psum_base = glb.take("psums", words, True)
@@ -391,18 +423,18 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     st = d.store
     st.enable, st.streaming = True, True
-    st.glb_base = o_base
+    st.glb_base = o_base + (block_rows if pool else 0)
     st.dram_base = y_addr
     if packed_output:
         # Walk the nodes of one pixel innermost, so the eight-byte elements fill whole DRAM beats and bursts.
         # Node-major order puts every element in its own burst, and B latency then bounds the store.
         st.elem_bytes = lanes
         st.count2, st.stride2, st.glb_stride2 = nodes, lanes, NODE_ROW_STEP
-        st.count3, st.stride3, st.glb_stride3 = rows_per_tile * q_out, m_total, 1
+        st.count3, st.stride3, st.glb_stride3 = tile_pixels, m_total, 1
     else:
         st.elem_bytes = m_total
-        st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
-    st.tile_stride = [0, rows_per_tile * q_out * m_total, 0, 0]
+        st.count2, st.stride2, st.glb_stride2 = tile_pixels, m_total, 1
+    st.tile_stride = [0, tile_pixels * m_total, 0, 0]
 
     # CLUSTER
     pe_mask = 0
@@ -459,6 +491,8 @@ def map_conv(name, shape, mapping, tensors, dram):
         ppu.chan_steps = [0, 8, 0, 0]
     ppu.param_base = p_base
     ppu.param_channels = lanes
+    if pool:
+        set_pooling(d, pool, (rows_per_tile, q_out), (rows_per_tile // pool["stride"], out_cols), out_units_per_pixel)
     set_output_format(d, tensors)
 
     mp.tiles = tiles * split
@@ -659,10 +693,12 @@ def map_depthwise(name, shape, mapping, tensors, dram):
         records += np.ascontiguousarray(taps[:, 16 * n:16 * n + 16]).tobytes()
         records += params[128 * n:128 * n + 128]
     w_addr = dram.take(len(records))
-    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * c)
+    pool = mapping.get("pool")
+    out_rows, out_cols = pool["out"] if pool else (p_out, q_out)
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * c)
     mp = Mapping(name, Descriptor())
     mp.regions = {"input": (x_addr, h_in * w_in * c), "weights": (w_addr, len(records)),
-                  "output": (y_addr, p_out * q_out * c)}
+                  "output": (y_addr, out_rows * out_cols * c)}
     mp.images = [(w_addr, bytes(records))]
     if "x_addr" not in tensors:
         mp.images.append((x_addr, tensors["x"].tobytes()))
@@ -671,7 +707,7 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     glb = GlbAllocator()
     i_base = glb.take("input", height * width, True)
     wp_base = glb.take("weights and params", record_rows, False)
-    o_base = glb.take("output", p_out * q_out, False)
+    o_base = glb.take("output", p_out * q_out + (out_rows * out_cols if pool else 0), False)
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
@@ -699,8 +735,8 @@ def map_depthwise(name, shape, mapping, tensors, dram):
 
     st = d.store
     st.enable, st.elem_bytes = True, 16
-    st.glb_base, st.dram_base = o_base, y_addr
-    st.count1, st.stride1 = p_out * q_out, c
+    st.glb_base, st.dram_base = o_base + (p_out * q_out if pool else 0), y_addr
+    st.count1, st.stride1 = out_rows * out_cols, c
     st.count3, st.stride3, st.glb_stride3 = nodes, 16, NODE_ROW_STEP
 
     # CLUSTER
@@ -741,6 +777,8 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     ppu.out_strides = [4 * q_out, 2, 1, 2 * strip]
     ppu.chan_steps = [0, 0, 8, 0]
     ppu.param_base, ppu.param_channels = wp_base + r * s, 16
+    if pool:
+        set_pooling(d, pool, (p_out, q_out), (out_rows, out_cols), 2)
     set_output_format(d, tensors)
 
     mp.tiles = 1
@@ -752,10 +790,11 @@ def map_depthwise(name, shape, mapping, tensors, dram):
 
 
 def map_layer(name, layer, tensors, dram):
+    mapping = dict(layer["mapping"], pool=layer["pool"]) if "pool" in layer else layer["mapping"]
     if layer["kind"] == "conv":
-        return map_conv(name, layer["shape"], layer["mapping"], tensors, dram)
+        return map_conv(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "depthwise":
-        return map_depthwise(name, layer["shape"], layer["mapping"], tensors, dram)
+        return map_depthwise(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "fc":
         return map_fc(name, layer["shape"], layer["mapping"], tensors, dram)
     raise MappingError(f"unknown layer kind {layer['kind']}")
