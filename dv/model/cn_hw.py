@@ -118,7 +118,7 @@ def route_conflict(table):
 
 def check_descriptor(d):
     """Fault code of the decode checks, 0 when the descriptor may run."""
-    if d.version != cn_desc.DESC_VERSION or d.pooling:
+    if d.version != cn_desc.DESC_VERSION:
         return FAULT_DESC_INVALID
     if d.group_log2 > 4 or d.drain_dest in (1, 3):
         return FAULT_DESC_INVALID

@@ -195,7 +195,7 @@ def decode_faults():
     variant("E4M3 with a psum route", 2, lambda d: setattr(d, "mac_mode", 2) or d.routes[4].__setitem__(1, 0))
     variant("E4M3 with a tile reduction", 2, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "tile_reduce_mask", 1))
     variant("E5M2 adding the GLB psum region", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
-    variant("pooling", 2, lambda d: setattr(d, "pooling", True))
+    variant("pooling decodes", 0, lambda d: setattr(d, "pooling", True))
     variant("group of 32", 2, lambda d: setattr(d, "group_log2", 5))
     variant("drain destination 1", 2, lambda d: setattr(d, "drain_dest", 1))
     variant("route outside the node mask", 2, lambda d: d.routes[0].__setitem__(2, 2))
