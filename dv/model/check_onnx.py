@@ -11,12 +11,13 @@ from onnx import TensorProto, helper
 import cn_model
 
 OPSET = 13
+FP8_OPSET = 21                    # Cast with saturate to the float8 types
 
 
-def run_graph(nodes, inputs, outputs, feeds):
+def run_graph(nodes, inputs, outputs, feeds, opset=OPSET):
     graph = helper.make_graph(nodes, "check", inputs, outputs)
-    model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", OPSET)])
-    model.ir_version = 8
+    model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", opset)])
+    model.ir_version = 10 if opset == FP8_OPSET else 8
     onnx.checker.check_model(model)
     options = onnxruntime.SessionOptions()
     options.graph_optimization_level = onnxruntime.GraphOptimizationLevel.ORT_DISABLE_ALL
@@ -74,6 +75,76 @@ def qlinear_conv(x_padded, w, bias, multiplier, shift, zero_point, stride, dilat
     return y.transpose(0, 2, 3, 1)
 
 
+# POOLING
+
+def max_pool(y, pool):
+    """MaxPool on int8 NHWC outputs. Its padding never wins, as padded elements are skipped in the PPU."""
+    window, stride = pool["window"], pool["stride"]
+    top, left = pool.get("pads", (0, 0))
+    out_rows, out_cols = pool["out"]
+    bottom = max(0, (out_rows - 1) * stride + window - y.shape[1] - top)
+    right = max(0, (out_cols - 1) * stride + window - y.shape[2] - left)
+    yt = np.ascontiguousarray(y.transpose(0, 3, 1, 2))
+    node = helper.make_node("MaxPool", ["x"], ["y"], kernel_shape=[window, window], strides=[stride, stride],
+                            pads=[top, left, bottom, right])
+    out = run_graph([node], [value("x", TensorProto.INT8, yt.shape)], [value("y", TensorProto.INT8, [None] * 4)],
+                    {"x": yt}, 12)
+    return out.transpose(0, 2, 3, 1)
+
+
+# FP8 CONVERSION
+
+FP8_TENSOR_TYPES = {"e4m3": TensorProto.FLOAT8E4M3FN, "e5m2": TensorProto.FLOAT8E5M2}
+
+
+def cast_fp8(values, kind):
+    """FP32 values through a saturating Cast to FP8 and back, as onnxruntime rounds them."""
+    nodes = [helper.make_node("Cast", ["x"], ["q"], to=FP8_TENSOR_TYPES[kind], saturate=1),
+             helper.make_node("Cast", ["q"], ["y"], to=TensorProto.FLOAT)]
+    return run_graph(nodes, [value("x", TensorProto.FLOAT, [None])], [value("y", TensorProto.FLOAT, [None])],
+                     {"x": np.ascontiguousarray(values, np.float32).ravel()}, FP8_OPSET)
+
+
+def same_values(a, b):
+    """Equal as floats with the sign of zero, NaN matching NaN."""
+    a, b = np.asarray(a, np.float32), np.asarray(b, np.float32)
+    both_nan = np.isnan(a) & np.isnan(b)
+    return bool(np.all(both_nan | ((a == b) & (np.signbit(a) == np.signbit(b)))))
+
+
+def check_conversion(tally, label, u, kind):
+    """The model's output conversion against onnxruntime on every finite value of u.
+
+    NaN is left out because the model writes 0x7F for it in both formats, which
+    onnxruntime does not promise.
+    """
+    u = np.asarray(u, np.float32).ravel()
+    u = u[~np.isnan(u)]
+    ours = cn_model.fp8_to_float(cn_model.float_to_fp8(u, kind), kind)
+    tally.check(same_values(ours, cast_fp8(u, kind)), f"{label} FP8 output conversion matches onnxruntime Cast "
+                                                      f"({u.size} values)")
+
+
+def conversion_sweep(tally):
+    """Every FP8 value, the midpoints between neighbours and values beyond the largest, in both formats."""
+    for kind in ("e4m3", "e5m2"):
+        values = cn_model.fp8_to_float(np.arange(256, dtype=np.uint8), kind)
+        finite = np.unique(values[np.isfinite(values)].astype(np.float64))
+        middles = (finite[1:] + finite[:-1]) / 2
+        steps = [np.nextafter(middles.astype(np.float32), np.float32(-np.inf)),
+                 np.nextafter(middles.astype(np.float32), np.float32(np.inf))]
+        sweep = np.concatenate([finite, middles] + steps + [[1e30, -1e30, np.inf, -np.inf, 1e-40, -1e-40]])
+        check_conversion(tally, f"{kind} sweep", sweep.astype(np.float32), kind)
+
+
+def fp8_layer_values(t, kind):
+    """The FP32 value each output takes before conversion, from the layer tensors."""
+    u = cn_model.fp32_mul(cn_model.fp32_add(t["acc"], cn_model.flush_subnormal(t["bias"])),
+                          cn_model.flush_subnormal(t["scale"]))
+    low, high = (cn_model.fp8_to_float(b, kind) for b in t["clamp"])
+    return np.where(u > high, high, np.where(u < low, low, u))
+
+
 # CASES
 
 class Tally:
@@ -92,10 +163,14 @@ class Tally:
 
 def check_layer(tally, label, t, layer):
     shape = layer["shape"]
+    kind = layer.get("format", "int8")
+    if kind in FP8_TENSOR_TYPES:
+        check_conversion(tally, label, fp8_layer_values(t, kind), kind)
+        return
     zero_point = int(t["zero_point"])
     clamp_min, clamp_max = (int(v) for v in t["clamp"])
     acc = t["acc"]
-    y = t["y"]
+    y = t["y_block"] if "y_block" in t else t["y"]
     if layer["kind"] in ("conv", "depthwise"):
         groups = shape["C"] if layer["kind"] == "depthwise" else 1
         stride = (shape.get("stride", 1),) * 2
@@ -119,6 +194,9 @@ def check_layer(tally, label, t, layer):
     exact = np.mean(rounded == y.astype(np.int64))
     tally.check(difference <= 1, f"{label} QLinearConv within one LSB (rounds in float32: "
                                  f"max difference {difference}, {exact:.2%} exact)")
+    pool = layer.get("pool")
+    if pool and pool["kind"] == "max":
+        tally.check(np.array_equal(max_pool(y, pool), t["y"]), f"{label} MaxPool exact")
 
 
 def main():
@@ -126,6 +204,7 @@ def main():
     parser.add_argument("--cases", required=True, type=Path)
     args = parser.parse_args()
     tally = Tally()
+    conversion_sweep(tally)
     for path in sorted(args.cases.glob("*/tensors.npz")):
         data = np.load(path)
         names = sorted({key.split(".")[0] for key in data.files})
