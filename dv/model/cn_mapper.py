@@ -86,6 +86,12 @@ def pack_int4_fc_weights(w, tiles, nodes, pes):
     return cn_model.pack_int4(np.ascontiguousarray(blocks.transpose(0, 5, 2, 1, 3, 6, 4))).tobytes()
 
 
+def int4_depthwise_entries(taps):
+    """(taps, 16) INT4 values to two entries per tap of eight channels in bytes 0-3, bytes 4-7 zero."""
+    packed = cn_model.pack_int4(np.asarray(taps, np.int64).reshape(-1, 2, 8))
+    return np.concatenate([packed, np.zeros_like(packed)], axis=-1).reshape(-1, 16)
+
+
 def pack_params(bias, multiplier, shift, channels):
     records = bytearray(8 * channels)
     for k in range(len(bias)):
@@ -193,8 +199,10 @@ class Mapping:
 
     @property
     def mac_units(self):
-        return MACS_PER_CYCLE * {cn_hw.MODE_INT4: 2, cn_hw.MODE_E4M3: 0.5, cn_hw.MODE_E5M2: 0.5}.get(
-            self.descriptor.mac_mode, 1)
+        d = self.descriptor
+        if d.mac_mode == cn_hw.MODE_INT4 and not d.elementwise:
+            return 2 * MACS_PER_CYCLE
+        return MACS_PER_CYCLE // 2 if d.mac_mode in (cn_hw.MODE_E4M3, cn_hw.MODE_E5M2) else MACS_PER_CYCLE
 
     def report(self):
         utilization = self.macs / (self.mac_units * self.ideal_cycles)
@@ -690,7 +698,10 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     params = layer_params(tensors, c)
     taps = tensors["w"].reshape(c, r * s).T
     for n in range(nodes):
-        records += np.ascontiguousarray(taps[:, 16 * n:16 * n + 16]).tobytes()
+        node_taps = np.ascontiguousarray(taps[:, 16 * n:16 * n + 16])
+        if layer_format(tensors) == "int4":
+            node_taps = int4_depthwise_entries(node_taps)
+        records += node_taps.tobytes()
         records += params[128 * n:128 * n + 128]
     w_addr = dram.take(len(records))
     pool = mapping.get("pool")
