@@ -319,9 +319,9 @@ def pool_layer(y, pool, zero_point, kind="int8"):
 # from the generator's own chooser, passed in as choose_scale.
 
 def special_bytes(kind, names):
-    """FP8 bytes of the named kinds: negative_zero, subnormal (both signs) and nan."""
+    """FP8 bytes of the named kinds: negative_zero, subnormal and infinity (both signs) and nan."""
     fraction_bits = 3 if kind == "e4m3" else 2
-    table = {"negative_zero": [0x80], "nan": [0x7F],
+    table = {"negative_zero": [0x80], "nan": [0x7F], "infinity": [0x7C, 0xFC] if kind == "e5m2" else [],
              "subnormal": [sign | m for sign in (0x00, 0x80) for m in range(1, 1 << fraction_bits)]}
     return [b for name in names for b in table[name]]
 
@@ -363,10 +363,11 @@ def make_format_tensors(layer, rng, choose_scale, x=None):
 
     if fp8:
         specials = quant.get("specials", [])
+        share = quant.get("share", 0.1)
         if x is None:
-            x = random_fp8(rng, x_shape, kind, quant.get("spread", 2.0), specials)
+            x = random_fp8(rng, x_shape, kind, quant.get("spread", 2.0), specials, share)
         x = np.asarray(x, np.uint8).reshape(x_shape)
-        w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), specials)
+        w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), specials, share)
         acc = format_accumulators(layer, x, w, t["pad_value"])
         sigma = max(float(np.where(np.isfinite(acc), acc, 0).std()), 1e-3)
         channels = acc.shape[-1]
