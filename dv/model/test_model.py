@@ -231,7 +231,21 @@ def mapper_refusals():
                                                    {"strip": 1, "tile_limit": 100}, tensors, take)))
     cases.append(("GLB budget", refused(cn_mapper.map_conv, "c", dict(shape, C=256, R=5, S=5, pads=[2, 2, 2, 2]),
                                         {"strip": 1}, tensors, take)))
+    int4 = dict(tensors, format="int4")
+    cases.append(("INT4 refuses a strip of nine psum entries, INT8 maps it",
+                  refused(cn_mapper.map_conv, "c", dict(shape, W=18), {"strip": 9, "rows": 1}, int4, take)
+                  and not refused(cn_mapper.map_conv, "c", dict(shape, W=18), {"strip": 9, "rows": 1}, tensors,
+                                  take)))
+    cases.append(("INT4 refuses 24 output channels on three nodes, INT8 maps them",
+                  refused(cn_mapper.map_conv, "c", dict(shape, M=24), {"strip": 1, "nodes": 3}, int4, take)
+                  and not refused(cn_mapper.map_conv, "c", dict(shape, M=24), {"strip": 1, "nodes": 3}, tensors,
+                                  take)))
+    pooled = {"strip": 1, "pool": {"kind": "max", "window": 3, "stride": 2, "pads": [1, 1], "out": [2, 4]}}
+    cases.append(("convolution pooling across tile edges", refused(cn_mapper.map_conv, "c", shape, pooled,
+                                                                    tensors, take)))
     fc_shape, fc_tensors = small_fc()
+    cases.append(("INT4 fully connected with eight PEs", refused(cn_mapper.map_fc, "fc", fc_shape, {"pes": 8},
+                                                                 dict(fc_tensors, format="int4"), take)))
     legal = cn_mapper.map_fc("fc", fc_shape, {"pes": 8}, fc_tensors, take)
     d = copy.deepcopy(legal.descriptor)
     for src in d.sources[:2]:
