@@ -126,6 +126,8 @@ def check_descriptor(d):
         psum_routes = any(s is not None for s in d.routes[cn_desc.PLANE_PSUM])
         if d.group_log2 or psum_routes or d.tile_reduce_mask or d.psum_in_glb:
             return FAULT_DESC_INVALID
+        if d.pooling and d.pool.average:
+            return FAULT_DESC_INVALID
     for table in d.routes:
         for destination, source in enumerate(table):
             if source is None:
@@ -663,8 +665,6 @@ def pool_run(d, node, half, glb):
     """Pools the tile's output block in the GLB into the units that follow it."""
     p, ppu = d.pool, d.ppu
     fp8 = d.mac_mode in (MODE_E4M3, MODE_E5M2)
-    if fp8 and p.average:
-        raise ModelError("average pooling in an FP8 mode")
     table = fp8_values("e4m3" if d.mac_mode == MODE_E4M3 else "e5m2") if fp8 else None
     block = p.in_width * p.in_height * p.groups
 
@@ -679,12 +679,10 @@ def pool_run(d, node, half, glb):
                     y, x = yo * p.stride - p.top + r, xo * p.stride - p.left + c
                     if 0 <= y < p.in_height and 0 <= x < p.in_width:
                         cells.append((y, x))
-            if not cells:
-                raise ModelError("a pooling window holds padded elements only")
             for g in range(p.groups):
                 units = [glb[address((y * p.in_width + x) * p.groups + g):][:8] for y, x in cells]
                 out = bytearray(8)
-                for lane in range(8):
+                for lane in range(8 if cells else 0):
                     values = [int(u[lane]) for u in units]
                     if fp8:
                         out[lane] = pool_max_fp8(values, table)

@@ -249,14 +249,12 @@ def pool_windows(height, width, window, stride, pads, out_size):
                 for c in range(window):
                     row, col = yo * stride - pads[0] + r, xo * stride - pads[1] + c
                     elements.append((row, col) if 0 <= row < height and 0 <= col < width else None)
-            if all(e is None for e in elements):
-                raise ValueError(f"pooling window of output ({yo}, {xo}) holds padding only")
             windows[yo, xo] = elements
     return windows
 
 
 def max_pool(y, window, stride, pads, out_size, kind="int8"):
-    """Max pooling of NHWC outputs. Padded elements are skipped.
+    """Max pooling of NHWC outputs. Padded elements are skipped, and a window of padding only gives 0x00.
 
     FP8 elements compare by value, the first of equal values is kept (so the
     sign of a zero is that of the first zero met), and any NaN gives 0x7F.
@@ -265,6 +263,8 @@ def max_pool(y, window, stride, pads, out_size, kind="int8"):
     out = np.zeros((n, out_size[0], out_size[1], c), dtype=y.dtype)
     for (yo, xo), elements in pool_windows(height, width, window, stride, pads, out_size).items():
         units = [y[:, row, col, :] for row, col in (e for e in elements if e is not None)]
+        if not units:
+            continue
         if kind == "int8":
             out[:, yo, xo, :] = np.max(np.stack(units), axis=0)
             continue
@@ -284,6 +284,8 @@ def avg_pool(y, window, stride, pads, out_size, zero_point, count_padded):
     out = np.zeros((n, out_size[0], out_size[1], c), dtype=np.int8)
     for (yo, xo), elements in pool_windows(height, width, window, stride, pads, out_size).items():
         present = [e for e in elements if e is not None]
+        if not present:
+            continue
         total = sum(y[:, row, col, :].astype(np.int64) - zero_point for row, col in present)
         count = window * window if count_padded else len(present)
         q = shift_round_half_even(total * POOL_RECIPROCALS[count - 1], 15)

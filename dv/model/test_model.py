@@ -196,6 +196,9 @@ def decode_faults():
     variant("E4M3 with a tile reduction", 2, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "tile_reduce_mask", 1))
     variant("E5M2 adding the GLB psum region", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
     variant("pooling decodes", 0, lambda d: setattr(d, "pooling", True))
+    variant("E4M3 average pooling", 2,
+            lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True) or setattr(d.pool, "average", True))
+    variant("E4M3 max pooling decodes", 0, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True))
     variant("group of 32", 2, lambda d: setattr(d, "group_log2", 5))
     variant("drain destination 1", 2, lambda d: setattr(d, "drain_dest", 1))
     variant("route outside the node mask", 2, lambda d: d.routes[0].__setitem__(2, 2))
@@ -560,8 +563,9 @@ def check_pooling():
     zeros = np.array([0x80, 0x00, 0x00, 0x80], np.uint8).reshape(1, 2, 2, 1)
     checks.append(("E5M2 max pooling of -0 first keeps -0",
                    cn_model.max_pool(zeros, 2, 2, (0, 0), (1, 1), "e5m2").ravel().tolist() == [0x80]))
-    checks.append(("window of padding only refused",
-                   refused_value(cn_model.max_pool, y, 2, 2, (2, 0), (2, 2))))
+    padding_only = cn_model.max_pool(y, 2, 2, (2, 0), (2, 2))
+    checks.append(("window of padding only gives 0x00",
+                   not padding_only[0, 0].any() and np.array_equal(padding_only[0, 1, 0], y[0, :2, :2].max(axis=(0, 1)))))
     return checks
 
 
