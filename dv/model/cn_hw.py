@@ -681,7 +681,7 @@ def pool_run(d, node, half, glb):
                         cells.append((y, x))
             for g in range(p.groups):
                 units = [glb[address((y * p.in_width + x) * p.groups + g):][:8] for y, x in cells]
-                out = bytearray(8)
+                out = bytearray([ppu.zero_point & 0xFF if p.average else 0] * 8)
                 for lane in range(8 if cells else 0):
                     values = [int(u[lane]) for u in units]
                     if fp8:

@@ -279,12 +279,16 @@ def max_pool(y, window, stride, pads, out_size, kind="int8"):
 
 
 def avg_pool(y, window, stride, pads, out_size, zero_point, count_padded):
-    """Average pooling of int8 outputs by the reciprocal table, rounded half to even."""
+    """Average pooling of int8 outputs by the reciprocal table, rounded half to even.
+
+    A window of padding only gives the zero point, whether or not padding is counted.
+    """
     n, height, width, c = y.shape
     out = np.zeros((n, out_size[0], out_size[1], c), dtype=np.int8)
     for (yo, xo), elements in pool_windows(height, width, window, stride, pads, out_size).items():
         present = [e for e in elements if e is not None]
         if not present:
+            out[:, yo, xo, :] = np.clip(zero_point, -128, 127)
             continue
         total = sum(y[:, row, col, :].astype(np.int64) - zero_point for row, col in present)
         count = window * window if count_padded else len(present)

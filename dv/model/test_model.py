@@ -564,8 +564,12 @@ def check_pooling():
     checks.append(("E5M2 max pooling of -0 first keeps -0",
                    cn_model.max_pool(zeros, 2, 2, (0, 0), (1, 1), "e5m2").ravel().tolist() == [0x80]))
     padding_only = cn_model.max_pool(y, 2, 2, (2, 0), (2, 2))
-    checks.append(("window of padding only gives 0x00",
+    checks.append(("max window of padding only gives 0x00",
                    not padding_only[0, 0].any() and np.array_equal(padding_only[0, 1, 0], y[0, :2, :2].max(axis=(0, 1)))))
+    for count_padded in (False, True):
+        average = cn_model.avg_pool(y, 2, 2, (2, 0), (2, 2), -9, count_padded)
+        checks.append((f"average window of padding only gives the zero point, padding counted {count_padded}",
+                       (average[0, 0] == -9).all()))
     return checks
 
 
