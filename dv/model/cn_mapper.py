@@ -165,8 +165,6 @@ def set_pooling(d, pool, block, out, groups):
     p.groups = groups
     p.in_height, p.in_width = block
     p.out_height, p.out_width = out
-    if (p.out_height - 1) * p.stride - p.top >= p.in_height or (p.out_width - 1) * p.stride - p.left >= p.in_width:
-        raise MappingError("a pooling window would hold padded elements only")
 
 
 # MAPPING RESULT
