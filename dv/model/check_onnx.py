@@ -196,7 +196,10 @@ def check_layer(tally, label, t, layer):
                                  f"max difference {difference}, {exact:.2%} exact)")
     pool = layer.get("pool")
     if pool and pool["kind"] == "max":
-        tally.check(np.array_equal(max_pool(y, pool), t["y"]), f"{label} MaxPool exact")
+        if max(pool.get("pads", (0, 0))) >= pool["window"]:
+            print(f"NOT RUN {label} MaxPool: pads reach the window size, which MaxPool refuses")
+        else:
+            tally.check(np.array_equal(max_pool(y, pool), t["y"]), f"{label} MaxPool exact")
 
 
 def main():
