@@ -5,6 +5,7 @@ import numpy as np
 
 import cn_desc
 import cn_hw
+import cn_model
 from cn_desc import Descriptor, SeqLevel, PeIds
 
 BANK_ROWS = 2048
@@ -68,6 +69,29 @@ def pack_weights_blocked(w):
     return padded.reshape(blocks, 8, c, r, s).transpose(0, 3, 4, 2, 1).tobytes()
 
 
+def pack_int4_weights_blocked(w):
+    """(M, C, R, S) INT4 values to blocks of 16 output channels, entry (r, s, c) holding W[16m+k][c][r][s] as
+    nibble k. Channels beyond M are zero nibbles, which is the rule for an odd channel count."""
+    m, c, r, s = w.shape
+    blocks = (m + 15) // 16
+    padded = np.zeros((blocks * 16, c, r, s), dtype=np.int64)
+    padded[:m] = w
+    return cn_model.pack_int4(padded.reshape(blocks, 16, c, r, s).transpose(0, 3, 4, 2, 1)).tobytes()
+
+
+def pack_int4_fc_weights(w, tiles, nodes, pes):
+    """(N, K) INT4 values to entry pairs (k, k+1) of 16-output blocks, as pack_fc_weights does for eight."""
+    n, k = w.shape
+    blocks = np.asarray(w, np.int64).reshape(tiles, nodes, pes // 2, 2, 16, k // 2, 2)
+    return cn_model.pack_int4(np.ascontiguousarray(blocks.transpose(0, 5, 2, 1, 3, 6, 4))).tobytes()
+
+
+def int4_depthwise_entries(taps):
+    """(taps, 16) INT4 values to two entries per tap of eight channels in bytes 0-3, bytes 4-7 zero."""
+    packed = cn_model.pack_int4(np.asarray(taps, np.int64).reshape(-1, 2, 8))
+    return np.concatenate([packed, np.zeros_like(packed)], axis=-1).reshape(-1, 16)
+
+
 def pack_params(bias, multiplier, shift, channels):
     records = bytearray(8 * channels)
     for k in range(len(bias)):
@@ -95,6 +119,52 @@ def pack_fc_params(records, tiles, nodes):
     """Parameter records of a tile in 32-byte pieces, (piece, node) order, as the weights."""
     pieces = np.frombuffer(records, dtype=np.uint8).reshape(tiles, nodes, -1, 32)
     return np.ascontiguousarray(pieces.transpose(0, 2, 1, 3)).tobytes()
+
+
+# NUMBER FORMATS
+
+MAC_MODES = {"int8": cn_hw.MODE_INT8, "int4": cn_hw.MODE_INT4, "e4m3": cn_hw.MODE_E4M3, "e5m2": cn_hw.MODE_E5M2}
+
+
+def layer_format(tensors):
+    return tensors.get("format", "int8")
+
+
+def layer_params(tensors, channels):
+    """Parameter records: int32 bias, multiplier and shift, or in the FP8 modes binary32 bias and scale."""
+    if layer_format(tensors) in ("e4m3", "e5m2"):
+        records = np.zeros((channels, 2), dtype="<f4")
+        records[:len(tensors["bias"]), 0] = tensors["bias"]
+        records[:len(tensors["scale"]), 1] = tensors["scale"]
+        return records.tobytes()
+    return pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], channels)
+
+
+def set_output_format(d, tensors):
+    """MAC mode and the post-processor's zero point and clamp fields."""
+    d.mac_mode = MAC_MODES[layer_format(tensors)]
+    ppu = d.ppu
+    if d.mac_mode in (cn_hw.MODE_E4M3, cn_hw.MODE_E5M2):
+        ppu.zero_point = 0
+        ppu.clamp_min, ppu.clamp_max = (int(np.int8(np.uint8(b))) for b in tensors["clamp"])
+    else:
+        ppu.zero_point = tensors["zero_point"]
+        ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+
+
+# POOLING
+
+def set_pooling(d, pool, block, out, groups):
+    """Pooling fields for a block of (height, width) pixels of groups units each, from a case's pooling record."""
+    d.pooling = True
+    p = d.pool
+    p.average = pool["kind"] == "avg"
+    p.window, p.stride = pool["window"], pool["stride"]
+    p.top, p.left = pool.get("pads", (0, 0))
+    p.count_padded = pool.get("count_padded", False)
+    p.groups = groups
+    p.in_height, p.in_width = block
+    p.out_height, p.out_width = out
 
 
 # MAPPING RESULT
@@ -125,9 +195,16 @@ class Mapping:
     def ideal_cycles(self):
         return max(self.compute_cycles, self.read_bytes // BEAT_BYTES)
 
+    @property
+    def mac_units(self):
+        d = self.descriptor
+        if d.mac_mode == cn_hw.MODE_INT4 and not d.elementwise:
+            return 2 * MACS_PER_CYCLE
+        return MACS_PER_CYCLE // 2 if d.mac_mode in (cn_hw.MODE_E4M3, cn_hw.MODE_E5M2) else MACS_PER_CYCLE
+
     def report(self):
-        utilization = self.macs / (MACS_PER_CYCLE * self.ideal_cycles)
-        compute_utilization = self.macs / (MACS_PER_CYCLE * self.compute_cycles)
+        utilization = self.macs / (self.mac_units * self.ideal_cycles)
+        compute_utilization = self.macs / (self.mac_units * self.compute_cycles)
         bound = self.read_bytes // BEAT_BYTES
         return (f"{self.name}: {self.tiles} tiles x {self.steps_per_tile} MAC cycles, "
                 f"compute {self.compute_cycles} cycles ({compute_utilization:.1%}), "
@@ -170,7 +247,7 @@ def check_mapping(m, nodes, tile_limit):
     cluster = check_multicast(d)
     if not cluster.flow_check(d.routes, nodes):
         raise MappingError("the fill and sequencer deadlock")
-    m.steps_per_tile = cluster.steps
+    m.steps_per_tile = cluster.steps * (2 if d.mac_mode in (cn_hw.MODE_E4M3, cn_hw.MODE_E5M2) else 1)
     held_iact = int((cluster.iact_index - cluster.iact_head[:-1]).max()) + 1
     held_weight = int((cluster.weight_index - cluster.weight_head[:-1]).max()) + 1
     m.rf_entries = (held_iact, held_weight, int(cluster.psum_entry.max()) + 1)
@@ -234,12 +311,16 @@ def map_conv(name, shape, mapping, tensors, dram):
     p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
     q_out = (w + left + right - (s - 1) * dilation - 1) // stride + 1
     strips = q_out // strip
+    int4 = layer_format(tensors) == "int4"
+    lanes = 16 if int4 else 8                     # output channels per node
 
     if c % (16 * split):
         raise MappingError("input channels of each tile must be a multiple of 16")
     ct = c // split
-    if m_total > 8 * nodes or (m_total > 8 and m_total % 8):
-        raise MappingError("output channels must fill the lanes of every node, or be below eight on one node")
+    if m_total > lanes * nodes or (m_total > lanes and m_total % lanes):
+        raise MappingError("output channels must fill the lanes of every node, or be below a node's count on one node")
+    if int4 and strip > cn_hw.PSUM_DEPTH // 2:
+        raise MappingError("INT4 strips hold at most eight psum entries")
     if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % rows_per_tile:
         raise MappingError("output shape does not split into the PE strips")
     pixels = (strip - 1) * stride + (s - 1) * dilation + 1
@@ -249,6 +330,17 @@ def map_conv(name, shape, mapping, tensors, dram):
         raise MappingError("a strip needs more psum entries than the register file holds")
     if 16 * max(stride, dilation) > 127:
         raise MappingError("iact stride does not fit the sequencer field")
+
+    pool = mapping.get("pool")
+    out_rows, out_cols = p_out, q_out
+    if pool:
+        # Tiles do not overlap here, so windows must not cross a tile edge.
+        if pool["window"] != pool["stride"] or tuple(pool.get("pads", (0, 0))) != (0, 0) \
+                or rows_per_tile % pool["stride"]:
+            raise MappingError("pooling windows must tile the output rows of each tile")
+        out_rows, out_cols = pool["out"]
+        if out_rows != p_out // pool["stride"] or out_cols != q_out // pool["stride"]:
+            raise MappingError("pooled output size does not match the aligned windows")
 
     cpairs = ct // 16
     rows_in = (rows_per_tile - 1) * stride + (r - 1) * dilation + 1
@@ -261,15 +353,15 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    w_bytes = pack_weights_blocked(tensors["w"])
+    w_bytes = pack_int4_weights_blocked(tensors["w"]) if int4 else pack_weights_blocked(tensors["w"])
     w_addr = dram.take(len(w_bytes))
-    channels = 8 * nodes
-    p_bytes = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], channels)
+    channels = lanes * nodes
+    p_bytes = layer_params(tensors, channels)
     p_addr = dram.take(len(p_bytes))
-    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * m_total)
     mp = Mapping(name, Descriptor())
     mp.regions = {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
-                  "params": (p_addr, len(p_bytes)), "output": (y_addr, p_out * q_out * m_total)}
+                  "params": (p_addr, len(p_bytes)), "output": (y_addr, out_rows * out_cols * m_total)}
     mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
     if "x_addr" not in tensors:
         mp.images.append((x_addr, tensors["x"].tobytes()))
@@ -278,13 +370,17 @@ def map_conv(name, shape, mapping, tensors, dram):
     glb = GlbAllocator()
     w_rows = r * s * ct // 2
     w_base = glb.take("weights", w_rows, split > 1)
-    p_base = glb.take("params", 4, False)
+    p_base = glb.take("params", lanes // 2, False)
     i_base = glb.take("iacts", rows_in * row_rows, True)
-    packed_output = m_total % 8 == 0
+    packed_output = m_total % lanes == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
     out_units_per_pixel = 2
-    o_base = glb.take("output", (rows_per_tile * q_out * out_units_per_pixel + 1) // 2, True)
-    words = strip * rows_per_tile * strips
+    block_rows = (rows_per_tile * q_out * out_units_per_pixel + 1) // 2
+    tile_pixels = rows_per_tile * q_out
+    if pool:
+        tile_pixels = rows_per_tile // pool["stride"] * out_cols
+    o_base = glb.take("output", block_rows + (tile_pixels if pool else 0), True)
+    words = strip * rows_per_tile * strips * (2 if int4 else 1)
     if split > 1:
         psum_base = glb.take("psums", words, True)
     mp.glb_rows = max(glb.used)
@@ -328,23 +424,23 @@ def map_conv(name, shape, mapping, tensors, dram):
     pl = d.loads[2]
     pl.enable, pl.static, pl.elem_bytes = True, True, 8
     pl.dram_base, pl.glb_base = p_addr, p_base
-    pl.count1, pl.stride1 = 8, 8
-    pl.count3, pl.stride3, pl.glb_stride3 = nodes, 64, NODE_ROW_STEP
+    pl.count1, pl.stride1 = lanes, 8
+    pl.count3, pl.stride3, pl.glb_stride3 = nodes, 8 * lanes, NODE_ROW_STEP
 
     st = d.store
     st.enable, st.streaming = True, True
-    st.glb_base = o_base
+    st.glb_base = o_base + (block_rows if pool else 0)
     st.dram_base = y_addr
     if packed_output:
         # Walk the nodes of one pixel innermost, so the eight-byte elements fill whole DRAM beats and bursts.
         # Node-major order puts every element in its own burst, and B latency then bounds the store.
-        st.elem_bytes = 8
-        st.count2, st.stride2, st.glb_stride2 = nodes, 8, NODE_ROW_STEP
-        st.count3, st.stride3, st.glb_stride3 = rows_per_tile * q_out, m_total, 1
+        st.elem_bytes = lanes
+        st.count2, st.stride2, st.glb_stride2 = nodes, lanes, NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = tile_pixels, m_total, 1
     else:
         st.elem_bytes = m_total
-        st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
-    st.tile_stride = [0, rows_per_tile * q_out * m_total, 0, 0]
+        st.count2, st.stride2, st.glb_stride2 = tile_pixels, m_total, 1
+    st.tile_stride = [0, tile_pixels * m_total, 0, 0]
 
     # CLUSTER
     pe_mask = 0
@@ -394,10 +490,16 @@ def map_conv(name, shape, mapping, tensors, dram):
     ppu.out_base = o_base * 2
     ppu.counts = [strip, rows_per_tile, strips, 1]
     ppu.out_strides = [out_units_per_pixel, q_out * out_units_per_pixel, strip * out_units_per_pixel, 0]
+    if int4:
+        # every drain step gives accumulators 0-7 and then 8-15 of each PE, the two units of a pixel
+        ppu.counts = [strip, 2, rows_per_tile, strips]
+        ppu.out_strides = [out_units_per_pixel, 1, q_out * out_units_per_pixel, strip * out_units_per_pixel]
+        ppu.chan_steps = [0, 8, 0, 0]
     ppu.param_base = p_base
-    ppu.param_channels = 8
-    ppu.zero_point = tensors["zero_point"]
-    ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+    ppu.param_channels = lanes
+    if pool:
+        set_pooling(d, pool, (rows_per_tile, q_out), (rows_per_tile // pool["stride"], out_cols), out_units_per_pixel)
+    set_output_format(d, tensors)
 
     mp.tiles = tiles * split
     mp.macs = p_out * q_out * m_total * c * r * s
@@ -420,7 +522,11 @@ def map_fc(name, shape, mapping, tensors, dram):
     batch, k_in, n_out = shape["B"], shape["K"], shape["N"]
     nodes = mapping.get("nodes", 1)
     pes = mapping.get("pes", 8)
-    per_tile = nodes * pes * 8
+    int4 = layer_format(tensors) == "int4"
+    lanes = 16 if int4 else 8                     # outputs per PE
+    per_tile = nodes * pes * lanes
+    if int4 and (batch > cn_hw.PSUM_DEPTH // 2 or pes > 4):
+        raise MappingError("INT4 holds at most eight batch entries and four PEs of 16 channels per node")
     if batch > 16 or (batch > 1 and batch % 2):
         raise MappingError("batch must be 1 or even, at most 16")
     if k_in % 16 or k_in // 2 > 256 or k_in // 8 > 256:
@@ -433,9 +539,12 @@ def map_fc(name, shape, mapping, tensors, dram):
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch * k_in)
-    w_bytes = pack_fc_weights(tensors["w"], tiles, nodes, pes)
+    if int4:
+        w_bytes = pack_int4_fc_weights(tensors["w"], tiles, nodes, pes)
+    else:
+        w_bytes = pack_fc_weights(tensors["w"], tiles, nodes, pes)
     w_addr = dram.take(len(w_bytes))
-    p_bytes = pack_fc_params(pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], n_out),
+    p_bytes = pack_fc_params(layer_params(tensors, n_out),
                              tiles, nodes)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch * n_out)
@@ -452,8 +561,8 @@ def map_fc(name, shape, mapping, tensors, dram):
     w_base = glb.take("weights", pes * block_rows, True)
     iact_rows = k_in // 16 if batch == 1 else k_in // 8 * batch // 2
     i_base = glb.take("iacts", iact_rows, False)
-    p_base = glb.take("params", pes * 4, True)
-    o_base = glb.take("output", (batch * pes + 1) // 2, True)
+    p_base = glb.take("params", pes * lanes // 2, True)
+    o_base = glb.take("output", (batch * pes * lanes // 8 + 1) // 2, True)
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
@@ -471,7 +580,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     wl.count1, wl.stride1 = 4, 8
     wl.count2, wl.stride2, wl.glb_stride2 = nodes, 32, NODE_ROW_STEP
     wl.count3, wl.stride3, wl.glb_stride3 = pes // 2 * block_rows, nodes * 32, 2
-    wl.tile_stride = [per_tile * k_in, 0, 0, 0]
+    wl.tile_stride = [len(w_bytes) // tiles, 0, 0, 0]
 
     il = d.loads[1]
     il.enable, il.static = True, True
@@ -488,15 +597,15 @@ def map_fc(name, shape, mapping, tensors, dram):
     pl.dram_base, pl.glb_base = p_addr, p_base
     pl.count1, pl.stride1 = 4, 8
     pl.count2, pl.stride2, pl.glb_stride2 = nodes, 32, NODE_ROW_STEP
-    pl.count3, pl.stride3, pl.glb_stride3 = pes * 2, nodes * 32, 2
+    pl.count3, pl.stride3, pl.glb_stride3 = pes * lanes // 4, nodes * 32, 2
     pl.tile_stride = [per_tile * 8, 0, 0, 0]
 
     st = d.store
     st.enable, st.streaming = True, True
     st.glb_base, st.dram_base = o_base, y_addr
-    st.elem_bytes = pes * 8
+    st.elem_bytes = pes * lanes
     st.count1, st.stride1 = batch, n_out
-    st.count3, st.stride3, st.glb_stride3 = nodes, pes * 8, NODE_ROW_STEP
+    st.count3, st.stride3, st.glb_stride3 = nodes, pes * lanes, NODE_ROW_STEP
     st.tile_stride = [per_tile, 0, 0, 0]
 
     # CLUSTER
@@ -534,10 +643,14 @@ def map_fc(name, shape, mapping, tensors, dram):
     ppu.counts = [batch, pes, 1, 1]
     ppu.out_strides = [pes, 1, 0, 0]
     ppu.chan_steps = [0, 8, 0, 0]
+    if int4:
+        # each drain step gives accumulators 0-7 of every PE and then 8-15
+        ppu.counts = [batch, 2, pes, 1]
+        ppu.out_strides = [2 * pes, 1, 2, 0]
+        ppu.chan_steps = [0, 8, 16, 0]
     ppu.param_base, ppu.param_streaming = p_base, True
-    ppu.param_channels = pes * 8
-    ppu.zero_point = tensors["zero_point"]
-    ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+    ppu.param_channels = pes * lanes
+    set_output_format(d, tensors)
 
     mp.tiles = tiles
     mp.macs = batch * k_in * n_out
@@ -580,16 +693,21 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h_in * w_in * c)
     record_rows = r * s + 8
     records = bytearray()
-    params = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], c)
+    params = layer_params(tensors, c)
     taps = tensors["w"].reshape(c, r * s).T
     for n in range(nodes):
-        records += np.ascontiguousarray(taps[:, 16 * n:16 * n + 16]).tobytes()
+        node_taps = np.ascontiguousarray(taps[:, 16 * n:16 * n + 16])
+        if layer_format(tensors) == "int4":
+            node_taps = int4_depthwise_entries(node_taps)
+        records += node_taps.tobytes()
         records += params[128 * n:128 * n + 128]
     w_addr = dram.take(len(records))
-    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * c)
+    pool = mapping.get("pool")
+    out_rows, out_cols = pool["out"] if pool else (p_out, q_out)
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * c)
     mp = Mapping(name, Descriptor())
     mp.regions = {"input": (x_addr, h_in * w_in * c), "weights": (w_addr, len(records)),
-                  "output": (y_addr, p_out * q_out * c)}
+                  "output": (y_addr, out_rows * out_cols * c)}
     mp.images = [(w_addr, bytes(records))]
     if "x_addr" not in tensors:
         mp.images.append((x_addr, tensors["x"].tobytes()))
@@ -598,7 +716,7 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     glb = GlbAllocator()
     i_base = glb.take("input", height * width, True)
     wp_base = glb.take("weights and params", record_rows, False)
-    o_base = glb.take("output", p_out * q_out, False)
+    o_base = glb.take("output", p_out * q_out + (out_rows * out_cols if pool else 0), False)
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
@@ -626,8 +744,8 @@ def map_depthwise(name, shape, mapping, tensors, dram):
 
     st = d.store
     st.enable, st.elem_bytes = True, 16
-    st.glb_base, st.dram_base = o_base, y_addr
-    st.count1, st.stride1 = p_out * q_out, c
+    st.glb_base, st.dram_base = o_base + (p_out * q_out if pool else 0), y_addr
+    st.count1, st.stride1 = out_rows * out_cols, c
     st.count3, st.stride3, st.glb_stride3 = nodes, 16, NODE_ROW_STEP
 
     # CLUSTER
@@ -668,8 +786,9 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     ppu.out_strides = [4 * q_out, 2, 1, 2 * strip]
     ppu.chan_steps = [0, 0, 8, 0]
     ppu.param_base, ppu.param_channels = wp_base + r * s, 16
-    ppu.zero_point = tensors["zero_point"]
-    ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
+    if pool:
+        set_pooling(d, pool, (p_out, q_out), (out_rows, out_cols), 2)
+    set_output_format(d, tensors)
 
     mp.tiles = 1
     mp.macs = p_out * q_out * c * r * s
@@ -680,10 +799,11 @@ def map_depthwise(name, shape, mapping, tensors, dram):
 
 
 def map_layer(name, layer, tensors, dram):
+    mapping = dict(layer["mapping"], pool=layer["pool"]) if "pool" in layer else layer["mapping"]
     if layer["kind"] == "conv":
-        return map_conv(name, layer["shape"], layer["mapping"], tensors, dram)
+        return map_conv(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "depthwise":
-        return map_depthwise(name, layer["shape"], layer["mapping"], tensors, dram)
+        return map_depthwise(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "fc":
         return map_fc(name, layer["shape"], layer["mapping"], tensors, dram)
     raise MappingError(f"unknown layer kind {layer['kind']}")
