@@ -28,9 +28,9 @@ module cn_cluster_seq
 
     // ISSUE
     output logic                     issue,
-    output logic [IACT_OFFSET_W-1:0] iact_offset,
+    output logic [IACT_OFFSET_W-1:0] iact_offset,   // includes the release in flight
     output logic [ WGT_OFFSET_W-1:0] wgt_offset,
-    output logic [    RELEASE_W-1:0] iact_release,
+    output logic [    RELEASE_W-1:0] iact_release,  // release of the step issued last cycle
     output logic [    RELEASE_W-1:0] wgt_release,
 
     // PIPELINE CONTROL
@@ -57,6 +57,8 @@ module cn_cluster_seq
   localparam int unsigned IACT_ENTRY_W = ADDR_W - BYTE_SEL_W;
   localparam int unsigned PENDING_W = $clog2(DRAIN_DEPTH + 1);
   localparam int unsigned LEVEL_COUNT_W = $bits(level[0].count_m1);
+  localparam int unsigned IACT_ADDR_W = IACT_OFFSET_W - 1;
+  localparam int unsigned WGT_ADDR_W = WGT_OFFSET_W - 1;
 
   typedef struct packed {
     logic                   valid;
@@ -91,6 +93,12 @@ module cn_cluster_seq
   logic [PENDING_W-1:0] drain_pending;
   logic [SEQ_LEVELS-1:0][RELEASE_W-1:0] iact_level_release;
   logic [SEQ_LEVELS-1:0][RELEASE_W-1:0] wgt_level_release;
+  logic [RELEASE_W-1:0] iact_step_release;
+  logic [RELEASE_W-1:0] wgt_step_release;
+  logic [RELEASE_W-1:0] iact_release_q;
+  logic [RELEASE_W-1:0] wgt_release_q;
+  logic [IACT_OFFSET_W-1:0] iact_low_sum;
+  logic [WGT_OFFSET_W-1:0] wgt_low_sum;
 
   // LOOP NEST
   always_comb begin
@@ -127,13 +135,17 @@ module cn_cluster_seq
   );
 
   // STEP FIELDS
+  // The register files apply a release one cycle after its step issues, so
+  // the offsets presented to them add the release still in flight.
   // Offsets beyond the register file saturate at its depth, which is never
   // held, so a mapping that reads past its data stalls into the watchdog.
   assign iact_entry = address[OUT_IACT][ADDR_W-1:BYTE_SEL_W];
-  assign iact_offset = (iact_entry >= IACT_ENTRY_W'(IACT_DEPTH)) ? IACT_OFFSET_W'(IACT_DEPTH)
-      : iact_entry[IACT_OFFSET_W-1:0];
-  assign wgt_offset = (address[OUT_WGT] >= ADDR_W'(WGT_DEPTH)) ? WGT_OFFSET_W'(WGT_DEPTH)
-      : address[OUT_WGT][WGT_OFFSET_W-1:0];
+  assign iact_low_sum = {1'b0, iact_entry[IACT_ADDR_W-1:0]} + {1'b0, iact_release_q[IACT_ADDR_W-1:0]};
+  assign wgt_low_sum = {1'b0, address[OUT_WGT][WGT_ADDR_W-1:0]} + {1'b0, wgt_release_q[WGT_ADDR_W-1:0]};
+  assign iact_offset = (iact_entry >= IACT_ENTRY_W'(IACT_DEPTH) || iact_release_q >= RELEASE_W'(IACT_DEPTH))
+      ? IACT_OFFSET_W'(IACT_DEPTH) : iact_low_sum;
+  assign wgt_offset = (address[OUT_WGT] >= ADDR_W'(WGT_DEPTH) || wgt_release_q >= RELEASE_W'(WGT_DEPTH))
+      ? WGT_OFFSET_W'(WGT_DEPTH) : wgt_low_sum;
 
   always_comb begin
     head.valid = nest_valid;
@@ -153,10 +165,26 @@ module cn_cluster_seq
     end
   end
 
-  assign iact_release = (iact_level_release[0] + iact_level_release[1]) + (iact_level_release[2]
+  assign iact_step_release = (iact_level_release[0] + iact_level_release[1]) + (iact_level_release[2]
       + iact_level_release[3]) + (iact_level_release[4] + iact_level_release[5]);
-  assign wgt_release = (wgt_level_release[0] + wgt_level_release[1]) + (wgt_level_release[2]
+  assign wgt_step_release = (wgt_level_release[0] + wgt_level_release[1]) + (wgt_level_release[2]
       + wgt_level_release[3]) + (wgt_level_release[4] + wgt_level_release[5]);
+
+  // The release is registered so that the issue decision, which ANDs the
+  // held flags of every PE, does not also drive the count adders of every
+  // register file in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      iact_release_q <= '0;
+      wgt_release_q  <= '0;
+    end else begin
+      iact_release_q <= issue ? iact_step_release : '0;
+      wgt_release_q  <= issue ? wgt_step_release : '0;
+    end
+  end
+
+  assign iact_release = iact_release_q;
+  assign wgt_release = wgt_release_q;
 
   // STALLS
   // The psum entry is read in the multiply stage and written back two cycles
