@@ -730,6 +730,51 @@ it holds a credit for every destination in its table row, and gets a credit
 back when a destination pops a word. Credits are full at every configuration
 commit and after every tile.
 
+A routing table can express the four modes of a hierarchical mesh network
+(Efficient Processing of Deep Neural Networks, section 5.9.1). The mode is
+a property of the table the descriptor supplies, and the routers treat every
+table alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - table
+   * - high bandwidth
+     - every destination is its own source, so each cluster reads its own
+       GLB
+   * - broadcast
+     - one source for every destination
+   * - grouped multicast
+     - one source per group of destinations, each group a mesh row or column
+       that contains its source
+   * - interleaved multicast
+     - one source per group, with the groups interleaved across the mesh
+       (for example alternate nodes of each row)
+
+Psum chains
+~~~~~~~~~~~
+
+The psum table links clusters into chains that add their psums in space.
+Entry d naming source s means that cluster s sends its drain words to
+cluster d, which adds them to its own. A cluster that is a source sends
+every drain word of the tile on the psum network and writes neither the
+GLB nor the post-processor. The last cluster of a chain, which is not a
+source, adds the GLB psums when the tile calls for them and delivers the
+sums as any cluster without a chain would. The rules a chain must follow:
+
+* every cluster of a chain drains the same number of words per tile, in the
+  same order, so that word i of one cluster meets word i of the next;
+* a chain has no cycle, and a cluster whose incoming word never arrives
+  stalls its drain until the watchdog fires;
+* the psum routes of different sources must not share a router output
+  (ROUTE_CONFLICT otherwise), which holds for chains that step between
+  neighbouring nodes.
+
+A psum source sends only when it holds a credit of the 16-word buffer at
+its destination, so a slow chain stalls the drains behind it and no word
+is lost.
+
 Cluster fill
 ~~~~~~~~~~~~
 
@@ -785,8 +830,9 @@ leave in group order, skipping groups with no enabled PE. Then, in order:
 
 * if the psum table names a source for this node, the next word arriving on
   the psum network is added;
-* if the tile is not first, or descriptor bit 27 is set, the next word of
-  the psum reader's nest is added.
+* if the tile is not first, or descriptor bit 27 is set, and this node is
+  not a source in the psum table, the next word of the psum reader's nest
+  is added. The psum reader of a psum source does not run.
 
 Any psum-in add lowers the drain to one word per cycle. The result goes, in
 order of preference: onto the psum network if this node

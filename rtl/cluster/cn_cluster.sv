@@ -161,12 +161,14 @@ module cn_cluster
   assign flush_finished = state == TILE_FLUSH && (&buffer_empty) && net_empty;
 
   // DRAIN ROUTING
+  // Only the last cluster of a psum chain adds the GLB psums, so a chain adds
+  // them once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       glb_in  <= 1'b0;
       to_pnoc <= 1'b0;
     end else if (tile.start) begin
-      glb_in  <= !tile.first || flags.psum_in_glb;
+      glb_in  <= (!tile.first || flags.psum_in_glb) && !psum_to_net;
       to_pnoc <= psum_to_net || !tile.last || flags.drain_dest == DRAIN_GLB;
     end
   end

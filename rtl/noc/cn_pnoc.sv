@@ -117,7 +117,8 @@ module cn_pnoc
   logic read_error;
 
   // The cluster makes the same choice from the same configuration.
-  assign reader_start = tile.start && !flush && in_mask && reader_cfg.enable && (!tile.first || psum_in_glb);
+  assign reader_start = tile.start && !flush && in_mask && reader_cfg.enable && !psum_source &&
+      (!tile.first || psum_in_glb);
   assign writer_start = tile.start && !flush && in_mask && writer_cfg.enable && !psum_source &&
       (!tile.last || drain_to_glb);
 
