@@ -595,7 +595,7 @@ class LayerRun:
                     if len(incoming) != len(words):
                         raise LayerFault(FAULT_WATCHDOG)
                     words = [w + x for w, x in zip(words, incoming)]
-                if not first or d.psum_in_glb:
+                if (not first or d.psum_in_glb) and node not in senders:
                     rows = psum_rows(d.psum_read)
                     if not d.psum_read.enable or len(rows) < len(words):
                         raise LayerFault(FAULT_WATCHDOG)
