@@ -215,6 +215,122 @@ def count_traffic(m):
     m.write_bytes = lasts * s.count1 * s.count2 * s.count3 * s.elem_bytes
 
 
+# PLACEMENT
+
+SNAKE = [0, 1, 2, 3, 7, 6, 5, 4]   # neighbouring nodes, row 0 eastwards then row 1 westwards
+
+
+@dataclass
+class Placement:
+    """Where the output-channel blocks and input-channel slices of a convolution run.
+
+    Node n computes output block block_of[n] over input slice slice_of[n],
+    reads its iacts from iact_source[n] and sends its psums to psum_next[n]
+    when it is not the last of its chain. slice_nodes[k] holds slice k in its GLB.
+    """
+    mode: str
+    nodes: list
+    block_of: dict
+    slice_of: dict
+    iact_source: dict
+    psum_next: dict
+    slice_nodes: list
+    ends: list                    # last node of each chain, in block order
+
+
+def place_conv(groups, chain, mode):
+    if chain == 1:
+        nodes = list(range(groups))
+        return Placement("broadcast", nodes, {n: n for n in nodes}, {n: 0 for n in nodes},
+                         {n: 0 for n in nodes}, {}, [0], nodes)
+    if groups == 1 and chain in (2, 4, 8) and mode in (None, "high bandwidth"):
+        order = SNAKE[:chain] if chain == 8 else list(range(chain))
+        nodes = sorted(order)
+        return Placement("high bandwidth", nodes, {n: 0 for n in nodes}, {n: n for n in nodes},
+                         {n: n for n in nodes}, dict(zip(order, order[1:])), nodes, [order[-1]])
+    if chain == 2 and groups == 4 and mode == "interleaved multicast":
+        # Alternate nodes of each row hold slice 0 and 1, fed from nodes 0 and 5.
+        nodes = list(range(8))
+        slice_of = {n: (n // 4 + n % 4) % 2 for n in nodes}
+        sources = [0, 5]
+        return Placement(mode, nodes, {n: n // 2 for n in nodes}, slice_of,
+                         {n: sources[slice_of[n]] for n in nodes}, {n + 1: n for n in range(0, 8, 2)},
+                         sources, [0, 2, 4, 6])
+    if chain == 2 and groups <= 4 and mode in (None, "grouped multicast"):
+        # Row r holds slice r and is fed from its first node; chains run down the columns.
+        nodes = [r * 4 + c for r in range(2) for c in range(groups)]
+        return Placement("grouped multicast", nodes, {n: n % 4 for n in nodes}, {n: n // 4 for n in nodes},
+                         {n: n // 4 * 4 for n in nodes}, {c: c + 4 for c in range(groups)}, [0, 4],
+                         [4 + c for c in range(groups)])
+    if chain == 4 and groups == 2 and mode in (None, "grouped multicast"):
+        # Column c holds slice c and is fed from row 0; chains run along the rows.
+        nodes = list(range(8))
+        return Placement("grouped multicast", nodes, {n: n // 4 for n in nodes}, {n: n % 4 for n in nodes},
+                         {n: n % 4 for n in nodes}, {n: n + 1 for n in nodes if n % 4 != 3}, [0, 1, 2, 3],
+                         [3, 7])
+    raise MappingError(f"no placement of {groups} output blocks by a chain of {chain} in mode {mode}")
+
+
+def node_grid(nodes):
+    """The nodes as first + a * step_a + b * step_b, a inner, in sorted order."""
+    nodes = sorted(nodes)
+    first = nodes[0]
+    if len(nodes) == 1:
+        return first, (1, 0), (1, 0)
+    step = nodes[1] - first
+    if nodes == [first + i * step for i in range(len(nodes))]:
+        return first, (len(nodes), step), (1, 0)
+    columns = sorted({n % 4 for n in nodes})
+    rows = sorted({n // 4 for n in nodes})
+    if nodes == [r * 4 + c for r in rows for c in columns] and columns == list(range(columns[0], columns[-1] + 1)):
+        return first, (len(columns), 1), (len(rows), 4 * (rows[-1] - rows[0]) if len(rows) > 1 else 0)
+    raise MappingError(f"nodes {nodes} do not form a grid a load can walk")
+
+
+def linear_nodes(nodes, what):
+    if len(nodes) > 1 and any(b - a != nodes[1] - nodes[0] for a, b in zip(nodes, nodes[1:])):
+        raise MappingError(f"the {what} nodes {nodes} are not evenly spaced")
+    return nodes[1] - nodes[0] if len(nodes) > 1 else 0
+
+
+def plane_mode(table):
+    """Name of the network mode a routing table expresses."""
+    pairs = [(d, s) for d, s in enumerate(table) if s is not None]
+    if not pairs:
+        return "unused"
+    if all(d == s for d, s in pairs):
+        return "high bandwidth"
+    sources = {s for _, s in pairs}
+    if len(sources) == 1 and len(pairs) > 1:
+        return "broadcast"
+    groups = {s: [d for d, t in pairs if t == s] for s in sources}
+    if all(len(g) == 1 for g in groups.values()):
+        return "chain" if len(pairs) > 1 else "unicast"
+    lines = all(len({d // 4 for d in g}) == 1 or len({d % 4 for d in g}) == 1 for g in groups.values())
+    return "grouped multicast" if lines else "interleaved multicast"
+
+
+def pack_weights_placed(w, placement, ct, split):
+    """(M, C, R, S) int8 to the (r, s, c) entries of each node, in (tile, node) order.
+
+    Entry (r, s, c) of node n holds W[8b+i][c'][r][s] in byte i, with b the
+    node's output block and c' the channel c of the node's slice in that tile.
+    """
+    m, c, r, s = w.shape
+    blocks = (m + 7) // 8
+    padded = np.zeros((blocks * 8, c, r, s), dtype=np.int8)
+    padded[:m] = w
+    chain = len(placement.slice_nodes)
+    parts = []
+    for tile in range(split):
+        for n in sorted(placement.nodes):
+            block = placement.block_of[n]
+            first = (tile * chain + placement.slice_of[n]) * ct
+            part = padded[8 * block:8 * block + 8, first:first + ct]
+            parts.append(np.ascontiguousarray(part.transpose(2, 3, 1, 0)).tobytes())
+    return b"".join(parts)
+
+
 # CONVOLUTION, WEIGHT STATIONARY
 
 def map_conv(name, shape, mapping, tensors, dram):
@@ -231,15 +347,23 @@ def map_conv(name, shape, mapping, tensors, dram):
     rows_per_tile = mapping.get("rows", 2)
     strip = mapping["strip"]
     split = mapping.get("c_split", 1)
+    chain = mapping.get("chain", 1)
     p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
     q_out = (w + left + right - (s - 1) * dilation - 1) // stride + 1
     strips = q_out // strip
 
-    if c % (16 * split):
-        raise MappingError("input channels of each tile must be a multiple of 16")
-    ct = c // split
-    if m_total > 8 * nodes or (m_total > 8 and m_total % 8):
-        raise MappingError("output channels must fill the lanes of every node, or be below eight on one node")
+    if nodes % chain:
+        raise MappingError("the node count must be a multiple of the chain length")
+    groups = nodes // chain
+    if c % (16 * split * chain):
+        raise MappingError("input channels of each node and tile must be a multiple of 16")
+    ct = c // (split * chain)
+    if m_total > 8 * groups or (m_total > 8 and m_total % 8):
+        raise MappingError("output channels must fill the lanes of every chain, or be below eight on one chain")
+    place = place_conv(groups, chain, mapping.get("iact_mode"))
+    place_first, place_inner, place_outer = node_grid(place.nodes)
+    slice_step = linear_nodes(place.slice_nodes, "slice")
+    end_step = linear_nodes(place.ends, "chain end")
     if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % rows_per_tile:
         raise MappingError("output shape does not split into the PE strips")
     pixels = (strip - 1) * stride + (s - 1) * dilation + 1
@@ -261,10 +385,10 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    w_bytes = pack_weights_blocked(tensors["w"])
+    w_bytes = pack_weights_placed(tensors["w"], place, ct, split)
     w_addr = dram.take(len(w_bytes))
-    channels = 8 * nodes
-    p_bytes = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], channels)
+    block_params = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], 8 * groups)
+    p_bytes = b"".join(block_params[64 * place.block_of[n]:64 * place.block_of[n] + 64] for n in sorted(place.nodes))
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
     mp = Mapping(name, Descriptor())
@@ -290,56 +414,63 @@ def map_conv(name, shape, mapping, tensors, dram):
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
-    # Plane 1 reads its own copy of the input in node 1, because two sources on one bank each get half its rate.
-    iact1_source = 1 if nodes > 1 else 0
-    node_mask = (1 << nodes) - 1
-    d.node_mask = node_mask
+    # Without a chain, plane 1 reads its own copy of the input in node 1,
+    # because two sources on one bank each get half its rate.
+    iact1_copy = chain == 1 and nodes > 1 and rows_per_tile == 2
+    d.node_mask = sum(1 << n for n in place.nodes)
     d.tile_counts = [split, tiles, 1, 1]
     d.tile_reduce_mask = 1 if split > 1 else 0
-    for n in range(nodes):
+    for n in place.nodes:
         d.routes[cn_desc.PLANE_WEIGHT0][n] = n
-        d.routes[cn_desc.PLANE_IACT0][n] = 0
+        d.routes[cn_desc.PLANE_IACT0][n] = place.iact_source[n]
         if rows_per_tile == 2:
-            d.routes[cn_desc.PLANE_IACT1][n] = iact1_source
+            d.routes[cn_desc.PLANE_IACT1][n] = 1 if iact1_copy else place.iact_source[n]
+    for n, following in place.psum_next.items():
+        d.routes[cn_desc.PLANE_PSUM][following] = n
 
     # LOAD STREAMS
+    node_bytes = r * s * ct * 8
     wl = d.loads[0]
     wl.enable, wl.elem_bytes = True, 8
     wl.static, wl.streaming = split == 1, split > 1
-    wl.dram_base, wl.glb_base = w_addr, w_base
-    wl.count1, wl.stride1 = ct, 8
-    wl.count2, wl.stride2, wl.glb_stride2 = r * s, c * 8, ct // 2
-    wl.count3, wl.stride3, wl.glb_stride3 = nodes, c * r * s * 8, NODE_ROW_STEP
-    wl.tile_stride = [ct * 8, 0, 0, 0]
+    wl.dram_base, wl.glb_base = w_addr, w_base + place_first * NODE_ROW_STEP
+    wl.count1, wl.stride1 = r * s * ct, 8
+    wl.count2, wl.stride2, wl.glb_stride2 = place_inner[0], node_bytes, place_inner[1] * NODE_ROW_STEP
+    wl.count3, wl.stride3 = place_outer[0], place_inner[0] * node_bytes
+    wl.glb_stride3 = place_outer[1] * NODE_ROW_STEP
+    wl.tile_stride = [len(place.nodes) * node_bytes, 0, 0, 0]
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
-    il.glb_base = i_base
+    il.glb_base = i_base + place.slice_nodes[0] * NODE_ROW_STEP
     il.count1, il.stride1, il.origin1, il.extent1 = width_in, c, -left, w
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
     il.origin2, il.extent2 = -top, h
     il.coord2 = [0, rows_per_tile * stride, 0, 0]
-    il.tile_stride = [ct, rows_per_tile * stride * w * c, 0, 0]
-    if rows_per_tile == 2 and iact1_source:
+    il.tile_stride = [chain * ct, rows_per_tile * stride * w * c, 0, 0]
+    if iact1_copy:
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
+    elif chain > 1:
+        il.count3, il.stride3, il.glb_stride3 = chain, ct, slice_step * NODE_ROW_STEP
 
     pl = d.loads[2]
     pl.enable, pl.static, pl.elem_bytes = True, True, 8
-    pl.dram_base, pl.glb_base = p_addr, p_base
+    pl.dram_base, pl.glb_base = p_addr, p_base + place_first * NODE_ROW_STEP
     pl.count1, pl.stride1 = 8, 8
-    pl.count3, pl.stride3, pl.glb_stride3 = nodes, 64, NODE_ROW_STEP
+    pl.count2, pl.stride2, pl.glb_stride2 = place_inner[0], 64, place_inner[1] * NODE_ROW_STEP
+    pl.count3, pl.stride3, pl.glb_stride3 = place_outer[0], place_inner[0] * 64, place_outer[1] * NODE_ROW_STEP
 
     st = d.store
     st.enable, st.streaming = True, True
-    st.glb_base = o_base
+    st.glb_base = o_base + place.ends[0] * NODE_ROW_STEP
     st.dram_base = y_addr
     if packed_output:
         # Walk the nodes of one pixel innermost, so the eight-byte elements fill whole DRAM beats and bursts.
         # Node-major order puts every element in its own burst, and B latency then bounds the store.
         st.elem_bytes = 8
-        st.count2, st.stride2, st.glb_stride2 = nodes, 8, NODE_ROW_STEP
+        st.count2, st.stride2, st.glb_stride2 = groups, 8, end_step * NODE_ROW_STEP
         st.count3, st.stride3, st.glb_stride3 = rows_per_tile * q_out, m_total, 1
     else:
         st.elem_bytes = m_total
@@ -401,7 +532,7 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     mp.tiles = tiles * split
     mp.macs = p_out * q_out * m_total * c * r * s
-    check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
+    check_mapping(mp, place.nodes, mapping.get("tile_limit", 0))
     mp.fill_per_tile = r * cpairs * pixels * strips
     count_traffic(mp)
     if mp.steps_per_tile < mp.fill_per_tile:
@@ -567,6 +698,9 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     strips = q_out // strip
     if shape.get("stride", 1) != 1 or shape.get("dilation", 1) != 1:
         raise MappingError("the depthwise mapping runs stride 1 without dilation")
+    if r < 2:
+        raise MappingError("a depthwise window of one row releases two input rows per output row pair "
+                           "before the second has arrived, so R must be 2 or more")
     if c % 16 or not 1 <= nodes <= 8:
         raise MappingError("channels must be 16 per node on one to eight nodes")
     if q_out % strip or strips > 4 or p_out % 2 or p_out // 2 > 256:
