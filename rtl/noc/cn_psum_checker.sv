@@ -1,7 +1,9 @@
 // Assertions for the psum reader, writer and drain queue, attached with bind.
 module cn_psum_checker
   import cn_pkg::*;
-(
+#(
+    parameter int unsigned NODE = 0
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    flush,
@@ -25,7 +27,10 @@ module cn_psum_checker
     input logic                    drain_ready,
     input logic [             1:0] drain_word_valid,
     input logic                    queue_valid,
-    input logic                    queue_pop
+    input logic                    queue_pop,
+    // psum network source
+    input logic                    psum_source,
+    input logic                    credit_ready
 );
 
   // GLB REQUEST HANDSHAKES
@@ -62,9 +67,29 @@ module cn_psum_checker
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_valid)
   else $error("drain queue popped while empty");
 
+  // PSUM CREDIT STALLS
+  // A chain case shows its back-pressure through this count in the log.
+  logic stalled;
+  int unsigned stall_cycles;
+
+  assign stalled = psum_source && queue_valid && !credit_ready && !flush;
+
+  cover property (@(posedge clk) disable iff (!rst_n) stalled);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) stall_cycles <= 0;
+    else if (stalled) stall_cycles <= stall_cycles + 1;
+  end
+
+  final begin
+    if (stall_cycles != 0) $display("psum source node %0d: %0d cycles without a credit", NODE, stall_cycles);
+  end
+
 endmodule
 
-bind cn_pnoc cn_psum_checker u_checker (
+bind cn_pnoc cn_psum_checker #(
+    .NODE(NODE)
+) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .flush           (flush),
@@ -85,5 +110,7 @@ bind cn_pnoc cn_psum_checker u_checker (
     .drain_ready     (drain.ready),
     .drain_word_valid(drain.word_valid),
     .queue_valid     (queue_valid),
-    .queue_pop       (queue_pop)
+    .queue_pop       (queue_pop),
+    .psum_source     (psum_source),
+    .credit_ready    (credit_ready)
 );
