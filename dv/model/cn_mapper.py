@@ -138,7 +138,8 @@ class Mapping:
                 f"psum {self.rf_entries[2]}/{cn_hw.PSUM_DEPTH}, "
                 f"tile load {self.tile_read_bytes // BEAT_BYTES} cycles against {self.steps_per_tile} MAC cycles, "
                 f"multicast ok"
-                + (f", tile limit {self.tile_limit} ok" if self.tile_limit else ""))
+                + (f", tile limit {self.tile_limit} ok" if self.tile_limit else "")
+                + ", modes " + ", ".join(f"{plane} {mode}" for plane, mode in plane_modes(self.descriptor).items()))
 
 
 # LEGALITY
@@ -310,6 +311,22 @@ def plane_mode(table):
     return "grouped multicast" if lines else "interleaved multicast"
 
 
+def psum_mode(table):
+    pairs = [(d, s) for d, s in enumerate(table) if s is not None]
+    if not pairs:
+        return "own"
+    ends = {d for d, _ in pairs} - {s for _, s in pairs}
+    return "one chain" if len(ends) == 1 else f"{len(ends)} chains"
+
+
+def plane_modes(d):
+    weight = [plane_mode(d.routes[p]) for p in (cn_desc.PLANE_WEIGHT0, cn_desc.PLANE_WEIGHT1)]
+    iact = [plane_mode(d.routes[p]) for p in (cn_desc.PLANE_IACT0, cn_desc.PLANE_IACT1)]
+    return {"weight": " and ".join(dict.fromkeys(m for m in weight if m != "unused")) or "unused",
+            "iact": " and ".join(dict.fromkeys(m for m in iact if m != "unused")) or "unused",
+            "psum": psum_mode(d.routes[cn_desc.PLANE_PSUM])}
+
+
 def pack_weights_placed(w, placement, ct, split):
     """(M, C, R, S) int8 to the (r, s, c) entries of each node, in (tile, node) order.
 
@@ -348,6 +365,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     strip = mapping["strip"]
     split = mapping.get("c_split", 1)
     chain = mapping.get("chain", 1)
+    row_split = mapping.get("row_split", 1)
     p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
     q_out = (w + left + right - (s - 1) * dilation - 1) // stride + 1
     strips = q_out // strip
@@ -360,11 +378,25 @@ def map_conv(name, shape, mapping, tensors, dram):
     ct = c // (split * chain)
     if m_total > 8 * groups or (m_total > 8 and m_total % 8):
         raise MappingError("output channels must fill the lanes of every chain, or be below eight on one chain")
-    place = place_conv(groups, chain, mapping.get("iact_mode"))
+    if row_split > 1:
+        # Every node runs its own band of output rows with the same weights,
+        # broadcast from node 0. A load walks one band per node, and its
+        # padding test cannot follow the band, so no vertical padding.
+        if chain > 1 or split > 1 or m_total > 8 or top or bottom or nodes != row_split:
+            raise MappingError("a row split needs one block of at most eight output channels on every node "
+                               "and no vertical padding")
+        band_nodes = list(range(nodes))
+        place = Placement("row split", band_nodes, {n: 0 for n in band_nodes}, {n: 0 for n in band_nodes},
+                          {n: n for n in band_nodes}, {}, band_nodes, band_nodes)
+        weight_place = Placement("broadcast", [0], {0: 0}, {0: 0}, {0: 0}, {}, [0], [0])
+    else:
+        place = place_conv(groups, chain, mapping.get("iact_mode"))
+        weight_place = place
+    weight_first, weight_inner, weight_outer = node_grid(weight_place.nodes)
     place_first, place_inner, place_outer = node_grid(place.nodes)
     slice_step = linear_nodes(place.slice_nodes, "slice")
     end_step = linear_nodes(place.ends, "chain end")
-    if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % rows_per_tile:
+    if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % (rows_per_tile * row_split):
         raise MappingError("output shape does not split into the PE strips")
     pixels = (strip - 1) * stride + (s - 1) * dilation + 1
     if 2 * pixels > cn_hw.IACT_DEPTH:
@@ -379,13 +411,14 @@ def map_conv(name, shape, mapping, tensors, dram):
     width_in = (q_out - 1) * stride + (s - 1) * dilation + 1
     pixel_rows = ct // 16
     row_rows = width_in * pixel_rows
-    tiles = p_out // rows_per_tile
+    tiles = p_out // (rows_per_tile * row_split)
+    band = p_out // row_split
     if tiles > 256 or split > 256:
         raise MappingError("more than 256 tiles")
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    w_bytes = pack_weights_placed(tensors["w"], place, ct, split)
+    w_bytes = pack_weights_placed(tensors["w"], weight_place, ct, split)
     w_addr = dram.take(len(w_bytes))
     block_params = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], 8 * groups)
     p_bytes = b"".join(block_params[64 * place.block_of[n]:64 * place.block_of[n] + 64] for n in sorted(place.nodes))
@@ -416,12 +449,12 @@ def map_conv(name, shape, mapping, tensors, dram):
     d = mp.descriptor
     # Without a chain, plane 1 reads its own copy of the input in node 1,
     # because two sources on one bank each get half its rate.
-    iact1_copy = chain == 1 and nodes > 1 and rows_per_tile == 2
+    iact1_copy = chain == 1 and row_split == 1 and nodes > 1 and rows_per_tile == 2
     d.node_mask = sum(1 << n for n in place.nodes)
     d.tile_counts = [split, tiles, 1, 1]
     d.tile_reduce_mask = 1 if split > 1 else 0
     for n in place.nodes:
-        d.routes[cn_desc.PLANE_WEIGHT0][n] = n
+        d.routes[cn_desc.PLANE_WEIGHT0][n] = 0 if row_split > 1 else n
         d.routes[cn_desc.PLANE_IACT0][n] = place.iact_source[n]
         if rows_per_tile == 2:
             d.routes[cn_desc.PLANE_IACT1][n] = 1 if iact1_copy else place.iact_source[n]
@@ -433,12 +466,12 @@ def map_conv(name, shape, mapping, tensors, dram):
     wl = d.loads[0]
     wl.enable, wl.elem_bytes = True, 8
     wl.static, wl.streaming = split == 1, split > 1
-    wl.dram_base, wl.glb_base = w_addr, w_base + place_first * NODE_ROW_STEP
+    wl.dram_base, wl.glb_base = w_addr, w_base + weight_first * NODE_ROW_STEP
     wl.count1, wl.stride1 = r * s * ct, 8
-    wl.count2, wl.stride2, wl.glb_stride2 = place_inner[0], node_bytes, place_inner[1] * NODE_ROW_STEP
-    wl.count3, wl.stride3 = place_outer[0], place_inner[0] * node_bytes
-    wl.glb_stride3 = place_outer[1] * NODE_ROW_STEP
-    wl.tile_stride = [len(place.nodes) * node_bytes, 0, 0, 0]
+    wl.count2, wl.stride2, wl.glb_stride2 = weight_inner[0], node_bytes, weight_inner[1] * NODE_ROW_STEP
+    wl.count3, wl.stride3 = weight_outer[0], weight_inner[0] * node_bytes
+    wl.glb_stride3 = weight_outer[1] * NODE_ROW_STEP
+    wl.tile_stride = [len(weight_place.nodes) * node_bytes, 0, 0, 0]
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
@@ -454,6 +487,9 @@ def map_conv(name, shape, mapping, tensors, dram):
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
     elif chain > 1:
         il.count3, il.stride3, il.glb_stride3 = chain, ct, slice_step * NODE_ROW_STEP
+    elif row_split > 1:
+        il.origin2, il.extent2 = 0, 0
+        il.count3, il.stride3, il.glb_stride3 = nodes, band * stride * w * c, NODE_ROW_STEP
 
     pl = d.loads[2]
     pl.enable, pl.static, pl.elem_bytes = True, True, 8
@@ -475,6 +511,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     else:
         st.elem_bytes = m_total
         st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
+    if row_split > 1:
+        st.elem_bytes = m_total
+        st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
+        st.count3, st.stride3, st.glb_stride3 = nodes, band * q_out * m_total, NODE_ROW_STEP
     st.tile_stride = [0, rows_per_tile * q_out * m_total, 0, 0]
 
     # CLUSTER
