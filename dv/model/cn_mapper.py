@@ -1,3 +1,4 @@
+import itertools
 import math
 from dataclasses import dataclass, field
 
@@ -327,7 +328,7 @@ def plane_modes(d):
             "psum": psum_mode(d.routes[cn_desc.PLANE_PSUM])}
 
 
-def pack_weights_placed(w, placement, ct, split):
+def pack_weights_placed(w, placement, ct, split, m_tiles=1, groups=1, channels=None):
     """(M, C, R, S) int8 to the (r, s, c) entries of each node, in (tile, node) order.
 
     Entry (r, s, c) of node n holds W[8b+i][c'][r][s] in byte i, with b the
@@ -335,13 +336,13 @@ def pack_weights_placed(w, placement, ct, split):
     """
     m, c, r, s = w.shape
     blocks = (m + 7) // 8
-    padded = np.zeros((blocks * 8, c, r, s), dtype=np.int8)
-    padded[:m] = w
+    padded = np.zeros((blocks * 8, channels or c, r, s), dtype=np.int8)
+    padded[:m, :c] = w
     chain = len(placement.slice_nodes)
     parts = []
-    for tile in range(split):
+    for m_tile, tile in itertools.product(range(m_tiles), range(split)):
         for n in sorted(placement.nodes):
-            block = placement.block_of[n]
+            block = m_tile * groups + placement.block_of[n]
             first = (tile * chain + placement.slice_of[n]) * ct
             part = padded[8 * block:8 * block + 8, first:first + ct]
             parts.append(np.ascontiguousarray(part.transpose(2, 3, 1, 0)).tobytes())
@@ -373,11 +374,16 @@ def map_conv(name, shape, mapping, tensors, dram):
     if nodes % chain:
         raise MappingError("the node count must be a multiple of the chain length")
     groups = nodes // chain
-    if c % (16 * split * chain):
+    # A channel count below a multiple of 16 is rounded up on one node: each
+    # pixel element then also reads the first channels of the next pixel,
+    # which meet zero weights.
+    c_pad = -(-c // 16) * 16 if split == 1 and chain == 1 else c
+    if c_pad % (16 * split * chain):
         raise MappingError("input channels of each node and tile must be a multiple of 16")
-    ct = c // (split * chain)
-    if m_total > 8 * groups or (m_total > 8 and m_total % 8):
+    ct = c_pad // (split * chain)
+    if m_total > 8 and m_total % (8 * groups):
         raise MappingError("output channels must fill the lanes of every chain, or be below eight on one chain")
+    m_tiles = max(1, m_total // (8 * groups))
     if row_split > 1:
         # Every node runs its own band of output rows with the same weights,
         # broadcast from node 0. A load walks one band per node, and its
@@ -413,15 +419,16 @@ def map_conv(name, shape, mapping, tensors, dram):
     row_rows = width_in * pixel_rows
     tiles = p_out // (rows_per_tile * row_split)
     band = p_out // row_split
-    if tiles > 256 or split > 256:
+    if tiles > 256 or split > 256 or m_tiles > 256:
         raise MappingError("more than 256 tiles")
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    w_bytes = pack_weights_placed(tensors["w"], weight_place, ct, split)
+    w_bytes = pack_weights_placed(tensors["w"], weight_place, ct, split, m_tiles, groups, c_pad)
     w_addr = dram.take(len(w_bytes))
-    block_params = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], 8 * groups)
-    p_bytes = b"".join(block_params[64 * place.block_of[n]:64 * place.block_of[n] + 64] for n in sorted(place.nodes))
+    block_params = pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], 8 * groups * m_tiles)
+    p_bytes = b"".join(block_params[64 * (mt * groups + place.block_of[n]):][:64]
+                       for mt in range(m_tiles) for n in sorted(place.nodes))
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
     mp = Mapping(name, Descriptor())
@@ -434,8 +441,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     # GLB
     glb = GlbAllocator()
     w_rows = r * s * ct // 2
-    w_base = glb.take("weights", w_rows, split > 1)
-    p_base = glb.take("params", 4, False)
+    w_base = glb.take("weights", w_rows, split > 1 or m_tiles > 1)
+    p_base = glb.take("params", 4, m_tiles > 1)
     i_base = glb.take("iacts", rows_in * row_rows, True)
     packed_output = m_total % 8 == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
@@ -451,7 +458,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     # because two sources on one bank each get half its rate.
     iact1_copy = chain == 1 and row_split == 1 and nodes > 1 and rows_per_tile == 2
     d.node_mask = sum(1 << n for n in place.nodes)
-    d.tile_counts = [split, tiles, 1, 1]
+    d.tile_counts = [split, tiles, m_tiles, 1]
     d.tile_reduce_mask = 1 if split > 1 else 0
     for n in place.nodes:
         d.routes[cn_desc.PLANE_WEIGHT0][n] = 0 if row_split > 1 else n
@@ -465,13 +472,14 @@ def map_conv(name, shape, mapping, tensors, dram):
     node_bytes = r * s * ct * 8
     wl = d.loads[0]
     wl.enable, wl.elem_bytes = True, 8
-    wl.static, wl.streaming = split == 1, split > 1
+    wl.static = split == 1 and m_tiles == 1
+    wl.streaming = not wl.static
     wl.dram_base, wl.glb_base = w_addr, w_base + weight_first * NODE_ROW_STEP
     wl.count1, wl.stride1 = r * s * ct, 8
     wl.count2, wl.stride2, wl.glb_stride2 = weight_inner[0], node_bytes, weight_inner[1] * NODE_ROW_STEP
     wl.count3, wl.stride3 = weight_outer[0], weight_inner[0] * node_bytes
     wl.glb_stride3 = weight_outer[1] * NODE_ROW_STEP
-    wl.tile_stride = [len(weight_place.nodes) * node_bytes, 0, 0, 0]
+    wl.tile_stride = [len(weight_place.nodes) * node_bytes, 0, split * len(weight_place.nodes) * node_bytes, 0]
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
@@ -492,7 +500,8 @@ def map_conv(name, shape, mapping, tensors, dram):
         il.count3, il.stride3, il.glb_stride3 = nodes, band * stride * w * c, NODE_ROW_STEP
 
     pl = d.loads[2]
-    pl.enable, pl.static, pl.elem_bytes = True, True, 8
+    pl.enable, pl.static, pl.streaming, pl.elem_bytes = True, m_tiles == 1, m_tiles > 1, 8
+    pl.tile_stride = [0, 0, len(place.nodes) * 64, 0]
     pl.dram_base, pl.glb_base = p_addr, p_base + place_first * NODE_ROW_STEP
     pl.count1, pl.stride1 = 8, 8
     pl.count2, pl.stride2, pl.glb_stride2 = place_inner[0], 64, place_inner[1] * NODE_ROW_STEP
@@ -515,7 +524,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         st.elem_bytes = m_total
         st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
         st.count3, st.stride3, st.glb_stride3 = nodes, band * q_out * m_total, NODE_ROW_STEP
-    st.tile_stride = [0, rows_per_tile * q_out * m_total, 0, 0]
+    st.tile_stride = [0, rows_per_tile * q_out * m_total, 8 * groups, 0]
 
     # CLUSTER
     pe_mask = 0
@@ -540,7 +549,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     ws.enable, ws.base = True, w_base
     ws.counts = [r, cpairs, s, 8]
     ws.strides = [s * ct // 2, 8, ct // 2, 1]
-    ws.streaming = split > 1
+    ws.streaming = wl.streaming
     for q in range(rows_per_tile):
         src = d.sources[cn_desc.PLANE_IACT0 + q]
         src.enable, src.streaming = True, True
@@ -565,12 +574,12 @@ def map_conv(name, shape, mapping, tensors, dram):
     ppu.out_base = o_base * 2
     ppu.counts = [strip, rows_per_tile, strips, 1]
     ppu.out_strides = [out_units_per_pixel, q_out * out_units_per_pixel, strip * out_units_per_pixel, 0]
-    ppu.param_base = p_base
+    ppu.param_base, ppu.param_streaming = p_base, m_tiles > 1
     ppu.param_channels = 8
     ppu.zero_point = tensors["zero_point"]
     ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
 
-    mp.tiles = tiles * split
+    mp.tiles = tiles * split * m_tiles
     mp.macs = p_out * q_out * m_total * c * r * s
     check_mapping(mp, place.nodes, mapping.get("tile_limit", 0))
     mp.fill_per_tile = r * cpairs * pixels * strips
@@ -588,14 +597,20 @@ def map_fc(name, shape, mapping, tensors, dram):
     Iacts are broadcast to every PE. Tiles walk the output blocks, so the
     weights of one tile load while the previous tile computes.
     """
-    batch, k_in, n_out = shape["B"], shape["K"], shape["N"]
+    batch_in, k_true, n_out = shape["B"], shape["K"], shape["N"]
     nodes = mapping.get("nodes", 1)
     pes = mapping.get("pes", 8)
     per_tile = nodes * pes * 8
-    if batch > 16 or (batch > 1 and batch % 2):
-        raise MappingError("batch must be 1 or even, at most 16")
-    if k_in % 16 or k_in // 2 > 256 or k_in // 8 > 256:
-        raise MappingError("K must be a multiple of 16 and at most 512")
+    # An odd batch gets one padded row and K is rounded up to 16 with zero
+    # weights. Padded batch rows and K bytes come from the load's padding test,
+    # except the last K element of a row when K is not a multiple of 8, which
+    # reads the next bytes of the input and meets zero weights.
+    batch = batch_in + 1 if batch_in > 1 and batch_in % 2 else batch_in
+    k_in = -(-k_true // 16) * 16
+    if batch > 16:
+        raise MappingError("batch must be at most 16")
+    if k_in // 2 > 256 or k_in // 8 > 256:
+        raise MappingError("K must be at most 512")
     if n_out % per_tile or pes > 8 or pes % 2:
         raise MappingError("N must be a multiple of the outputs per tile, with an even PE count of at most 8")
     tiles = n_out // per_tile
@@ -603,16 +618,18 @@ def map_fc(name, shape, mapping, tensors, dram):
         raise MappingError("more than 256 tiles")
 
     # DRAM
-    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch * k_in)
-    w_bytes = pack_fc_weights(tensors["w"], tiles, nodes, pes)
+    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch_in * k_true)
+    w_padded = np.zeros((n_out, k_in), dtype=np.int8)
+    w_padded[:, :k_true] = tensors["w"]
+    w_bytes = pack_fc_weights(w_padded, tiles, nodes, pes)
     w_addr = dram.take(len(w_bytes))
     p_bytes = pack_fc_params(pack_params(tensors["bias"], tensors["multiplier"], tensors["shift"], n_out),
                              tiles, nodes)
     p_addr = dram.take(len(p_bytes))
-    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch * n_out)
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch_in * n_out)
     mp = Mapping(name, Descriptor())
-    mp.regions = {"input": (x_addr, batch * k_in), "weights": (w_addr, len(w_bytes)),
-                  "params": (p_addr, len(p_bytes)), "output": (y_addr, batch * n_out)}
+    mp.regions = {"input": (x_addr, batch_in * k_true), "weights": (w_addr, len(w_bytes)),
+                  "params": (p_addr, len(p_bytes)), "output": (y_addr, batch_in * n_out)}
     mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
     if "x_addr" not in tensors:
         mp.images.append((x_addr, tensors["x"].tobytes()))
@@ -648,11 +665,15 @@ def map_fc(name, shape, mapping, tensors, dram):
     il.enable, il.static = True, True
     il.dram_base, il.glb_base = x_addr, i_base
     if batch == 1:
-        il.elem_bytes = k_in
+        il.elem_bytes = k_true
     else:
         il.elem_bytes = 8
-        il.count1, il.stride1 = batch, k_in
+        il.count1, il.stride1 = batch, k_true
         il.count2, il.stride2, il.glb_stride2 = k_in // 8, 8, batch // 2
+        if batch != batch_in:
+            il.extent1 = batch_in
+        if k_in != k_true:
+            il.extent2 = -(-k_true // 8)
 
     pl = d.loads[2]
     pl.enable, pl.streaming, pl.elem_bytes = True, True, 8
@@ -666,7 +687,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     st.enable, st.streaming = True, True
     st.glb_base, st.dram_base = o_base, y_addr
     st.elem_bytes = pes * 8
-    st.count1, st.stride1 = batch, n_out
+    st.count1, st.stride1 = batch_in, n_out
     st.count3, st.stride3, st.glb_stride3 = nodes, pes * 8, NODE_ROW_STEP
     st.tile_stride = [per_tile, 0, 0, 0]
 
@@ -711,7 +732,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     ppu.clamp_min, ppu.clamp_max = tensors["clamp"]
 
     mp.tiles = tiles
-    mp.macs = batch * k_in * n_out
+    mp.macs = batch_in * k_true * n_out
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
     mp.fill_per_tile = half * block_rows
     count_traffic(mp)
