@@ -775,6 +775,43 @@ A psum source sends only when it holds a credit of the 16-word buffer at
 its destination, so a slow chain stalls the drains behind it and no word
 is lost.
 
+Layer shapes
+~~~~~~~~~~~~
+
+The reference mapper (weight stationary) accepts the shapes below and
+refuses any other with the reason. The limits come from the register-file
+depths, the sequencer fields and the load walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - layer
+     - limit
+   * - convolution
+     - input channels per node and channel tile a multiple of 16, except on
+       a single chain without channel tiles, where they are rounded up. The
+       load then reads up to 15 bytes past the last pixel of the input,
+       which must be readable memory
+   * - convolution
+     - output channels at most 8, or a multiple of 8 times the number of
+       chains, tiled over output-channel tiles of at most 256
+   * - convolution
+     - output width a multiple of the strip, at most 8 strips of at most 16
+       pixels, and ``2 * ((strip - 1) * stride + (S - 1) * dilation + 1)``
+       at most 32 iact entries
+   * - convolution
+     - stride and dilation at most 7, output rows a multiple of the rows per
+       tile (1 or 2), at most 256 row tiles
+   * - convolution, row split
+     - at most 8 output channels and no padding at the top or bottom,
+       because the load tests padding against the rows of node 0
+   * - depthwise
+     - stride 1 without dilation, R at least 2, 16 to 128 channels in
+       multiples of 16, at most 4 strips and an even number of output rows
+   * - fully connected
+     - batch at most 16, K at most 512, N a multiple of 8 times the nodes
+       times the PEs per node (even), so N is a multiple of 16
+
 Cluster fill
 ~~~~~~~~~~~~
 
