@@ -82,7 +82,8 @@ module cn_psum_checker
   end
 
   final begin
-    if (stall_cycles != 0) $display("psum source node %0d: %0d cycles without a credit", NODE, stall_cycles);
+    if (stall_cycles != 0)
+      $display("psum source node %0d: %0d cycles without a credit", NODE, stall_cycles);
   end
 
 endmodule
