@@ -138,8 +138,10 @@ exist yet, the row says so.
      - Drain order: group sum, network psum-in, GLB psum-in.
      - ``unit-cluster`` (psum-in from the network and the GLB). Instance
        case ``conv3x3_c_split_psum`` carries a reduction across tiles
-       through the GLB. A chained cross-cluster instance case is not built
-       yet.
+       through the GLB. Chains of two, four and eight clusters run in
+       ``conv3x3_chain2``, ``conv3x3_chain4_grouped`` and
+       ``conv3x3_chain8``, and ``conv3x3_chain2_c_split_psum`` adds GLB
+       psums at the chain ends across tiles.
    * - R17
      - A semaphore at 255 drops an increment and a WAIT blocks for ever.
      - minor
