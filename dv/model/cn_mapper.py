@@ -55,20 +55,6 @@ class GlbAllocator:
 
 # TENSOR PACKING
 
-def pack_weights_blocked(w):
-    """(M, C, R, S) int8 to blocks of eight output channels.
-
-    Entry (c, r, s) of block m holds W[8m+i][c][r][s] in byte i. Entries run
-    in (r, s, c) order with c innermost, as the activations do, so that the
-    weights of a block load as one contiguous run.
-    """
-    m, c, r, s = w.shape
-    blocks = (m + 7) // 8
-    padded = np.zeros((blocks * 8, c, r, s), dtype=np.int8)
-    padded[:m] = w
-    return padded.reshape(blocks, 8, c, r, s).transpose(0, 3, 4, 2, 1).tobytes()
-
-
 def pack_params(bias, multiplier, shift, channels):
     records = bytearray(8 * channels)
     for k in range(len(bias)):
