@@ -808,7 +808,7 @@ module tb_noc_mesh
           exp_write[n].push_back({1'b1, rows[i], w[255:128]});
         end
       end
-      if (desc[DW_PSUM_RD][15] && (!first || psum_in_glb)) begin
+      if (desc[DW_PSUM_RD][15] && !source && (!first || psum_in_glb)) begin
         logic [10:0] rows[$];
         psum_rows(DW_PSUM_RD, rows);
         foreach (rows[i]) begin
