@@ -1,3 +1,4 @@
+import itertools
 import math
 from dataclasses import dataclass, field
 
@@ -54,20 +55,6 @@ class GlbAllocator:
 
 
 # TENSOR PACKING
-
-def pack_weights_blocked(w):
-    """(M, C, R, S) int8 to blocks of eight output channels.
-
-    Entry (c, r, s) of block m holds W[8m+i][c][r][s] in byte i. Entries run
-    in (r, s, c) order with c innermost, as the activations do, so that the
-    weights of a block load as one contiguous run.
-    """
-    m, c, r, s = w.shape
-    blocks = (m + 7) // 8
-    padded = np.zeros((blocks * 8, c, r, s), dtype=np.int8)
-    padded[:m] = w
-    return padded.reshape(blocks, 8, c, r, s).transpose(0, 3, 4, 2, 1).tobytes()
-
 
 def pack_int4_weights_blocked(w):
     """(M, C, R, S) INT4 values to blocks of 16 output channels, entry (r, s, c) holding W[16m+k][c][r][s] as
@@ -205,6 +192,7 @@ class Mapping:
     def report(self):
         utilization = self.macs / (self.mac_units * self.ideal_cycles)
         compute_utilization = self.macs / (self.mac_units * self.compute_cycles)
+
         bound = self.read_bytes // BEAT_BYTES
         return (f"{self.name}: {self.tiles} tiles x {self.steps_per_tile} MAC cycles, "
                 f"compute {self.compute_cycles} cycles ({compute_utilization:.1%}), "
@@ -215,7 +203,8 @@ class Mapping:
                 f"psum {self.rf_entries[2]}/{cn_hw.PSUM_DEPTH}, "
                 f"tile load {self.tile_read_bytes // BEAT_BYTES} cycles against {self.steps_per_tile} MAC cycles, "
                 f"multicast ok"
-                + (f", tile limit {self.tile_limit} ok" if self.tile_limit else ""))
+                + (f", tile limit {self.tile_limit} ok" if self.tile_limit else "")
+                + ", modes " + ", ".join(f"{plane} {mode}" for plane, mode in plane_modes(self.descriptor).items()))
 
 
 # LEGALITY
@@ -292,6 +281,139 @@ def count_traffic(m):
     m.write_bytes = lasts * s.count1 * s.count2 * s.count3 * s.elem_bytes
 
 
+# PLACEMENT
+
+SNAKE = [0, 1, 2, 3, 7, 6, 5, 4]   # neighbouring nodes, row 0 eastwards then row 1 westwards
+
+
+@dataclass
+class Placement:
+    """Where the output-channel blocks and input-channel slices of a convolution run.
+
+    Node n computes output block block_of[n] over input slice slice_of[n],
+    reads its iacts from iact_source[n] and sends its psums to psum_next[n]
+    when it is not the last of its chain. slice_nodes[k] holds slice k in its GLB.
+    """
+    mode: str
+    nodes: list
+    block_of: dict
+    slice_of: dict
+    iact_source: dict
+    psum_next: dict
+    slice_nodes: list
+    ends: list                    # last node of each chain, in block order
+
+
+def place_conv(groups, chain, mode):
+    if chain == 1:
+        nodes = list(range(groups))
+        return Placement("broadcast", nodes, {n: n for n in nodes}, {n: 0 for n in nodes},
+                         {n: 0 for n in nodes}, {}, [0], nodes)
+    if groups == 1 and chain in (2, 4, 8) and mode in (None, "high bandwidth"):
+        order = SNAKE[:chain] if chain == 8 else list(range(chain))
+        nodes = sorted(order)
+        return Placement("high bandwidth", nodes, {n: 0 for n in nodes}, {n: n for n in nodes},
+                         {n: n for n in nodes}, dict(zip(order, order[1:])), nodes, [order[-1]])
+    if chain == 2 and groups == 4 and mode == "interleaved multicast":
+        # Alternate nodes of each row hold slice 0 and 1, fed from nodes 0 and 5.
+        nodes = list(range(8))
+        slice_of = {n: (n // 4 + n % 4) % 2 for n in nodes}
+        sources = [0, 5]
+        return Placement(mode, nodes, {n: n // 2 for n in nodes}, slice_of,
+                         {n: sources[slice_of[n]] for n in nodes}, {n + 1: n for n in range(0, 8, 2)},
+                         sources, [0, 2, 4, 6])
+    if chain == 2 and groups <= 4 and mode in (None, "grouped multicast"):
+        # Row r holds slice r and is fed from its first node; chains run down the columns.
+        nodes = [r * 4 + c for r in range(2) for c in range(groups)]
+        return Placement("grouped multicast", nodes, {n: n % 4 for n in nodes}, {n: n // 4 for n in nodes},
+                         {n: n // 4 * 4 for n in nodes}, {c: c + 4 for c in range(groups)}, [0, 4],
+                         [4 + c for c in range(groups)])
+    if chain == 4 and groups == 2 and mode in (None, "grouped multicast"):
+        # Column c holds slice c and is fed from row 0; chains run along the rows.
+        nodes = list(range(8))
+        return Placement("grouped multicast", nodes, {n: n // 4 for n in nodes}, {n: n % 4 for n in nodes},
+                         {n: n % 4 for n in nodes}, {n: n + 1 for n in nodes if n % 4 != 3}, [0, 1, 2, 3],
+                         [3, 7])
+    raise MappingError(f"no placement of {groups} output blocks by a chain of {chain} in mode {mode}")
+
+
+def node_grid(nodes):
+    """The nodes as first + a * step_a + b * step_b, a inner, in sorted order."""
+    nodes = sorted(nodes)
+    first = nodes[0]
+    if len(nodes) == 1:
+        return first, (1, 0), (1, 0)
+    step = nodes[1] - first
+    if nodes == [first + i * step for i in range(len(nodes))]:
+        return first, (len(nodes), step), (1, 0)
+    columns = sorted({n % 4 for n in nodes})
+    rows = sorted({n // 4 for n in nodes})
+    if nodes == [r * 4 + c for r in rows for c in columns] and columns == list(range(columns[0], columns[-1] + 1)):
+        return first, (len(columns), 1), (len(rows), 4 * (rows[-1] - rows[0]) if len(rows) > 1 else 0)
+    raise MappingError(f"nodes {nodes} do not form a grid a load can walk")
+
+
+def linear_nodes(nodes, what):
+    if len(nodes) > 1 and any(b - a != nodes[1] - nodes[0] for a, b in zip(nodes, nodes[1:])):
+        raise MappingError(f"the {what} nodes {nodes} are not evenly spaced")
+    return nodes[1] - nodes[0] if len(nodes) > 1 else 0
+
+
+def plane_mode(table):
+    """Name of the network mode a routing table expresses."""
+    pairs = [(d, s) for d, s in enumerate(table) if s is not None]
+    if not pairs:
+        return "unused"
+    if all(d == s for d, s in pairs):
+        return "high bandwidth"
+    sources = {s for _, s in pairs}
+    if len(sources) == 1 and len(pairs) > 1:
+        return "broadcast"
+    groups = {s: [d for d, t in pairs if t == s] for s in sources}
+    if all(len(g) == 1 for g in groups.values()):
+        return "chain" if len(pairs) > 1 else "unicast"
+    lines = all(len({d // 4 for d in g}) == 1 or len({d % 4 for d in g}) == 1 for g in groups.values())
+    return "grouped multicast" if lines else "interleaved multicast"
+
+
+def psum_mode(table):
+    pairs = [(d, s) for d, s in enumerate(table) if s is not None]
+    if not pairs:
+        return "own"
+    ends = {d for d, _ in pairs} - {s for _, s in pairs}
+    return "one chain" if len(ends) == 1 else f"{len(ends)} chains"
+
+
+def plane_modes(d):
+    weight = [plane_mode(d.routes[p]) for p in (cn_desc.PLANE_WEIGHT0, cn_desc.PLANE_WEIGHT1)]
+    iact = [plane_mode(d.routes[p]) for p in (cn_desc.PLANE_IACT0, cn_desc.PLANE_IACT1)]
+    return {"weight": " and ".join(dict.fromkeys(m for m in weight if m != "unused")) or "unused",
+            "iact": " and ".join(dict.fromkeys(m for m in iact if m != "unused")) or "unused",
+            "psum": psum_mode(d.routes[cn_desc.PLANE_PSUM])}
+
+
+def pack_weights_placed(w, placement, ct, split, m_tiles=1, groups=1, channels=None, lanes=8):
+    """(M, C, R, S) int8 to the (r, s, c) entries of each node, in (tile, node) order.
+
+    Entry (r, s, c) of node n holds W[8b+i][c'][r][s] in byte i, with b the
+    node's output block and c' the channel c of the node's slice in that tile.
+    """
+    m, c, r, s = w.shape
+    blocks = (m + lanes - 1) // lanes
+    padded = np.zeros((blocks * lanes, channels or c, r, s), dtype=np.int8)
+    padded[:m, :c] = w
+    chain = len(placement.slice_nodes)
+    parts = []
+    for m_tile, tile in itertools.product(range(m_tiles), range(split)):
+        for n in sorted(placement.nodes):
+            block = m_tile * groups + placement.block_of[n]
+            first = (tile * chain + placement.slice_of[n]) * ct
+            part = np.ascontiguousarray(padded[lanes * block:lanes * block + lanes, first:first + ct].transpose(2, 3, 1, 0))
+            # INT4 entries hold 16 channels two per byte, with zero nibbles past the channel count
+            parts.append((cn_model.pack_int4(part) if lanes == 16 else part).tobytes())
+    return b"".join(parts)
+
+
 # CONVOLUTION, WEIGHT STATIONARY
 
 def map_conv(name, shape, mapping, tensors, dram):
@@ -308,20 +430,50 @@ def map_conv(name, shape, mapping, tensors, dram):
     rows_per_tile = mapping.get("rows", 2)
     strip = mapping["strip"]
     split = mapping.get("c_split", 1)
+    chain = mapping.get("chain", 1)
+    row_split = mapping.get("row_split", 1)
     p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
     q_out = (w + left + right - (s - 1) * dilation - 1) // stride + 1
     strips = q_out // strip
     int4 = layer_format(tensors) == "int4"
     lanes = 16 if int4 else 8                     # output channels per node
 
-    if c % (16 * split):
-        raise MappingError("input channels of each tile must be a multiple of 16")
-    ct = c // split
-    if m_total > lanes * nodes or (m_total > lanes and m_total % lanes):
-        raise MappingError("output channels must fill the lanes of every node, or be below a node's count on one node")
+    if nodes % chain:
+        raise MappingError("the node count must be a multiple of the chain length")
+    groups = nodes // chain
+    # A channel count below a multiple of 16 is rounded up on one node: each
+    # pixel element then also reads the first channels of the next pixel,
+    # which meet zero weights.
+    c_pad = -(-c // 16) * 16 if split == 1 and chain == 1 else c
+    if c_pad % (16 * split * chain):
+        raise MappingError("input channels of each node and tile must be a multiple of 16")
+    ct = c_pad // (split * chain)
+    if m_total > lanes and m_total % (lanes * groups):
+        raise MappingError("output channels must fill the lanes of every chain, or be below a node's count on one chain")
+    m_tiles = max(1, m_total // (lanes * groups))
     if int4 and strip > cn_hw.PSUM_DEPTH // 2:
         raise MappingError("INT4 strips hold at most eight psum entries")
-    if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % rows_per_tile:
+    if int4 and row_split > 1:
+        raise MappingError("the row split broadcasts eight-channel weights only")
+    if row_split > 1:
+        # Every node runs its own band of output rows with the same weights,
+        # broadcast from node 0. A load walks one band per node, and its
+        # padding test cannot follow the band, so no vertical padding.
+        if chain > 1 or split > 1 or m_total > 8 or top or bottom or nodes != row_split:
+            raise MappingError("a row split needs one block of at most eight output channels on every node "
+                               "and no vertical padding")
+        band_nodes = list(range(nodes))
+        place = Placement("row split", band_nodes, {n: 0 for n in band_nodes}, {n: 0 for n in band_nodes},
+                          {n: n for n in band_nodes}, {}, band_nodes, band_nodes)
+        weight_place = Placement("broadcast", [0], {0: 0}, {0: 0}, {0: 0}, {}, [0], [0])
+    else:
+        place = place_conv(groups, chain, mapping.get("iact_mode"))
+        weight_place = place
+    weight_first, weight_inner, weight_outer = node_grid(weight_place.nodes)
+    place_first, place_inner, place_outer = node_grid(place.nodes)
+    slice_step = linear_nodes(place.slice_nodes, "slice")
+    end_step = linear_nodes(place.ends, "chain end")
+    if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % (rows_per_tile * row_split):
         raise MappingError("output shape does not split into the PE strips")
     pixels = (strip - 1) * stride + (s - 1) * dilation + 1
     if 2 * pixels > cn_hw.IACT_DEPTH:
@@ -331,32 +483,35 @@ def map_conv(name, shape, mapping, tensors, dram):
     if 16 * max(stride, dilation) > 127:
         raise MappingError("iact stride does not fit the sequencer field")
 
-    pool = mapping.get("pool")
-    out_rows, out_cols = p_out, q_out
-    if pool:
-        # Tiles do not overlap here, so windows must not cross a tile edge.
-        if pool["window"] != pool["stride"] or tuple(pool.get("pads", (0, 0))) != (0, 0) \
-                or rows_per_tile % pool["stride"]:
-            raise MappingError("pooling windows must tile the output rows of each tile")
-        out_rows, out_cols = pool["out"]
-        if out_rows != p_out // pool["stride"] or out_cols != q_out // pool["stride"]:
-            raise MappingError("pooled output size does not match the aligned windows")
-
     cpairs = ct // 16
     rows_in = (rows_per_tile - 1) * stride + (r - 1) * dilation + 1
     width_in = (q_out - 1) * stride + (s - 1) * dilation + 1
     pixel_rows = ct // 16
     row_rows = width_in * pixel_rows
-    tiles = p_out // rows_per_tile
-    if tiles > 256 or split > 256:
+    tiles = p_out // (rows_per_tile * row_split)
+    band = p_out // row_split
+    if tiles > 256 or split > 256 or m_tiles > 256:
         raise MappingError("more than 256 tiles")
+
+    pool = mapping.get("pool")
+    out_rows, out_cols = p_out, q_out
+    if pool:
+        # Tiles do not overlap here, so windows must not cross a tile edge.
+        if pool["window"] != pool["stride"] or tuple(pool.get("pads", (0, 0))) != (0, 0) \
+                or rows_per_tile % pool["stride"] or m_tiles > 1 or row_split > 1:
+            raise MappingError("pooling windows must tile the output rows of each tile")
+        out_rows, out_cols = pool["out"]
+        if out_rows != p_out // pool["stride"] or out_cols != q_out // pool["stride"]:
+            raise MappingError("pooled output size does not match the aligned windows")
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    w_bytes = pack_int4_weights_blocked(tensors["w"]) if int4 else pack_weights_blocked(tensors["w"])
+    w_bytes = pack_weights_placed(tensors["w"], weight_place, ct, split, m_tiles, groups, c_pad, lanes)
     w_addr = dram.take(len(w_bytes))
-    channels = lanes * nodes
-    p_bytes = layer_params(tensors, channels)
+    record_bytes = 8 * lanes                      # parameter records of one node
+    block_params = layer_params(tensors, lanes * groups * m_tiles)
+    p_bytes = b"".join(block_params[record_bytes * (mt * groups + place.block_of[n]):][:record_bytes]
+                       for mt in range(m_tiles) for n in sorted(place.nodes))
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * m_total)
     mp = Mapping(name, Descriptor())
@@ -369,8 +524,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     # GLB
     glb = GlbAllocator()
     w_rows = r * s * ct // 2
-    w_base = glb.take("weights", w_rows, split > 1)
-    p_base = glb.take("params", lanes // 2, False)
+    w_base = glb.take("weights", w_rows, split > 1 or m_tiles > 1)
+    p_base = glb.take("params", lanes // 2, m_tiles > 1)
     i_base = glb.take("iacts", rows_in * row_rows, True)
     packed_output = m_total % lanes == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
@@ -386,61 +541,78 @@ def map_conv(name, shape, mapping, tensors, dram):
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
-    # Plane 1 reads its own copy of the input in node 1, because two sources on one bank each get half its rate.
-    iact1_source = 1 if nodes > 1 else 0
-    node_mask = (1 << nodes) - 1
-    d.node_mask = node_mask
-    d.tile_counts = [split, tiles, 1, 1]
+    # Without a chain, plane 1 reads its own copy of the input in node 1,
+    # because two sources on one bank each get half its rate.
+    iact1_copy = chain == 1 and row_split == 1 and nodes > 1 and rows_per_tile == 2
+    d.node_mask = sum(1 << n for n in place.nodes)
+    d.tile_counts = [split, tiles, m_tiles, 1]
     d.tile_reduce_mask = 1 if split > 1 else 0
-    for n in range(nodes):
-        d.routes[cn_desc.PLANE_WEIGHT0][n] = n
-        d.routes[cn_desc.PLANE_IACT0][n] = 0
+    for n in place.nodes:
+        d.routes[cn_desc.PLANE_WEIGHT0][n] = 0 if row_split > 1 else n
+        d.routes[cn_desc.PLANE_IACT0][n] = place.iact_source[n]
         if rows_per_tile == 2:
-            d.routes[cn_desc.PLANE_IACT1][n] = iact1_source
+            d.routes[cn_desc.PLANE_IACT1][n] = 1 if iact1_copy else place.iact_source[n]
+    for n, following in place.psum_next.items():
+        d.routes[cn_desc.PLANE_PSUM][following] = n
 
     # LOAD STREAMS
+    node_bytes = r * s * ct * 8
     wl = d.loads[0]
     wl.enable, wl.elem_bytes = True, 8
-    wl.static, wl.streaming = split == 1, split > 1
-    wl.dram_base, wl.glb_base = w_addr, w_base
-    wl.count1, wl.stride1 = ct, 8
-    wl.count2, wl.stride2, wl.glb_stride2 = r * s, c * 8, ct // 2
-    wl.count3, wl.stride3, wl.glb_stride3 = nodes, c * r * s * 8, NODE_ROW_STEP
-    wl.tile_stride = [ct * 8, 0, 0, 0]
+    wl.static = split == 1 and m_tiles == 1
+    wl.streaming = not wl.static
+    wl.dram_base, wl.glb_base = w_addr, w_base + weight_first * NODE_ROW_STEP
+    wl.count1, wl.stride1 = r * s * ct, 8
+    wl.count2, wl.stride2, wl.glb_stride2 = weight_inner[0], node_bytes, weight_inner[1] * NODE_ROW_STEP
+    wl.count3, wl.stride3 = weight_outer[0], weight_inner[0] * node_bytes
+    wl.glb_stride3 = weight_outer[1] * NODE_ROW_STEP
+    wl.tile_stride = [len(weight_place.nodes) * node_bytes, 0, split * len(weight_place.nodes) * node_bytes, 0]
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
-    il.glb_base = i_base
+    il.glb_base = i_base + place.slice_nodes[0] * NODE_ROW_STEP
     il.count1, il.stride1, il.origin1, il.extent1 = width_in, c, -left, w
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
     il.origin2, il.extent2 = -top, h
     il.coord2 = [0, rows_per_tile * stride, 0, 0]
-    il.tile_stride = [ct, rows_per_tile * stride * w * c, 0, 0]
-    if rows_per_tile == 2 and iact1_source:
+    il.tile_stride = [chain * ct, rows_per_tile * stride * w * c, 0, 0]
+    if iact1_copy:
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
+    elif chain > 1:
+        il.count3, il.stride3, il.glb_stride3 = chain, ct, slice_step * NODE_ROW_STEP
+    elif row_split > 1:
+        il.origin2, il.extent2 = 0, 0
+        il.count3, il.stride3, il.glb_stride3 = nodes, band * stride * w * c, NODE_ROW_STEP
 
     pl = d.loads[2]
-    pl.enable, pl.static, pl.elem_bytes = True, True, 8
-    pl.dram_base, pl.glb_base = p_addr, p_base
+    pl.enable, pl.static, pl.streaming, pl.elem_bytes = True, m_tiles == 1, m_tiles > 1, 8
+    pl.tile_stride = [0, 0, len(place.nodes) * record_bytes, 0]
+    pl.dram_base, pl.glb_base = p_addr, p_base + place_first * NODE_ROW_STEP
     pl.count1, pl.stride1 = lanes, 8
-    pl.count3, pl.stride3, pl.glb_stride3 = nodes, 8 * lanes, NODE_ROW_STEP
+    pl.count2, pl.stride2, pl.glb_stride2 = place_inner[0], record_bytes, place_inner[1] * NODE_ROW_STEP
+    pl.count3, pl.stride3 = place_outer[0], place_inner[0] * record_bytes
+    pl.glb_stride3 = place_outer[1] * NODE_ROW_STEP
 
     st = d.store
     st.enable, st.streaming = True, True
-    st.glb_base = o_base + (block_rows if pool else 0)
+    st.glb_base = o_base + (block_rows if pool else 0) + place.ends[0] * NODE_ROW_STEP
     st.dram_base = y_addr
     if packed_output:
         # Walk the nodes of one pixel innermost, so the eight-byte elements fill whole DRAM beats and bursts.
         # Node-major order puts every element in its own burst, and B latency then bounds the store.
         st.elem_bytes = lanes
-        st.count2, st.stride2, st.glb_stride2 = nodes, lanes, NODE_ROW_STEP
+        st.count2, st.stride2, st.glb_stride2 = groups, lanes, end_step * NODE_ROW_STEP
         st.count3, st.stride3, st.glb_stride3 = tile_pixels, m_total, 1
     else:
         st.elem_bytes = m_total
         st.count2, st.stride2, st.glb_stride2 = tile_pixels, m_total, 1
-    st.tile_stride = [0, tile_pixels * m_total, 0, 0]
+    if row_split > 1:
+        st.elem_bytes = m_total
+        st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
+        st.count3, st.stride3, st.glb_stride3 = nodes, band * q_out * m_total, NODE_ROW_STEP
+    st.tile_stride = [0, tile_pixels * m_total, lanes * groups, 0]
 
     # CLUSTER
     pe_mask = 0
@@ -465,7 +637,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     ws.enable, ws.base = True, w_base
     ws.counts = [r, cpairs, s, 8]
     ws.strides = [s * ct // 2, 8, ct // 2, 1]
-    ws.streaming = split > 1
+    ws.streaming = wl.streaming
     for q in range(rows_per_tile):
         src = d.sources[cn_desc.PLANE_IACT0 + q]
         src.enable, src.streaming = True, True
@@ -495,15 +667,15 @@ def map_conv(name, shape, mapping, tensors, dram):
         ppu.counts = [strip, 2, rows_per_tile, strips]
         ppu.out_strides = [out_units_per_pixel, 1, q_out * out_units_per_pixel, strip * out_units_per_pixel]
         ppu.chan_steps = [0, 8, 0, 0]
-    ppu.param_base = p_base
+    ppu.param_base, ppu.param_streaming = p_base, m_tiles > 1
     ppu.param_channels = lanes
+    set_output_format(d, tensors)
     if pool:
         set_pooling(d, pool, (rows_per_tile, q_out), (rows_per_tile // pool["stride"], out_cols), out_units_per_pixel)
-    set_output_format(d, tensors)
 
-    mp.tiles = tiles * split
+    mp.tiles = tiles * split * m_tiles
     mp.macs = p_out * q_out * m_total * c * r * s
-    check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
+    check_mapping(mp, place.nodes, mapping.get("tile_limit", 0))
     mp.fill_per_tile = r * cpairs * pixels * strips
     count_traffic(mp)
     if mp.steps_per_tile < mp.fill_per_tile:
@@ -519,18 +691,27 @@ def map_fc(name, shape, mapping, tensors, dram):
     Iacts are broadcast to every PE. Tiles walk the output blocks, so the
     weights of one tile load while the previous tile computes.
     """
-    batch, k_in, n_out = shape["B"], shape["K"], shape["N"]
+    batch_in, k_true, n_out = shape["B"], shape["K"], shape["N"]
     nodes = mapping.get("nodes", 1)
     pes = mapping.get("pes", 8)
     int4 = layer_format(tensors) == "int4"
     lanes = 16 if int4 else 8                     # outputs per PE
     per_tile = nodes * pes * lanes
-    if int4 and (batch > cn_hw.PSUM_DEPTH // 2 or pes > 4):
+    if int4 and (batch_in > cn_hw.PSUM_DEPTH // 2 or pes > 4):
         raise MappingError("INT4 holds at most eight batch entries and four PEs of 16 channels per node")
-    if batch > 16 or (batch > 1 and batch % 2):
-        raise MappingError("batch must be 1 or even, at most 16")
-    if k_in % 16 or k_in // 2 > 256 or k_in // 8 > 256:
-        raise MappingError("K must be a multiple of 16 and at most 512")
+    if layer_format(tensors) in ("e4m3", "e5m2") and (k_true % 16 or (batch_in > 1 and batch_in % 2)):
+        # padded terms would meet input bytes that may be NaN, and zero terms change the sign of a zero sum
+        raise MappingError("FP8 needs K a multiple of 16 and batch 1 or even")
+    # An odd batch gets one padded row and K is rounded up to 16 with zero
+    # weights. Padded batch rows and K bytes come from the load's padding test,
+    # except the last K element of a row when K is not a multiple of 8, which
+    # reads the next bytes of the input and meets zero weights.
+    batch = batch_in + 1 if batch_in > 1 and batch_in % 2 else batch_in
+    k_in = -(-k_true // 16) * 16
+    if batch > 16:
+        raise MappingError("batch must be at most 16")
+    if k_in // 2 > 256 or k_in // 8 > 256:
+        raise MappingError("K must be at most 512")
     if n_out % per_tile or pes > 8 or pes % 2:
         raise MappingError("N must be a multiple of the outputs per tile, with an even PE count of at most 8")
     tiles = n_out // per_tile
@@ -538,19 +719,20 @@ def map_fc(name, shape, mapping, tensors, dram):
         raise MappingError("more than 256 tiles")
 
     # DRAM
-    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch * k_in)
+    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch_in * k_true)
+    w_padded = np.zeros((n_out, k_in), dtype=np.asarray(tensors["w"]).dtype)
+    w_padded[:, :k_true] = tensors["w"]
     if int4:
-        w_bytes = pack_int4_fc_weights(tensors["w"], tiles, nodes, pes)
+        w_bytes = pack_int4_fc_weights(w_padded, tiles, nodes, pes)
     else:
-        w_bytes = pack_fc_weights(tensors["w"], tiles, nodes, pes)
+        w_bytes = pack_fc_weights(w_padded, tiles, nodes, pes)
     w_addr = dram.take(len(w_bytes))
-    p_bytes = pack_fc_params(layer_params(tensors, n_out),
-                             tiles, nodes)
+    p_bytes = pack_fc_params(layer_params(tensors, n_out), tiles, nodes)
     p_addr = dram.take(len(p_bytes))
-    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch * n_out)
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch_in * n_out)
     mp = Mapping(name, Descriptor())
-    mp.regions = {"input": (x_addr, batch * k_in), "weights": (w_addr, len(w_bytes)),
-                  "params": (p_addr, len(p_bytes)), "output": (y_addr, batch * n_out)}
+    mp.regions = {"input": (x_addr, batch_in * k_true), "weights": (w_addr, len(w_bytes)),
+                  "params": (p_addr, len(p_bytes)), "output": (y_addr, batch_in * n_out)}
     mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
     if "x_addr" not in tensors:
         mp.images.append((x_addr, tensors["x"].tobytes()))
@@ -586,11 +768,15 @@ def map_fc(name, shape, mapping, tensors, dram):
     il.enable, il.static = True, True
     il.dram_base, il.glb_base = x_addr, i_base
     if batch == 1:
-        il.elem_bytes = k_in
+        il.elem_bytes = k_true
     else:
         il.elem_bytes = 8
-        il.count1, il.stride1 = batch, k_in
+        il.count1, il.stride1 = batch, k_true
         il.count2, il.stride2, il.glb_stride2 = k_in // 8, 8, batch // 2
+        if batch != batch_in:
+            il.extent1 = batch_in
+        if k_in != k_true:
+            il.extent2 = -(-k_true // 8)
 
     pl = d.loads[2]
     pl.enable, pl.streaming, pl.elem_bytes = True, True, 8
@@ -604,7 +790,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     st.enable, st.streaming = True, True
     st.glb_base, st.dram_base = o_base, y_addr
     st.elem_bytes = pes * lanes
-    st.count1, st.stride1 = batch, n_out
+    st.count1, st.stride1 = batch_in, n_out
     st.count3, st.stride3, st.glb_stride3 = nodes, pes * lanes, NODE_ROW_STEP
     st.tile_stride = [per_tile, 0, 0, 0]
 
@@ -653,7 +839,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     set_output_format(d, tensors)
 
     mp.tiles = tiles
-    mp.macs = batch * k_in * n_out
+    mp.macs = batch_in * k_true * n_out
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
     mp.fill_per_tile = half * block_rows
     count_traffic(mp)
@@ -680,6 +866,9 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     strips = q_out // strip
     if shape.get("stride", 1) != 1 or shape.get("dilation", 1) != 1:
         raise MappingError("the depthwise mapping runs stride 1 without dilation")
+    if r < 2:
+        raise MappingError("a depthwise window of one row releases two input rows per output row pair "
+                           "before the second has arrived, so R must be 2 or more")
     if c % 16 or not 1 <= nodes <= 8:
         raise MappingError("channels must be 16 per node on one to eight nodes")
     if q_out % strip or strips > 4 or p_out % 2 or p_out // 2 > 256:
@@ -786,9 +975,9 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     ppu.out_strides = [4 * q_out, 2, 1, 2 * strip]
     ppu.chan_steps = [0, 0, 8, 0]
     ppu.param_base, ppu.param_channels = wp_base + r * s, 16
+    set_output_format(d, tensors)
     if pool:
         set_pooling(d, pool, (p_out, q_out), (out_rows, out_cols), 2)
-    set_output_format(d, tensors)
 
     mp.tiles = 1
     mp.macs = p_out * q_out * c * r * s

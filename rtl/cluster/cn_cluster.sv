@@ -162,12 +162,14 @@ module cn_cluster
   assign flush_finished = state == TILE_FLUSH && (&buffer_empty) && net_empty;
 
   // DRAIN ROUTING
+  // Only the last cluster of a psum chain adds the GLB psums, so a chain adds
+  // them once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       glb_in  <= 1'b0;
       to_pnoc <= 1'b0;
     end else if (tile.start) begin
-      glb_in  <= !tile.first || flags.psum_in_glb;
+      glb_in  <= (!tile.first || flags.psum_in_glb) && !psum_to_net;
       to_pnoc <= psum_to_net || !tile.last || flags.drain_dest == DRAIN_GLB;
     end
   end
@@ -286,6 +288,9 @@ module cn_cluster
   // ==========================================================================
   // PROCESSING ELEMENTS
   // ==========================================================================
+  // The register files latch their read address every cycle and take the
+  // registered release of the step issued a cycle earlier, so their issue
+  // input is held high and the issue decision fans out only in the sequencer.
   for (genvar p = 0; p < PES; p++) begin : g_pe
     cn_pe #(
         .IACT_DEPTH(IACT_DEPTH),
@@ -304,7 +309,7 @@ module cn_cluster
         .wgt_write   (wgt_write[p]),
         .wgt_entry   (wgt_entry[p]),
         .wgt_room    (wgt_room[p]),
-        .issue       (issue),
+        .issue       (1'b1),
         .iact_offset (iact_offset),
         .wgt_offset  (wgt_offset),
         .iact_release(iact_release),
