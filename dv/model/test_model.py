@@ -134,6 +134,14 @@ class Host:
         return self.errors
 
 
+def not_modelled_reason(script):
+    """The reason a case gives for running outside this model, from a line '# not modelled: REASON'."""
+    for line in script.read_text().splitlines():
+        if line.startswith("# not modelled:"):
+            return line.split(":", 1)[1].strip()
+    return None
+
+
 # MODEL AND MAPPER CHECKS
 
 def check_rounding():
@@ -593,7 +601,13 @@ def main():
         print(f"{'PASS' if ok else 'FAIL'} {label}")
         passed += ok
         failed += not ok
+    not_modelled = 0
     for case_dir in sorted(p for p in args.cases.iterdir() if (p / "script.txt").exists()):
+        reason = not_modelled_reason(case_dir / "script.txt")
+        if reason:
+            not_modelled += 1
+            print(f"NOT MODELLED {case_dir.name}: {reason}")
+            continue
         try:
             errors = Host(case_dir).run()
         except (cn_hw.ModelError, ValueError) as error:
@@ -604,6 +618,8 @@ def main():
         else:
             passed += 1
             print(f"PASS {case_dir.name}")
+    if not_modelled:
+        print(f"{not_modelled} cases not modelled, checked on the instance against the layer model only")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not passed else 0
 
