@@ -747,8 +747,14 @@ module tb_cmd;
       start_test($sformatf("descriptor check %0d", c));
       d = base_desc(8'h0F, 4'h0, 32'h0);
       case (c)
-        0: d[DW_FLAGS][1:0] = 2'd2;  // FP8
-        1: d[DW_FLAGS][3] = 1'b1;  // pooling
+        0: begin  // FP8 with a reduction group
+          d[DW_FLAGS][1:0]   = 2'd2;
+          d[DW_FLAGS][22:20] = 3'd1;
+        end
+        1: begin  // FP8 average pooling
+          d[DW_FLAGS][1:0] = 2'd3;
+          d[DW_FLAGS][4:3] = 2'b11;
+        end
         2: d[DW_FLAGS][22:20] = 3'd5;  // group of 32
         3: d[DW_FLAGS][25:24] = 2'd1;  // drain destination 1
         4: d[DW_ROUTE+2][4*5+:4] = 4'b1_000;  // destination outside the mask
