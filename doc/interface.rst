@@ -163,7 +163,7 @@ commits, so a layer always runs under one setting. Both copies can be read.
      - 0
      - [3:0] RING_DONE per ring, an entry with its interrupt flag completed.
        [7:4] RING_FAULT per ring. [8] TILE_OVERRUN. [9] ECC_UNCORRECTABLE.
-       [10] SEM_FAULT
+       [10] SEM_FAULT. [11] SCRUB_ERROR, the scrub found an uncorrectable row
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -215,7 +215,8 @@ commits, so a layer always runs under one setting. Both copies can be read.
      - FAULT_ADDR_LO
      - RO
      - 0
-     - failing DRAM address [31:0] (AXI faults), else 0
+     - failing DRAM address [31:0] (AXI faults), global row of the
+       failing GLB row (ECC fault of a store), else 0
    * - 0x050
      - FAULT_ADDR_HI
      - RO
@@ -266,6 +267,73 @@ commits, so a layer always runs under one setting. Both copies can be read.
      - RO
      - 0
      - cycles in which any compute tile ran
+   * - 0x0A0
+     - ECC_INJECT_CTRL
+     - RW
+     - 0
+     - [0] ARM, cleared by hardware when the injection fires. [1] DOUBLE,
+       also flip BIT_B. [3:2] LANE. [13:8] BIT_A. [21:16] BIT_B. Bit
+       numbers 0 to 31 are data bits, 32 to 38 check bits, 39 to 63 flip
+       nothing
+   * - 0x0A4
+     - ECC_INJECT_ROW
+     - RW
+     - 0
+     - [14:0] global row of the injection
+   * - 0x0B0
+     - SCRUB_CTRL
+     - RW
+     - 0
+     - [0] ENABLE
+   * - 0x0B4
+     - SCRUB_INTERVAL
+     - RW
+     - 0x100
+     - [23:0] cycles from the start of one row visit to the start of the
+       next. Values below 16 act as 16
+   * - 0x0B8
+     - SCRUB_STATUS
+     - RO
+     - 0
+     - [10:0] ROW, the row index of the visit in progress or the next one.
+       [16] ACTIVE, ENABLE and GLB_READY are set. [17] VISIT, a row visit is
+       in progress
+   * - 0x0BC
+     - SCRUB_PASSES
+     - RO
+     - 0
+     - completed passes over all rows, wrapping
+   * - 0x0C0
+     - SCRUB_CORRECTED
+     - RO
+     - 0
+     - rows written back with a correction, saturating
+   * - 0x0C4
+     - SCRUB_UNCORRECTABLE
+     - RO
+     - 0
+     - rows found uncorrectable, saturating
+   * - 0x0C8
+     - SCRUB_LAST_ROW
+     - RO
+     - 0
+     - [14:0] global row of the last uncorrectable row found by the scrub
+   * - 0x0D0
+     - PERF_CLEAR
+     - WO
+     - 0
+     - writing 1 to bit [0] clears every performance counter and snapshot
+   * - 0x300 + 8 i
+     - PERF_LO
+     - RO
+     - 0
+     - performance counter i [31:0]. A read also copies [63:32] to the
+       snapshot of counter i
+   * - 0x304 + 8 i
+     - PERF_HI
+     - RO
+     - 0
+     - snapshot of [63:32] of counter i taken by its last PERF_LO read
    * - 0x100 + 0x20 r
      - RING_BASE_LO
      - RW
@@ -332,6 +400,112 @@ unspecified entry boundary.
 
 The register header ``sw/include/cn_regs.h`` gives these offsets and fields
 as C macros.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+The performance counters are 64 bits wide, count from reset and wrap.
+Software reads a counter by reading PERF_LO and then PERF_HI of the same
+index. Each counter has its own snapshot, so reads of other counters in
+between do not disturb it. A PERF_CLEAR write sets every counter and
+snapshot to 0, and events in the cycle of that write are not counted.
+Counters that add several events in one cycle add them all. Offsets from
+0x3B8 to 0x3FF are not mapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - offset
+     - name
+     - one event is
+   * - 0
+     - 0x300
+     - PERF_CYCLES
+     - a cycle
+   * - 1 + n
+     - 0x308 + 8 n
+     - PERF_BUSY(n)
+     - a cycle in which a compute tile runs in node n (n = 0 to 7), from
+       the cycle after the tile start to the cycle in which the node ends
+       the tile
+   * - 9
+     - 0x348
+     - PERF_MAC_ACTIVE
+     - a sequencer step of one cluster. It equals the number of sequencer
+       steps of all clusters, so a layer adds, for every compute tile and
+       every node of its mask, the product of the six level counts
+   * - 10
+     - 0x350
+     - PERF_STALL_INPUT
+     - a cycle of one cluster in which a step is pending and an enabled PE
+       does not hold the iact or weight entry it needs
+   * - 11
+     - 0x358
+     - PERF_STALL_DRAIN
+     - a cycle of one cluster in which a step has its operands but waits
+       for drain space or for a psum entry still written by an older step
+   * - 12
+     - 0x360
+     - PERF_STALL_LOAD
+     - a cycle of a running layer in which no compute tile runs, the next
+       one has not started and it waits for its load (prologue included)
+       but not for a store
+   * - 13
+     - 0x368
+     - PERF_STALL_STORE
+     - a cycle of a running layer in which no compute tile runs and the
+       next one waits for the store of tile n-2 to read its GLB rows
+   * - 14
+     - 0x370
+     - PERF_READ_BYTES
+     - 32 bytes for every R beat accepted on the AXI4 master, fetches of
+       ring entries and descriptors included
+   * - 15
+     - 0x378
+     - PERF_WRITE_BYTES
+     - 32 bytes for every W beat accepted on the AXI4 master
+   * - 16
+     - 0x380
+     - PERF_READS_MAX
+     - not an event count. The highest number of read bursts outstanding
+       at once since the last clear, a burst being outstanding from the
+       cycle after its AR handshake to the handshake of its last R beat
+   * - 17
+     - 0x388
+     - PERF_LAYERS
+     - a LAYER entry completed without fault (same event as LAYERS_DONE)
+   * - 18
+     - 0x390
+     - PERF_TILES
+     - a compute tile ended (same event as TILES_DONE)
+   * - 19
+     - 0x398
+     - PERF_PREEMPTIONS
+     - a ring entering the PREEMPTED state
+   * - 20
+     - 0x3A0
+     - PERF_PREEMPT_MAX
+     - not an event count. The longest preemption latency since the last
+       clear, in cycles from the first cycle in which a ring of higher
+       priority than a RUNNING ring has work to the cycle in which the
+       RUNNING ring reads PREEMPTED
+   * - 21
+     - 0x3A8
+     - PERF_ECC_CORRECTED
+     - a read with at least one corrected lane (same event as
+       ECC_CORRECTED, without saturation)
+   * - 22
+     - 0x3B0
+     - PERF_ECC_UNCORRECTABLE
+     - an uncorrectable read (same event as ECC_UNCORRECTABLE)
+
+A cluster counts in at most one of PERF_MAC_ACTIVE, PERF_STALL_INPUT and
+PERF_STALL_DRAIN in a cycle, and only in a cycle that PERF_BUSY of its node
+counts, so their sum never exceeds the sum of the eight PERF_BUSY counters.
+PERF_STALL_LOAD and PERF_STALL_STORE never count in the same cycle. Because
+preemption is not built in this release, PERF_PREEMPTIONS and
+PERF_PREEMPT_MAX stay 0.
 
 Rings and entries
 -----------------
@@ -829,9 +1003,97 @@ Global buffer
 The global buffer holds 16 banks of 2,048 rows of 16 bytes, two banks per
 node. A global byte address is node [18:16], bank [15], row [14:4] and byte
 [3:0]; a global row address drops the byte field and a local row address
-also drops the node. Every lane of 32 bits has its own SECDED code. A
-single-bit error is corrected and counted; a double-bit error on a read
-used by a layer faults the layer (ECC).
+also drops the node. Every lane of 32 bits has its own SECDED code (Hsiao
+39,32), data in code bits [31:0] and check bits in [38:32].
+
+ECC
+~~~
+
+Every read decodes the four lanes of its row. A single-bit error is
+corrected in the returned data but not in the array. A read by a compute
+requester or the DMA with at least one corrected lane adds one to
+ECC_CORRECTED, and a read with an uncorrectable lane adds one to
+ECC_UNCORRECTABLE, writes the global row to ECC_LAST_ROW and sets
+IRQ_STATUS.ECC_UNCORRECTABLE. When several banks report an uncorrectable
+read in one cycle, ECC_UNCORRECTABLE adds one and ECC_LAST_ROW takes the
+row of the lowest bank (node, bank). An uncorrectable read used by a layer
+faults the layer with ECC. The initialization sweep and the scrub never
+change these three registers.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Software tests the ECC path by writing an error into one row:
+
+1. write the global row to ECC_INJECT_ROW;
+2. write ECC_INJECT_CTRL with ARM = 1, the lane, BIT_A and, for a
+   double-bit error, DOUBLE = 1 and BIT_B;
+3. write the row (or let a layer, the DMA or the scrub write it).
+
+The injection fires on the first write to that row that writes the chosen
+lane, whatever its requester (compute, DMA, initialization sweep or scrub
+write-back). The 39-bit code word stored for that lane has BIT_A, and with
+DOUBLE also BIT_B, inverted. The other lanes of the write are stored
+correctly. When BIT_B equals BIT_A only one bit flips. ARM then returns to
+0, so one arming corrupts exactly one write. ARM reads 0 at most 8 cycles
+after the firing write is granted. Writing ARM = 0 disarms without firing. A
+write granted within 4 cycles of the arming register write may miss the
+injection. The row address is compared while armed, so ECC_INJECT_ROW is
+written before ARM. The injector is off after reset.
+
+Scrub
+~~~~~
+
+The scrub walks the array and repairs single-bit errors before a second
+error in the same lane makes the word uncorrectable. It runs while
+SCRUB_CTRL.ENABLE and STATUS.GLB_READY are set.
+
+A row visit of row index r reads local row r in both banks of every node,
+16 rows in all. Each bank takes the scrub read in a cycle in which no
+compute requester and no DMA access uses it, so the scrub never delays
+another requester. Then, for each bank:
+
+* every lane correct: nothing more;
+* at least one corrected lane and no uncorrectable lane: the corrected row
+  is written back, all four lanes, again in an idle cycle of the bank.
+  SCRUB_CORRECTED adds one;
+* an uncorrectable lane: the row is left as it is, SCRUB_UNCORRECTABLE adds
+  one, SCRUB_LAST_ROW takes the global row and IRQ_STATUS.SCRUB_ERROR is
+  set. A running layer is not affected unless it reads that row itself.
+
+The write-back is dropped when any requester writes the same row between
+the scrub read and the write-back, because the row then holds newer data.
+The row is seen again on the next pass. A dropped write-back is not
+counted.
+
+The next visit starts when every bank has finished the visit of row r and
+SCRUB_INTERVAL cycles have passed since its start. After row 2047 the walk
+returns to row 0 and SCRUB_PASSES adds one. A pass therefore takes at least
+2,048 times SCRUB_INTERVAL cycles, and longer when the banks are busy.
+
+Clearing ENABLE pauses the walk once the visit in progress has finished,
+and setting it again resumes at SCRUB_STATUS.ROW. A reset returns ROW to 0
+and ENABLE to 0. The scrub does not run during the initialization sweep.
+
+Store reads
+~~~~~~~~~~~
+
+A store reads each run from the GLB in row pairs, rows row + 2k and
+row + 2k + 1 for k = 0, 1 and so on, the second row only when the run
+reaches it. Run bytes 32k to 32k + 31 come from pair k. A *piece* is the
+bytes of one element that fall into one 32-byte DRAM block, and the pieces
+of a store are written in walk order (run by run, element by element).
+
+When a row of a pair read by a store is uncorrectable, the first piece of
+that store holding a byte from the failing pair and every later piece of
+the store are not written. Every earlier piece is written. A burst that is
+cut short by the failing piece is issued with the beats of the earlier
+pieces only. The store still reads its remaining rows, and once every burst
+it issued has its B response, its ring faults with ECC. FAULT_ADDR_LO holds
+the global row of the uncorrectable row (the lower one when both rows of
+the pair fail) and FAULT_ADDR_HI holds 0. Only the first failing pair of a
+store is reported. When the same store also receives a write error, the
+fault is ECC.
 
 Tensor layouts
 --------------
@@ -877,7 +1139,8 @@ Faults
      - an output write returned an error
    * - 6
      - ECC
-     - uncorrectable error on a GLB read used by the layer
+     - uncorrectable error on a GLB read used by the layer, a store's
+       reads included
    * - 7
      - WATCHDOG
      - a cluster made no progress for WATCHDOG_ACTIVE cycles

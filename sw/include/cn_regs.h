@@ -27,6 +27,16 @@
 #define CN_REG_TILES_DONE         0x08Cu
 #define CN_REG_TILE_OVERRUNS      0x090u
 #define CN_REG_BUSY_CYCLES        0x094u
+#define CN_REG_ECC_INJECT_CTRL    0x0A0u
+#define CN_REG_ECC_INJECT_ROW     0x0A4u
+#define CN_REG_SCRUB_CTRL         0x0B0u
+#define CN_REG_SCRUB_INTERVAL     0x0B4u
+#define CN_REG_SCRUB_STATUS       0x0B8u
+#define CN_REG_SCRUB_PASSES       0x0BCu
+#define CN_REG_SCRUB_CORRECTED    0x0C0u
+#define CN_REG_SCRUB_UNCORRECTABLE 0x0C4u
+#define CN_REG_SCRUB_LAST_ROW     0x0C8u
+#define CN_REG_PERF_CLEAR         0x0D0u
 
 /* RING REGISTERS, r = 0 to 3 */
 #define CN_NUM_RINGS              4u
@@ -41,6 +51,27 @@
 #define CN_REG_RING_SAVE_LO(r)    CN_RING_REG(r, 0x18u)
 #define CN_REG_RING_SAVE_HI(r)    CN_RING_REG(r, 0x1Cu)
 
+/* PERFORMANCE COUNTERS, 64 bits, i = 0 to 22 */
+#define CN_NUM_PERF               23u
+#define CN_REG_PERF_LO(i)         (0x300u + 8u * (unsigned)(i))
+#define CN_REG_PERF_HI(i)         (0x304u + 8u * (unsigned)(i))
+#define CN_PERF_CYCLES            0u
+#define CN_PERF_BUSY(n)           (1u + (unsigned)(n))
+#define CN_PERF_MAC_ACTIVE        9u
+#define CN_PERF_STALL_INPUT       10u
+#define CN_PERF_STALL_DRAIN       11u
+#define CN_PERF_STALL_LOAD        12u
+#define CN_PERF_STALL_STORE       13u
+#define CN_PERF_READ_BYTES        14u
+#define CN_PERF_WRITE_BYTES       15u
+#define CN_PERF_READS_MAX         16u
+#define CN_PERF_LAYERS            17u
+#define CN_PERF_TILES             18u
+#define CN_PERF_PREEMPTIONS       19u
+#define CN_PERF_PREEMPT_MAX       20u
+#define CN_PERF_ECC_CORRECTED     21u
+#define CN_PERF_ECC_UNCORRECTABLE 22u
+
 /* SEMAPHORES, i = 0 to 15 */
 #define CN_NUM_SEMS               16u
 #define CN_REG_SEM_COUNT(i)       (0x200u + 4u * (unsigned)(i))
@@ -51,6 +82,7 @@
 #define CN_ID_VALUE               0x434E5055u
 #define CN_VERSION_VALUE          0x00010000u
 #define CN_WATCHDOG_RESET         0x00010000u
+#define CN_SCRUB_INTERVAL_RESET   0x00000100u
 
 /* VERSION */
 #define CN_VERSION_MINOR_SHIFT    0u
@@ -85,7 +117,9 @@
 #define CN_IRQ_ECC_MASK           0x00000200u
 #define CN_IRQ_SEM_FAULT_SHIFT    10u
 #define CN_IRQ_SEM_FAULT_MASK     0x00000400u
-#define CN_IRQ_ALL_MASK           0x000007FFu
+#define CN_IRQ_SCRUB_SHIFT        11u
+#define CN_IRQ_SCRUB_MASK         0x00000800u
+#define CN_IRQ_ALL_MASK           0x00000FFFu
 
 /* INSTANCE */
 #define CN_INSTANCE_ID_SHIFT      0u
@@ -115,6 +149,36 @@
 /* ECC_LAST_ROW */
 #define CN_ECC_LAST_ROW_SHIFT     0u
 #define CN_ECC_LAST_ROW_MASK      0x00007FFFu
+
+/* ECC_INJECT_CTRL and ECC_INJECT_ROW */
+#define CN_ECC_INJECT_ARM_SHIFT   0u
+#define CN_ECC_INJECT_ARM_MASK    0x00000001u
+#define CN_ECC_INJECT_DOUBLE_SHIFT 1u
+#define CN_ECC_INJECT_DOUBLE_MASK 0x00000002u
+#define CN_ECC_INJECT_LANE_SHIFT  2u
+#define CN_ECC_INJECT_LANE_MASK   0x0000000Cu
+#define CN_ECC_INJECT_BIT_A_SHIFT 8u
+#define CN_ECC_INJECT_BIT_A_MASK  0x00003F00u
+#define CN_ECC_INJECT_BIT_B_SHIFT 16u
+#define CN_ECC_INJECT_BIT_B_MASK  0x003F0000u
+#define CN_ECC_CHECK_BIT(j)       (32u + (unsigned)(j))
+#define CN_ECC_INJECT_ROW_MASK    0x00007FFFu
+
+/* SCRUB */
+#define CN_SCRUB_ENABLE_SHIFT     0u
+#define CN_SCRUB_ENABLE_MASK      0x00000001u
+#define CN_SCRUB_INTERVAL_MASK    0x00FFFFFFu
+#define CN_SCRUB_INTERVAL_MIN     16u
+#define CN_SCRUB_ROW_SHIFT        0u
+#define CN_SCRUB_ROW_MASK         0x000007FFu
+#define CN_SCRUB_ACTIVE_SHIFT     16u
+#define CN_SCRUB_ACTIVE_MASK      0x00010000u
+#define CN_SCRUB_VISIT_SHIFT      17u
+#define CN_SCRUB_VISIT_MASK       0x00020000u
+#define CN_SCRUB_LAST_ROW_MASK    0x00007FFFu
+
+/* PERF_CLEAR */
+#define CN_PERF_CLEAR_MASK        0x00000001u
 
 /* RING_BASE_LO, RING_BASE_HI, RING_SAVE_LO, RING_SAVE_HI */
 #define CN_RING_ADDR_LO_MASK      0xFFFFFFE0u
