@@ -503,9 +503,11 @@ Counters that add several events in one cycle add them all. Offsets from
 A cluster counts in at most one of PERF_MAC_ACTIVE, PERF_STALL_INPUT and
 PERF_STALL_DRAIN in a cycle, and only in a cycle that PERF_BUSY of its node
 counts, so their sum never exceeds the sum of the eight PERF_BUSY counters.
-PERF_STALL_LOAD and PERF_STALL_STORE never count in the same cycle. Because
-preemption is not built in this release, PERF_PREEMPTIONS and
-PERF_PREEMPT_MAX stay 0.
+PERF_STALL_LOAD and PERF_STALL_STORE never count in the same cycle.
+PERF_PREEMPTIONS and PERF_PREEMPT_MAX are taken from the ring states and
+the ring registers, so they count every preemption the command processor
+makes. A ring counts as having work here when its HEAD differs from its
+TAIL and it is neither WAITING nor FAULTED.
 
 Rings and entries
 -----------------
