@@ -206,6 +206,8 @@ module cn_cmd
       .tile_done_pulse    (csr.tile_done),
       .tile_overrun       (csr.tile_overrun),
       .cluster_busy       (cluster_busy),
+      .stall_load         (csr.stall_load),
+      .stall_store        (csr.stall_store),
       .idle               (layer_idle)
   );
 

@@ -59,6 +59,8 @@ module cn_cmd_layer
     output logic                                  tile_done_pulse,
     output logic                                  tile_overrun,
     output logic           [  MAX_NODES-1:0]      cluster_busy,
+    output logic                                  stall_load,
+    output logic                                  stall_store,
     output logic                                  idle
 );
 
@@ -354,6 +356,8 @@ module cn_cmd_layer
   assign store_push      = compute_end && tile_last && has_store;
   assign store_push_data = {run_index, tile_half};
   assign cluster_busy    = busy;
+  assign stall_load      = compute_blocked_by_load;
+  assign stall_store     = state == B_RUN && !faulted && !tile_running && !computes_started_all && !store_clear;
 
   // tile length against the active limit
   always_ff @(posedge clk) begin

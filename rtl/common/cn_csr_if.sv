@@ -34,17 +34,19 @@ interface cn_csr_if;
   logic                                  layer_done;  // pulse
   logic                                  tile_done;  // pulse
   logic [MAX_NODES-1:0]                  cluster_busy;  // per cycle, a compute tile runs there
+  logic                                  stall_load;  // per cycle, the next tile waits for its load only
+  logic                                  stall_store;  // per cycle, the next tile waits for a store to read the GLB
 
   modport csr(
       output enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
       tile_limit, watchdog_limit,
       input ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
-      ring_done, tile_overrun, layer_done, tile_done, cluster_busy
+      ring_done, tile_overrun, layer_done, tile_done, cluster_busy, stall_load, stall_store
   );
   modport cmd(
       input enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
       tile_limit, watchdog_limit,
       output ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
-      ring_done, tile_overrun, layer_done, tile_done, cluster_busy
+      ring_done, tile_overrun, layer_done, tile_done, cluster_busy, stall_load, stall_store
   );
 endinterface
