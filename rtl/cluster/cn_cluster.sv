@@ -18,7 +18,12 @@ module cn_cluster
     cn_noc_port_if.cluster psum_net,
     cn_psum_in_if.dst      glb_psum,
     cn_drain_if.src        drain_ppu,
-    cn_drain_if.src        drain_pnoc
+    cn_drain_if.src        drain_pnoc,
+
+    // performance events
+    output logic perf_step,
+    output logic perf_stall_input,
+    output logic perf_stall_drain
 );
 
   localparam int unsigned DRAIN_DEPTH = 4;
@@ -276,8 +281,12 @@ module cn_cluster
       .write_entry (write_entry),
       .write_drain (write_drain),
       .busy        (seq_busy),
-      .pipe_empty  (seq_pipe_empty)
+      .pipe_empty  (seq_pipe_empty),
+      .stall_input (perf_stall_input),
+      .stall_drain (perf_stall_drain)
   );
+
+  assign perf_step = issue;
 
   // ==========================================================================
   // PROCESSING ELEMENTS

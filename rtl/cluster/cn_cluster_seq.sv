@@ -46,7 +46,9 @@ module cn_cluster_seq
 
     // STATUS
     output logic busy,
-    output logic pipe_empty
+    output logic pipe_empty,
+    output logic stall_input,  // a step waits for an operand
+    output logic stall_drain   // a step has its operands but waits for drain space or a psum entry
 );
 
   localparam int unsigned ADDR_W = 16;
@@ -205,6 +207,8 @@ module cn_cluster_seq
   end
 
   assign busy = nest_valid;
+  assign stall_input = nest_valid && !operands_held;
+  assign stall_drain = nest_valid && operands_held && !issue;
   assign pipe_empty = !(read_q.valid || mul_q.valid || acc_q.valid || write_q.valid) && drain_pending == '0;
 
   // WALK END

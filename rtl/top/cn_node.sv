@@ -39,7 +39,12 @@ module cn_node
     output logic [1:0]                inoc_credit_out,
     input  logic [1:0][MAX_NODES-1:0] inoc_credit_in,
     output logic                      pnoc_credit_out,
-    input  logic      [MAX_NODES-1:0] pnoc_credit_in
+    input  logic      [MAX_NODES-1:0] pnoc_credit_in,
+
+    // performance events of the cluster
+    output logic perf_step,
+    output logic perf_stall_input,
+    output logic perf_stall_drain
 );
 
   localparam int unsigned UNIT_WNOC = 0;
@@ -218,7 +223,10 @@ module cn_node
       .psum_net  (psum_port),
       .glb_psum  (glb_psum),
       .drain_ppu (drain_ppu),
-      .drain_pnoc(drain_pnoc)
+      .drain_pnoc(drain_pnoc),
+      .perf_step       (perf_step),
+      .perf_stall_input(perf_stall_input),
+      .perf_stall_drain(perf_stall_drain)
   );
 
   cn_ppu #(
