@@ -11,6 +11,7 @@ rtl/common/cn_glb_dma_if.sv
 rtl/common/cn_glb_port_if.sv
 rtl/common/cn_glb_slice_if.sv
 rtl/common/cn_glb_status_if.sv
+rtl/common/cn_perf_if.sv
 rtl/common/cn_load_if.sv
 rtl/common/cn_noc_port_if.sv
 rtl/common/cn_psum_in_if.sv
@@ -25,6 +26,7 @@ rtl/common/cn_secded_dec.sv
 rtl/common/cn_secded_enc.sv
 rtl/csr/cn_csr.sv
 rtl/csr/cn_csr_counters.sv
+rtl/csr/cn_csr_perf.sv
 rtl/csr/cn_csr_sem.sv
 rtl/cmd/cn_cmd.sv
 rtl/cmd/cn_cmd_front.sv

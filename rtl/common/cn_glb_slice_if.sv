@@ -1,24 +1,42 @@
-// Fabric side of one node's global-buffer slice: a DMA port per bank, plus status.
+// Fabric side of one node's global-buffer slice: a DMA port per bank, plus status, injection and scrub.
 interface cn_glb_slice_if;
   import cn_pkg::*;
 
-  logic [1:0]                   req;  // per bank, held until gnt
-  logic [1:0]                   gnt;
-  logic [1:0]                   we;
-  logic [1:0][   GLB_ROW_W-1:0] addr;
-  logic [1:0][GLB_ROW_BITS-1:0] wdata;
-  logic [1:0][   GLB_LANES-1:0] lane_we;
-  logic [1:0]                   rvalid;  // GLB_RD_LATENCY cycles after a read grant
-  logic [1:0][GLB_ROW_BITS-1:0] rdata;
-  logic [1:0]                   rerr;
+  logic [            1:0]                   req;  // per bank, held until gnt
+  logic [            1:0]                   gnt;
+  logic [            1:0]                   we;
+  logic [            1:0][   GLB_ROW_W-1:0] addr;
+  logic [            1:0][GLB_ROW_BITS-1:0] wdata;
+  logic [            1:0][   GLB_LANES-1:0] lane_we;
+  logic [            1:0]                   rvalid;  // GLB_RD_LATENCY cycles after a read grant
+  logic [            1:0][GLB_ROW_BITS-1:0] rdata;
+  logic [            1:0]                   rerr;
 
-  logic                         init_done;
-  logic [1:0]                   ecc_corrected;  // pulse per bank
-  logic [1:0]                   ecc_uncorrectable;  // pulse per bank
-  logic [   GLB_ROW_W-1:0]      ecc_row;  // row of the last uncorrectable error
+  logic                                     init_done;
+  logic [            1:0]                   ecc_corrected;  // pulse per bank
+  logic [            1:0]                   ecc_uncorrectable;  // pulse per bank
+  logic [  GLB_ROW_W-1:0]                   ecc_row;  // row of the last uncorrectable error
 
-  modport fabric(output req, we, addr, wdata, lane_we,
-                 input gnt, rvalid, rdata, rerr, init_done, ecc_corrected, ecc_uncorrectable, ecc_row);
-  modport slice(input req, we, addr, wdata, lane_we,
-                output gnt, rvalid, rdata, rerr, init_done, ecc_corrected, ecc_uncorrectable, ecc_row);
+  logic                                     inject_arm;  // this node holds the injection row
+  logic [GLB_LOCAL_W-1:0]                   inject_row;
+  logic [            1:0]                   inject_lane;
+  logic [ ECC_CODE_W-1:0]                   inject_mask;
+  logic                                     inject_fired;  // pulse
+
+  logic                                     scrub_start;  // pulse, visit scrub_row
+  logic [  GLB_ROW_W-1:0]                   scrub_row;
+  logic                                     scrub_done;  // pulse, both banks finished the visit
+  logic [            1:0]                   scrub_corrected;  // pulse per bank, row written back
+  logic [            1:0]                   scrub_uncorrectable;  // pulse per bank
+
+  modport fabric(
+      output req, we, addr, wdata, lane_we, inject_arm, inject_row, inject_lane, inject_mask, scrub_start, scrub_row,
+      input gnt, rvalid, rdata, rerr, init_done, ecc_corrected, ecc_uncorrectable, ecc_row, inject_fired, scrub_done,
+      scrub_corrected, scrub_uncorrectable
+  );
+  modport slice(
+      input req, we, addr, wdata, lane_we, inject_arm, inject_row, inject_lane, inject_mask, scrub_start, scrub_row,
+      output gnt, rvalid, rdata, rerr, init_done, ecc_corrected, ecc_uncorrectable, ecc_row, inject_fired, scrub_done,
+      scrub_corrected, scrub_uncorrectable
+  );
 endinterface

@@ -8,6 +8,7 @@ module cn_csr
            cn_axil_if.slave           axil,
            cn_csr_if.csr              ctl,
            cn_glb_status_if.csr       glb_status,
+           cn_perf_if.csr             perf,
            cn_sem_if.sender           sem_tx,
            cn_sem_if.receiver         sem_rx,
     output logic                      irq
@@ -44,10 +45,22 @@ module cn_csr
   localparam reg_index_t REG_TILES_DONE = 10'h023;
   localparam reg_index_t REG_TILE_OVERRUNS = 10'h024;
   localparam reg_index_t REG_BUSY_CYCLES = 10'h025;
+  localparam reg_index_t REG_ECC_INJECT_CTRL = 10'h028;
+  localparam reg_index_t REG_ECC_INJECT_ROW = 10'h029;
+  localparam reg_index_t REG_SCRUB_CTRL = 10'h02C;
+  localparam reg_index_t REG_SCRUB_INTERVAL = 10'h02D;
+  localparam reg_index_t REG_SCRUB_STATUS = 10'h02E;
+  localparam reg_index_t REG_SCRUB_PASSES = 10'h02F;
+  localparam reg_index_t REG_SCRUB_CORRECTED = 10'h030;
+  localparam reg_index_t REG_SCRUB_UNCORRECTABLE = 10'h031;
+  localparam reg_index_t REG_SCRUB_LAST_ROW = 10'h032;
+  localparam reg_index_t REG_PERF_CLEAR = 10'h034;
   localparam reg_index_t REG_RING_FIRST = 10'h040;  // eight words per ring
   localparam reg_index_t REG_SEM_COUNT_FIRST = 10'h080;  // one word per semaphore
   localparam reg_index_t REG_SEM_SIGNAL = 10'h090;
   localparam reg_index_t REG_SEM_CLEAR = 10'h091;
+  localparam reg_index_t REG_PERF_FIRST = 10'h0C0;  // two words per counter
+  localparam int unsigned PERF_COUNTERS = 23;
 
   // words within a ring block
   localparam logic [2:0] RING_BASE_LO = 3'd0;
@@ -62,13 +75,15 @@ module cn_csr
   localparam logic [31:0] ID_VALUE = 32'h434E_5055;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [31:0] WATCHDOG_RESET = 32'h0001_0000;
+  localparam logic [23:0] SCRUB_INTERVAL_RESET = 24'h00_0100;
 
-  localparam int unsigned IRQ_BITS = 11;
+  localparam int unsigned IRQ_BITS = 12;
   localparam int unsigned IRQ_RING_DONE = 0;
   localparam int unsigned IRQ_RING_FAULT = 4;
   localparam int unsigned IRQ_TILE_OVERRUN = 8;
   localparam int unsigned IRQ_ECC = 9;
   localparam int unsigned IRQ_SEM_FAULT = 10;
+  localparam int unsigned IRQ_SCRUB = 11;
 
   localparam int unsigned RING_CLEAR_BIT = 31;
   localparam logic [3:0] RING_SIZE_MAX = 4'(RING_MAX_LOG2);
@@ -194,20 +209,23 @@ module cn_csr
   logic [            2:0] write_ring_word;
   logic                   write_sem_signal;
   logic                   write_sem_clear;
+  logic                   write_perf;
   logic [AXIL_DATA_W-1:0] write_value;  // new bits where strobed, zero elsewhere
   logic                   sem_signal_remote;
   logic                   sem_tx_busy;
 
-  assign write_ring        = aw_index[REG_INDEX_W-1:5] == REG_RING_FIRST[REG_INDEX_W-1:5];
-  assign write_ring_id     = aw_index[4:3];
-  assign write_ring_word   = aw_index[2:0];
-  assign write_sem_signal  = aw_index == REG_SEM_SIGNAL;
-  assign write_sem_clear   = aw_index == REG_SEM_CLEAR;
-  assign write_value       = w_data & write_mask;
+  assign write_ring = aw_index[REG_INDEX_W-1:5] == REG_RING_FIRST[REG_INDEX_W-1:5];
+  assign write_ring_id = aw_index[4:3];
+  assign write_ring_word = aw_index[2:0];
+  assign write_sem_signal = aw_index == REG_SEM_SIGNAL;
+  assign write_sem_clear = aw_index == REG_SEM_CLEAR;
+  assign write_perf        = aw_index[REG_INDEX_W-1:6] == REG_PERF_FIRST[REG_INDEX_W-1:6] &&
+      32'(aw_index[5:1]) < PERF_COUNTERS;
+  assign write_value = w_data & write_mask;
 
   // A host signal to another instance waits here while the previous one is still offered on the port.
   assign sem_signal_remote = write_value[1:0] != instance_id;
-  assign write_stall       = write_sem_signal && w_strb[0] && sem_signal_remote && sem_tx_busy;
+  assign write_stall = write_sem_signal && w_strb[0] && sem_signal_remote && sem_tx_busy;
 
   always_comb begin
     write_mapped = aw_aligned;
@@ -218,9 +236,13 @@ module cn_csr
         REG_FAULT_INFO, REG_FAULT_DESC_LO, REG_FAULT_DESC_HI, REG_FAULT_ADDR_LO, REG_FAULT_ADDR_HI,
         REG_ECC_CORRECTED, REG_ECC_UNCORRECTABLE, REG_ECC_LAST_ROW,
         REG_CYCLE_LO, REG_CYCLE_HI, REG_LAYERS_DONE, REG_TILES_DONE, REG_TILE_OVERRUNS, REG_BUSY_CYCLES,
+        REG_ECC_INJECT_CTRL, REG_ECC_INJECT_ROW, REG_SCRUB_CTRL, REG_SCRUB_INTERVAL, REG_SCRUB_STATUS,
+        REG_SCRUB_PASSES, REG_SCRUB_CORRECTED, REG_SCRUB_UNCORRECTABLE, REG_SCRUB_LAST_ROW, REG_PERF_CLEAR,
         REG_SEM_SIGNAL, REG_SEM_CLEAR:
         write_mapped = 1'b1;
-        default: write_mapped = write_ring || aw_index[REG_INDEX_W-1:4] == REG_SEM_COUNT_FIRST[REG_INDEX_W-1:4];
+        default: begin
+          write_mapped = write_ring || write_perf || aw_index[REG_INDEX_W-1:4] == REG_SEM_COUNT_FIRST[REG_INDEX_W-1:4];
+        end
       endcase
     end
   end
@@ -271,6 +293,7 @@ module cn_csr
     irq_set[IRQ_TILE_OVERRUN] = ctl.tile_overrun;
     irq_set[IRQ_ECC] = glb_status.ecc_uncorrectable;
     irq_set[IRQ_SEM_FAULT] = sem_fault;
+    irq_set[IRQ_SCRUB] = glb_status.scrub_uncorrectable != '0;
     irq_clear = (do_write && aw_index == REG_IRQ_STATUS) ? IRQ_BITS'(write_value) : '0;
   end
 
@@ -314,6 +337,105 @@ module cn_csr
   assign ctl.glb_ready      = glb_status.init_done;
   assign ctl.tile_limit     = tile_limit_active;
   assign ctl.watchdog_limit = watchdog_active;
+
+  // ==========================================================================
+  // ERROR INJECTION
+  // ==========================================================================
+  localparam int unsigned CODE_BIT_W = 6;
+
+  logic                   inject_arm;
+  logic                   inject_double;
+  logic [            1:0] inject_lane;
+  logic [ CODE_BIT_W-1:0] inject_bit_a;
+  logic [ CODE_BIT_W-1:0] inject_bit_b;
+  logic [ GLB_GROW_W-1:0] inject_row;
+  // Merged words are 32 bits wide and only the field bits are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXIL_DATA_W-1:0] inject_ctrl_word;
+  logic [AXIL_DATA_W-1:0] inject_row_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ ECC_CODE_W-1:0] inject_mask;
+
+  assign inject_ctrl_word = merge(
+      {10'b0, inject_bit_b, 2'b0, inject_bit_a, 4'b0, inject_lane, inject_double, inject_arm}, w_data, write_mask
+  );
+  assign inject_row_word = merge(32'(inject_row), w_data, write_mask);
+
+  // A write in the cycle the injection fires wins, so a new arming is kept.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_arm    <= 1'b0;
+      inject_double <= 1'b0;
+      inject_lane   <= '0;
+      inject_bit_a  <= '0;
+      inject_bit_b  <= '0;
+      inject_row    <= '0;
+    end else begin
+      if (do_write && aw_index == REG_ECC_INJECT_CTRL) begin
+        inject_arm    <= inject_ctrl_word[0];
+        inject_double <= inject_ctrl_word[1];
+        inject_lane   <= inject_ctrl_word[3:2];
+        inject_bit_a  <= inject_ctrl_word[13:8];
+        inject_bit_b  <= inject_ctrl_word[21:16];
+      end else if (glb_status.inject_fired) begin
+        inject_arm <= 1'b0;
+      end
+      if (do_write && aw_index == REG_ECC_INJECT_ROW) inject_row <= inject_row_word[GLB_GROW_W-1:0];
+    end
+  end
+
+  // bit numbers past the code word select nothing
+  always_comb begin
+    inject_mask = '0;
+    for (int k = 0; k < ECC_CODE_W; k++) begin
+      inject_mask[k] = inject_bit_a == CODE_BIT_W'(k) || (inject_double && inject_bit_b == CODE_BIT_W'(k));
+    end
+  end
+
+  assign glb_status.inject_arm  = inject_arm;
+  assign glb_status.inject_row  = inject_row;
+  assign glb_status.inject_lane = inject_lane;
+  assign glb_status.inject_mask = inject_mask;
+
+  // ==========================================================================
+  // SCRUB
+  // ==========================================================================
+  logic                   scrub_enable;
+  logic [           23:0] scrub_interval;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AXIL_DATA_W-1:0] scrub_interval_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [           31:0] scrub_passes;
+  logic [           31:0] scrub_corrected;
+  logic [           31:0] scrub_uncorrectable;
+  logic [ GLB_GROW_W-1:0] scrub_last_row;
+  logic [           32:0] scrub_corrected_sum;
+  logic [           32:0] scrub_uncorrectable_sum;
+
+  assign scrub_interval_word     = merge({8'b0, scrub_interval}, w_data, write_mask);
+  assign scrub_corrected_sum     = {1'b0, scrub_corrected} + 33'(glb_status.scrub_corrected);
+  assign scrub_uncorrectable_sum = {1'b0, scrub_uncorrectable} + 33'(glb_status.scrub_uncorrectable);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_enable        <= 1'b0;
+      scrub_interval      <= SCRUB_INTERVAL_RESET;
+      scrub_passes        <= '0;
+      scrub_corrected     <= '0;
+      scrub_uncorrectable <= '0;
+      scrub_last_row      <= '0;
+    end else begin
+      if (do_write && aw_index == REG_SCRUB_CTRL && w_strb[0]) scrub_enable <= w_data[0];
+      if (do_write && aw_index == REG_SCRUB_INTERVAL) scrub_interval <= scrub_interval_word[23:0];
+      if (glb_status.scrub_pass) scrub_passes <= scrub_passes + 1'b1;
+      scrub_corrected <= scrub_corrected_sum[32] ? '1 : scrub_corrected_sum[31:0];
+      scrub_uncorrectable <= scrub_uncorrectable_sum[32] ? '1 : scrub_uncorrectable_sum[31:0];
+      if (glb_status.scrub_uncorrectable != '0) scrub_last_row <= glb_status.scrub_error_row;
+    end
+  end
+
+  assign glb_status.scrub_enable   = scrub_enable;
+  assign glb_status.scrub_interval = scrub_interval;
 
   // ==========================================================================
   // FAULT RECORD
@@ -465,6 +587,31 @@ module cn_csr
       .busy_cycles         (busy_cycles)
   );
 
+  logic [31:0] perf_low;
+  logic [31:0] perf_high;
+  logic        read_perf;
+
+  cn_csr_perf u_perf (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (do_write && aw_index == REG_PERF_CLEAR && w_strb[0] && w_data[0]),
+      .events           (perf),
+      .cluster_busy     (ctl.cluster_busy),
+      .stall_load       (ctl.stall_load),
+      .stall_store      (ctl.stall_store),
+      .layer_done       (ctl.layer_done),
+      .tile_done        (ctl.tile_done),
+      .ecc_corrected    (glb_status.ecc_corrected),
+      .ecc_uncorrectable(glb_status.ecc_uncorrectable),
+      .ring_state       (ctl.ring_state),
+      .ring_head        (ring_head),
+      .ring_tail        (ctl.ring_tail),
+      .read_low         (read_fire && read_perf && !ar_index[0]),
+      .read_index       (ar_index[5:1]),
+      .low_word         (perf_low),
+      .high_word        (perf_high)
+  );
+
   // ==========================================================================
   // READ MUX
   // ==========================================================================
@@ -472,9 +619,11 @@ module cn_csr
   logic                 read_ring;
   logic                 read_sem;
 
+  assign read_perf = ar_index[REG_INDEX_W-1:6] == REG_PERF_FIRST[REG_INDEX_W-1:6] && 32'(ar_index[5:1]) < PERF_COUNTERS;
+
   assign read_ring_id = ar_index[4:3];
-  assign read_ring    = ar_index[REG_INDEX_W-1:5] == REG_RING_FIRST[REG_INDEX_W-1:5];
-  assign read_sem     = ar_index[REG_INDEX_W-1:4] == REG_SEM_COUNT_FIRST[REG_INDEX_W-1:4];
+  assign read_ring = ar_index[REG_INDEX_W-1:5] == REG_RING_FIRST[REG_INDEX_W-1:5];
+  assign read_sem = ar_index[REG_INDEX_W-1:4] == REG_SEM_COUNT_FIRST[REG_INDEX_W-1:4];
 
   always_comb begin
     read_value  = '0;
@@ -505,6 +654,20 @@ module cn_csr
       REG_TILES_DONE: read_value = tiles_done;
       REG_TILE_OVERRUNS: read_value = tile_overruns;
       REG_BUSY_CYCLES: read_value = busy_cycles;
+      REG_ECC_INJECT_CTRL: begin
+        read_value = {10'b0, inject_bit_b, 2'b0, inject_bit_a, 4'b0, inject_lane, inject_double, inject_arm};
+      end
+      REG_ECC_INJECT_ROW: read_value = 32'(inject_row);
+      REG_SCRUB_CTRL: read_value = {31'b0, scrub_enable};
+      REG_SCRUB_INTERVAL: read_value = {8'b0, scrub_interval};
+      REG_SCRUB_STATUS: begin
+        read_value = {14'b0, glb_status.scrub_visit, scrub_enable && glb_status.init_done, 5'b0, glb_status.scrub_row};
+      end
+      REG_SCRUB_PASSES: read_value = scrub_passes;
+      REG_SCRUB_CORRECTED: read_value = scrub_corrected;
+      REG_SCRUB_UNCORRECTABLE: read_value = scrub_uncorrectable;
+      REG_SCRUB_LAST_ROW: read_value = 32'(scrub_last_row);
+      REG_PERF_CLEAR: read_value = '0;
       REG_SEM_SIGNAL, REG_SEM_CLEAR: read_value = '0;
       default: begin
         if (read_ring) begin
@@ -520,6 +683,8 @@ module cn_csr
           endcase
         end else if (read_sem) begin
           read_value = {23'b0, sem_faulted[ar_index[3:0]], sem_count[ar_index[3:0]]};
+        end else if (read_perf) begin
+          read_value = ar_index[0] ? perf_high : perf_low;
         end else begin
           read_mapped = 1'b0;
         end

@@ -1,4 +1,4 @@
-// One node's global-buffer slice: two ECC-protected banks with fixed-priority arbitration.
+// One node's global-buffer slice: two ECC-protected banks with fixed-priority arbitration, injection and scrub.
 module cn_glb #(
     // The slice does not depend on its position; NODE names it for the top level.
     /* verilator lint_off UNUSEDPARAM */
@@ -16,7 +16,7 @@ module cn_glb #(
   localparam int unsigned BANKS = 2;
   localparam int unsigned PORTS = GLB_COMPUTE_PORTS;
   localparam int unsigned SRC_DMA = PORTS;  // after every compute port
-  localparam int unsigned SRC_MAINT = PORTS + 1;  // lowest priority: init sweep, later scrub
+  localparam int unsigned SRC_MAINT = PORTS + 1;  // lowest priority: init sweep and scrub
   localparam int unsigned SOURCES = PORTS + 2;
   localparam int unsigned READERS = PORTS + 1;  // sources that can read
 
@@ -46,7 +46,7 @@ module cn_glb #(
   // INITIALIZATION SWEEP
   // ==========================================================================
   // The sweep owns the maintenance slot of both banks until every row holds
-  // zero with valid check bits. Its row counter is the walker scrub will use.
+  // zero with valid check bits.
   logic                 init_done;
   logic                 sweeping;
   logic [GLB_ROW_W-1:0] sweep_row;
@@ -67,6 +67,41 @@ module cn_glb #(
   assign fabric.init_done = init_done;
 
   // ==========================================================================
+  // SCRUB AND INJECTION
+  // ==========================================================================
+  typedef enum logic [2:0] {
+    SCRUB_IDLE,
+    SCRUB_READ,
+    SCRUB_WAIT,
+    SCRUB_WRITE,
+    SCRUB_DONE
+  } scrub_state_e;
+
+  logic         [GLB_ROW_W-1:0] scrub_row;
+  scrub_state_e [    BANKS-1:0] scrub_state;
+  logic         [    BANKS-1:0] scrub_finished;
+  logic                         inject_spent;  // fired since inject_arm rose
+  logic         [    BANKS-1:0] inject_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_row         <= '0;
+      fabric.scrub_done <= 1'b0;
+      inject_spent      <= 1'b0;
+    end else begin
+      if (fabric.scrub_start) scrub_row <= fabric.scrub_row;
+      fabric.scrub_done <= &scrub_finished;
+      if (!fabric.inject_arm) inject_spent <= 1'b0;
+      else if (|inject_hit) inject_spent <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fabric.inject_fired <= 1'b0;
+    else fabric.inject_fired <= |inject_hit;
+  end
+
+  // ==========================================================================
   // BANKS
   // ==========================================================================
   logic [BANKS-1:0][     SOURCES-1:0] bank_req;
@@ -79,6 +114,7 @@ module cn_glb #(
   logic [BANKS-1:0]                   read_uncorrectable;
   logic [BANKS-1:0]                   stage_uncorrectable;
   logic [BANKS-1:0][   GLB_ROW_W-1:0] stage_row;
+  logic [BANKS-1:0]                   read_scrub;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [     SOURCES-1:0]                   eligible;
@@ -98,6 +134,13 @@ module cn_glb #(
     logic [   GLB_LANES-1:0]                   lane_uncorrectable;
     logic                                      stage_valid;
     logic [     READERS-1:0]                   stage_owner;
+    logic                                      stage_scrub;
+    logic [   GLB_LANES-1:0][  ECC_CODE_W-1:0] stored_code;
+    logic                                      maint_we;
+    logic                                      other_write_hit;
+    logic                                      scrub_dirty;
+    logic [GLB_ROW_BITS-1:0]                   scrub_data;
+    logic                                      scrub_return;
 
     // ---- arbitration ------------------------------------------------------
     for (genvar i = 0; i < PORTS; i++) begin : g_src
@@ -108,24 +151,26 @@ module cn_glb #(
       assign src_we[i]      = port_we[i];
     end
 
-    assign bank_req[b][SRC_DMA]   = fabric.req[b];
-    assign src_row[SRC_DMA]       = fabric.addr[b];
-    assign src_wdata[SRC_DMA]     = fabric.wdata[b];
-    assign src_lane_we[SRC_DMA]   = fabric.lane_we[b];
-    assign src_we[SRC_DMA]        = fabric.we[b];
+    assign bank_req[b][SRC_DMA] = fabric.req[b];
+    assign src_row[SRC_DMA] = fabric.addr[b];
+    assign src_wdata[SRC_DMA] = fabric.wdata[b];
+    assign src_lane_we[SRC_DMA] = fabric.lane_we[b];
+    assign src_we[SRC_DMA] = fabric.we[b];
 
-    assign bank_req[b][SRC_MAINT] = sweeping;
-    assign src_row[SRC_MAINT]     = sweep_row;
-    assign src_wdata[SRC_MAINT]   = '0;
+    assign maint_we = sweeping || scrub_state[b] == SCRUB_WRITE;
+    assign bank_req[b][SRC_MAINT] = sweeping || scrub_state[b] == SCRUB_READ || (scrub_state[b] == SCRUB_WRITE
+        && !scrub_dirty);
+    assign src_row[SRC_MAINT] = sweeping ? sweep_row : scrub_row;
+    assign src_wdata[SRC_MAINT] = sweeping ? '0 : scrub_data;
     assign src_lane_we[SRC_MAINT] = '1;
-    assign src_we[SRC_MAINT]      = 1'b1;
+    assign src_we[SRC_MAINT] = maint_we;
 
     // Nothing but the sweep is eligible before init_done, and the grant is
     // gated with rst_n because registered state is stale in the first reset cycle.
-    assign eligible               = init_done ? bank_req[b] : (bank_req[b] & SOURCES'(1 << SRC_MAINT));
-    assign bank_gnt[b]            = rst_n ? (eligible & (~eligible + 1'b1)) : '0;
-    assign sweep_gnt[b]           = bank_gnt[b][SRC_MAINT];
-    assign access                 = |bank_gnt[b];
+    assign eligible = init_done ? bank_req[b] : (bank_req[b] & SOURCES'(1 << SRC_MAINT));
+    assign bank_gnt[b] = rst_n ? (eligible & (~eligible + 1'b1)) : '0;
+    assign sweep_gnt[b] = bank_gnt[b][SRC_MAINT];
+    assign access = |bank_gnt[b];
 
     always_comb begin
       sel_we      = 1'b0;
@@ -142,12 +187,73 @@ module cn_glb #(
 
     assign bank_read[b] = access && !sel_we;
 
+    // ---- injection --------------------------------------------------------
+    assign inject_hit[b] = fabric.inject_arm && !inject_spent && fabric.inject_row[GLB_BANK_BIT] == 1'(b) &&
+        access && sel_we && sel_row == fabric.inject_row[GLB_ROW_W-1:0] && sel_lane_we[fabric.inject_lane];
+
+    // ---- scrub ------------------------------------------------------------
+    // Any other write to the row between the scrub read and its write-back
+    // cancels the write-back, because the row then holds newer data.
+    assign other_write_hit = access && sel_we && !bank_gnt[b][SRC_MAINT] && sel_row == scrub_row;
+    assign scrub_return = read_valid[b] && read_scrub[b];
+    assign scrub_finished[b] = scrub_state[b] == SCRUB_DONE;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        scrub_state[b]                <= SCRUB_IDLE;
+        scrub_dirty                   <= 1'b0;
+        fabric.scrub_corrected[b]     <= 1'b0;
+        fabric.scrub_uncorrectable[b] <= 1'b0;
+      end else begin
+        fabric.scrub_corrected[b]     <= 1'b0;
+        fabric.scrub_uncorrectable[b] <= 1'b0;
+        if (other_write_hit) scrub_dirty <= 1'b1;
+        unique case (scrub_state[b])
+          SCRUB_IDLE: if (fabric.scrub_start) scrub_state[b] <= SCRUB_READ;
+          SCRUB_READ: begin
+            if (bank_gnt[b][SRC_MAINT]) begin
+              scrub_state[b] <= SCRUB_WAIT;
+              scrub_dirty    <= 1'b0;
+            end
+          end
+          SCRUB_WAIT: begin
+            if (scrub_return) begin
+              if (read_uncorrectable[b]) begin
+                scrub_state[b]                <= SCRUB_DONE;
+                fabric.scrub_uncorrectable[b] <= 1'b1;
+              end else if (read_corrected[b] && !scrub_dirty && !other_write_hit) begin
+                scrub_state[b] <= SCRUB_WRITE;
+              end else begin
+                scrub_state[b] <= SCRUB_DONE;
+              end
+            end
+          end
+          SCRUB_WRITE: begin
+            if (bank_gnt[b][SRC_MAINT]) begin
+              scrub_state[b]            <= SCRUB_DONE;
+              fabric.scrub_corrected[b] <= 1'b1;
+            end else if (scrub_dirty || other_write_hit) begin
+              scrub_state[b] <= SCRUB_DONE;
+            end
+          end
+          SCRUB_DONE: if (&scrub_finished) scrub_state[b] <= SCRUB_IDLE;
+          default:    scrub_state[b] <= SCRUB_IDLE;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (scrub_return) scrub_data <= read_data[b];
+    end
+
     // ---- lanes ------------------------------------------------------------
     for (genvar l = 0; l < GLB_LANES; l++) begin : g_lane
       cn_secded_enc u_enc (
           .data(sel_wdata[32*l+:32]),
           .code(wcode[l])
       );
+
+      assign stored_code[l] = (inject_hit[b] && fabric.inject_lane == 2'(l)) ? wcode[l] ^ fabric.inject_mask : wcode[l];
 
       cn_ram_sp #(
           .WIDTH(ECC_CODE_W),
@@ -157,7 +263,7 @@ module cn_glb #(
           .ce   (access && (!sel_we || sel_lane_we[l])),
           .we   (sel_we),
           .addr (sel_row),
-          .wdata(wcode[l]),
+          .wdata(stored_code[l]),
           .rdata(rcode[l])
       );
 
@@ -183,24 +289,26 @@ module cn_glb #(
 
     always_ff @(posedge clk) begin
       stage_owner  <= bank_gnt[b][READERS-1:0];
+      stage_scrub  <= bank_gnt[b][SRC_MAINT];
       stage_row[b] <= sel_row;
       if (stage_valid) begin
         read_owner[b]         <= stage_owner;
+        read_scrub[b]         <= stage_scrub;
         read_data[b]          <= lane_data;
         read_corrected[b]     <= |lane_corrected;
         read_uncorrectable[b] <= |lane_uncorrectable;
       end
     end
 
-    assign stage_uncorrectable[b]      = stage_valid && |lane_uncorrectable;
+    assign stage_uncorrectable[b]      = stage_valid && !stage_scrub && |lane_uncorrectable;
 
     // ---- fabric return ----------------------------------------------------
     assign fabric.gnt[b]               = bank_gnt[b][SRC_DMA];
     assign fabric.rvalid[b]            = read_valid[b] && read_owner[b][SRC_DMA];
     assign fabric.rdata[b]             = read_data[b];
     assign fabric.rerr[b]              = read_uncorrectable[b];
-    assign fabric.ecc_corrected[b]     = read_valid[b] && read_corrected[b];
-    assign fabric.ecc_uncorrectable[b] = read_valid[b] && read_uncorrectable[b];
+    assign fabric.ecc_corrected[b]     = read_valid[b] && !read_scrub[b] && read_corrected[b];
+    assign fabric.ecc_uncorrectable[b] = read_valid[b] && !read_scrub[b] && read_uncorrectable[b];
   end
 
   // ==========================================================================

@@ -1,4 +1,4 @@
-// DMA access fabric of the global buffer: bank write queues with credits, in-order reads and health report.
+// DMA access fabric of the global buffer: bank write queues with credits, in-order reads, health, injection and scrub.
 module cn_glb_fabric #(
     parameter int unsigned NODES = 8
 ) (
@@ -143,15 +143,25 @@ module cn_glb_fabric #(
   // ==========================================================================
   // NODES
   // ==========================================================================
-  logic [BANKS-1:0]                   ret_valid;
-  logic [BANKS-1:0][       TAG_W-1:0] ret_tag;
-  logic [BANKS-1:0]                   ret_row;
-  logic [BANKS-1:0][GLB_ROW_BITS-1:0] ret_data;
-  logic [BANKS-1:0]                   ret_err;
-  logic [NODES-1:0]                   node_init_done;
-  logic [BANKS-1:0]                   node_corrected;
-  logic [BANKS-1:0]                   node_uncorrectable;
-  logic [NODES-1:0][   GLB_ROW_W-1:0] node_ecc_row;
+  logic [      BANKS-1:0]                   ret_valid;
+  logic [      BANKS-1:0][       TAG_W-1:0] ret_tag;
+  logic [      BANKS-1:0]                   ret_row;
+  logic [      BANKS-1:0][GLB_ROW_BITS-1:0] ret_data;
+  logic [      BANKS-1:0]                   ret_err;
+  logic [      NODES-1:0]                   node_init_done;
+  logic [      BANKS-1:0]                   node_corrected;
+  logic [      BANKS-1:0]                   node_uncorrectable;
+  logic [      NODES-1:0][   GLB_ROW_W-1:0] node_ecc_row;
+  logic [      NODES-1:0]                   node_inject_arm;
+  logic [      NODES-1:0]                   node_inject_fired;
+  logic [      NODES-1:0]                   node_scrub_done;
+  logic [      BANKS-1:0]                   node_scrub_corrected;
+  logic [      BANKS-1:0]                   node_scrub_uncorrectable;
+  logic [GLB_LOCAL_W-1:0]                   inject_row;
+  logic [            1:0]                   inject_lane;
+  logic [ ECC_CODE_W-1:0]                   inject_mask;
+  logic                                     scrub_start;
+  logic [  GLB_ROW_W-1:0]                   scrub_row;
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
     cn_glb_fabric_node #(
@@ -160,27 +170,37 @@ module cn_glb_fabric #(
         .RD_DEPTH(RD_DEPTH),
         .TAG_W   (TAG_W)
     ) u_node (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .wr_valid         (wr_stage_valid),
-        .wr_addr          (wr_stage_addr),
-        .wr_data          (wr_stage_data),
-        .wr_lane_we       (wr_stage_lane_we),
-        .wr_release       (wr_release[2*n+:2]),
-        .rd_valid         (rd_stage_valid),
-        .rd_row_valid     (rd_stage_row_valid),
-        .rd_addr          (rd_stage_addr),
-        .rd_tag           (rd_stage_tag),
-        .ret_valid        (ret_valid[2*n+:2]),
-        .ret_tag          (ret_tag[2*n+:2]),
-        .ret_row          (ret_row[2*n+:2]),
-        .ret_data         (ret_data[2*n+:2]),
-        .ret_err          (ret_err[2*n+:2]),
-        .init_done        (node_init_done[n]),
-        .ecc_corrected    (node_corrected[2*n+:2]),
-        .ecc_uncorrectable(node_uncorrectable[2*n+:2]),
-        .ecc_row          (node_ecc_row[n]),
-        .slice            (slice[n])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .wr_valid           (wr_stage_valid),
+        .wr_addr            (wr_stage_addr),
+        .wr_data            (wr_stage_data),
+        .wr_lane_we         (wr_stage_lane_we),
+        .wr_release         (wr_release[2*n+:2]),
+        .rd_valid           (rd_stage_valid),
+        .rd_row_valid       (rd_stage_row_valid),
+        .rd_addr            (rd_stage_addr),
+        .rd_tag             (rd_stage_tag),
+        .ret_valid          (ret_valid[2*n+:2]),
+        .ret_tag            (ret_tag[2*n+:2]),
+        .ret_row            (ret_row[2*n+:2]),
+        .ret_data           (ret_data[2*n+:2]),
+        .ret_err            (ret_err[2*n+:2]),
+        .init_done          (node_init_done[n]),
+        .ecc_corrected      (node_corrected[2*n+:2]),
+        .ecc_uncorrectable  (node_uncorrectable[2*n+:2]),
+        .ecc_row            (node_ecc_row[n]),
+        .inject_arm         (node_inject_arm[n]),
+        .inject_row         (inject_row),
+        .inject_lane        (inject_lane),
+        .inject_mask        (inject_mask),
+        .inject_fired       (node_inject_fired[n]),
+        .scrub_start        (scrub_start),
+        .scrub_row          (scrub_row),
+        .scrub_done         (node_scrub_done[n]),
+        .scrub_corrected    (node_scrub_corrected[2*n+:2]),
+        .scrub_uncorrectable(node_scrub_uncorrectable[2*n+:2]),
+        .slice              (slice[n])
     );
   end
 
@@ -281,6 +301,113 @@ module cn_glb_fabric #(
       status.ecc_corrected     <= corrected_sum;
       status.ecc_uncorrectable <= uncorrectable_any;
       if (uncorrectable_any) status.ecc_addr <= uncorrectable_addr;
+    end
+  end
+
+  // ==========================================================================
+  // ERROR INJECTION
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      node_inject_arm     <= '0;
+      status.inject_fired <= 1'b0;
+    end else begin
+      for (int n = 0; n < NODES; n++) begin
+        node_inject_arm[n] <= status.inject_arm && 32'(status.inject_row[GLB_GROW_W-1:GLB_BANK_BIT+1]) == n;
+      end
+      status.inject_fired <= |node_inject_fired;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inject_row  <= status.inject_row[GLB_LOCAL_W-1:0];
+    inject_lane <= status.inject_lane;
+    inject_mask <= status.inject_mask;
+  end
+
+  // ==========================================================================
+  // SCRUB
+  // ==========================================================================
+  // One walker for the whole buffer: a visit of row r covers every bank, and
+  // the next visit waits for the slowest bank and for the interval.
+  localparam logic [23:0] SCRUB_INTERVAL_MIN = 24'd16;
+
+  logic             scrub_active;
+  logic [NODES-1:0] scrub_pending;
+  logic [     23:0] scrub_elapsed;
+  logic [     23:0] scrub_interval;
+  logic             scrub_due;
+  logic             scrub_finish;
+
+  assign scrub_active   = status.scrub_enable && status.init_done;
+  assign scrub_interval = status.scrub_interval < SCRUB_INTERVAL_MIN ? SCRUB_INTERVAL_MIN : status.scrub_interval;
+  assign scrub_due      = scrub_elapsed >= scrub_interval;
+  assign scrub_finish   = status.scrub_visit && (scrub_pending & ~node_scrub_done) == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_start        <= 1'b0;
+      scrub_row          <= '0;
+      scrub_pending      <= '0;
+      scrub_elapsed      <= '1;
+      status.scrub_visit <= 1'b0;
+      status.scrub_pass  <= 1'b0;
+    end else begin
+      scrub_start       <= 1'b0;
+      status.scrub_pass <= 1'b0;
+      if (scrub_elapsed != '1) scrub_elapsed <= scrub_elapsed + 1'b1;
+      if (!status.scrub_visit && scrub_active && scrub_due) begin
+        scrub_start        <= 1'b1;
+        scrub_pending      <= '1;
+        scrub_elapsed      <= 24'd1;
+        status.scrub_visit <= 1'b1;
+      end else if (scrub_finish) begin
+        status.scrub_visit <= 1'b0;
+        scrub_row          <= scrub_row + 1'b1;
+        status.scrub_pass  <= scrub_row == GLB_ROW_W'(GLB_BANK_ROWS - 1);
+      end else begin
+        scrub_pending <= scrub_pending & ~node_scrub_done;
+      end
+    end
+  end
+
+  assign status.scrub_row = scrub_row;
+
+  // Rows from several banks in one cycle all count, and the lowest bank gives the row.
+  logic [GROUPS-1:0][2:0] scrub_group_corrected;
+  logic [GROUPS-1:0][2:0] scrub_group_uncorrectable;
+  logic [4:0] scrub_corrected_sum;
+  logic [4:0] scrub_uncorrectable_sum;
+  logic [GLB_GROW_W-1:0] scrub_error_row;
+
+  always_comb begin
+    scrub_group_corrected = '0;
+    scrub_group_uncorrectable = '0;
+    for (int k = 0; k < BANKS; k++) begin
+      scrub_group_corrected[k/4] += 3'(node_scrub_corrected[k]);
+      scrub_group_uncorrectable[k/4] += 3'(node_scrub_uncorrectable[k]);
+    end
+    scrub_corrected_sum = '0;
+    scrub_uncorrectable_sum = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      scrub_corrected_sum += 5'(scrub_group_corrected[g]);
+      scrub_uncorrectable_sum += 5'(scrub_group_uncorrectable[g]);
+    end
+    scrub_error_row = '0;
+    for (int k = BANKS - 1; k >= 0; k--) begin
+      if (node_scrub_uncorrectable[k]) scrub_error_row = {BANK_W'(k), scrub_row};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status.scrub_corrected     <= '0;
+      status.scrub_uncorrectable <= '0;
+      status.scrub_error_row     <= '0;
+    end else begin
+      status.scrub_corrected     <= scrub_corrected_sum;
+      status.scrub_uncorrectable <= scrub_uncorrectable_sum;
+      if (scrub_uncorrectable_sum != '0) status.scrub_error_row <= scrub_error_row;
     end
   end
 

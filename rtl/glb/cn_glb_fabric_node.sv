@@ -28,6 +28,17 @@ module cn_glb_fabric_node #(
     output logic [1:0] ecc_corrected,
     output logic [1:0] ecc_uncorrectable,
     output logic [cn_pkg::GLB_ROW_W-1:0] ecc_row,
+    // injection and scrub, registered towards the fabric
+    input logic inject_arm,
+    input logic [cn_pkg::GLB_LOCAL_W-1:0] inject_row,
+    input logic [1:0] inject_lane,
+    input logic [cn_pkg::ECC_CODE_W-1:0] inject_mask,
+    output logic inject_fired,
+    input logic scrub_start,
+    input logic [cn_pkg::GLB_ROW_W-1:0] scrub_row,
+    output logic scrub_done,
+    output logic [1:0] scrub_corrected,
+    output logic [1:0] scrub_uncorrectable,
     cn_glb_slice_if.fabric slice
 );
 
@@ -183,6 +194,30 @@ module cn_glb_fabric_node #(
       ecc_corrected     <= slice.ecc_corrected;
       ecc_uncorrectable <= slice.ecc_uncorrectable;
       ecc_row           <= slice.ecc_row;
+    end
+  end
+
+  // ==========================================================================
+  // INJECTION AND SCRUB
+  // ==========================================================================
+  assign slice.inject_arm  = inject_arm;
+  assign slice.inject_row  = inject_row;
+  assign slice.inject_lane = inject_lane;
+  assign slice.inject_mask = inject_mask;
+  assign slice.scrub_start = scrub_start;
+  assign slice.scrub_row   = scrub_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_fired        <= 1'b0;
+      scrub_done          <= 1'b0;
+      scrub_corrected     <= '0;
+      scrub_uncorrectable <= '0;
+    end else begin
+      inject_fired        <= slice.inject_fired;
+      scrub_done          <= slice.scrub_done;
+      scrub_corrected     <= slice.scrub_corrected;
+      scrub_uncorrectable <= slice.scrub_uncorrectable;
     end
   end
 

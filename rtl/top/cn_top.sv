@@ -94,6 +94,7 @@ module cn_top
   cn_glb_dma_if glb_dma ();
   cn_glb_slice_if glb_slice[NODES] ();
   cn_tile_if tile[NODES] ();
+  cn_perf_if perf ();
 
   // ==========================================================================
   // FLAT PORTS
@@ -165,6 +166,7 @@ module cn_top
       .axil       (axil),
       .ctl        (csr),
       .glb_status (glb_status),
+      .perf       (perf),
       .sem_tx     (sem_tx),
       .sem_rx     (sem_rx),
       .irq        (irq)
@@ -288,6 +290,10 @@ module cn_top
   end
 
   // NODES
+  logic [NODES-1:0] node_step;
+  logic [NODES-1:0] node_stall_input;
+  logic [NODES-1:0] node_stall_drain;
+
   for (genvar n = 0; n < NODES; n++) begin : g_node
     cn_node #(
         .NODE      (n),
@@ -320,8 +326,30 @@ module cn_top
         .inoc_credit_out(inoc_credit_out[n]),
         .inoc_credit_in (inoc_credit),
         .pnoc_credit_out(pnoc_credit_out[n]),
-        .pnoc_credit_in (pnoc_credit)
+        .pnoc_credit_in (pnoc_credit),
+        .perf_step       (node_step[n]),
+        .perf_stall_input(node_stall_input[n]),
+        .perf_stall_drain(node_stall_drain[n])
     );
   end
+
+  // ==========================================================================
+  // PERFORMANCE EVENTS
+  // ==========================================================================
+  always_comb begin
+    perf.step        = '0;
+    perf.stall_input = '0;
+    perf.stall_drain = '0;
+    for (int n = 0; n < NODES; n++) begin
+      perf.step[n]        = node_step[n];
+      perf.stall_input[n] = node_stall_input[n];
+      perf.stall_drain[n] = node_stall_drain[n];
+    end
+  end
+
+  assign perf.read_issue  = m_axi_arvalid && m_axi_arready;
+  assign perf.read_beat   = m_axi_rvalid && m_axi_rready;
+  assign perf.read_finish = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  assign perf.write_beat  = m_axi_wvalid && m_axi_wready;
 
 endmodule

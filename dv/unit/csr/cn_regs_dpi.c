@@ -8,7 +8,7 @@
 extern "C" {
 #endif
 
-#define MAX_REGS 128
+#define MAX_REGS 192
 #define NAME_LEN 32
 
 struct reg_entry {
@@ -57,6 +57,22 @@ static void build(void) {
   add("TILES_DONE", CN_REG_TILES_DONE, 0, 0);
   add("TILE_OVERRUNS", CN_REG_TILE_OVERRUNS, 0, 0);
   add("BUSY_CYCLES", CN_REG_BUSY_CYCLES, 0, 0);
+  add("ECC_INJECT_CTRL", CN_REG_ECC_INJECT_CTRL, 0, 0);
+  add("ECC_INJECT_ROW", CN_REG_ECC_INJECT_ROW, 0, 0);
+  add("SCRUB_CTRL", CN_REG_SCRUB_CTRL, 0, 0);
+  add("SCRUB_INTERVAL", CN_REG_SCRUB_INTERVAL, CN_SCRUB_INTERVAL_RESET, 0);
+  add("SCRUB_STATUS", CN_REG_SCRUB_STATUS, 0, 0);
+  add("SCRUB_PASSES", CN_REG_SCRUB_PASSES, 0, 0);
+  add("SCRUB_CORRECTED", CN_REG_SCRUB_CORRECTED, 0, 0);
+  add("SCRUB_UNCORRECTABLE", CN_REG_SCRUB_UNCORRECTABLE, 0, 0);
+  add("SCRUB_LAST_ROW", CN_REG_SCRUB_LAST_ROW, 0, 0);
+  add("PERF_CLEAR", CN_REG_PERF_CLEAR, 0, 0);
+  for (unsigned i = 0; i < CN_NUM_PERF; i++) {
+    snprintf(name, NAME_LEN, "PERF%u_LO", i);
+    add(name, CN_REG_PERF_LO(i), 0, i == CN_PERF_CYCLES ? 2 : 0);
+    snprintf(name, NAME_LEN, "PERF%u_HI", i);
+    add(name, CN_REG_PERF_HI(i), 0, 0);
+  }
   for (unsigned r = 0; r < CN_NUM_RINGS; r++) {
     snprintf(name, NAME_LEN, "RING%u_BASE_LO", r);
     add(name, CN_REG_RING_BASE_LO(r), 0, 0);
@@ -130,6 +146,11 @@ int cn_field_mask(const char *name) {
   if (strcmp(name, "IRQ_TILE_OVERRUN") == 0) return CN_IRQ_TILE_OVERRUN_MASK;
   if (strcmp(name, "IRQ_ECC") == 0) return CN_IRQ_ECC_MASK;
   if (strcmp(name, "IRQ_SEM_FAULT") == 0) return CN_IRQ_SEM_FAULT_MASK;
+  if (strcmp(name, "IRQ_SCRUB") == 0) return CN_IRQ_SCRUB_MASK;
+  if (strcmp(name, "IRQ_ALL") == 0) return CN_IRQ_ALL_MASK;
+  if (strcmp(name, "ECC_INJECT_ARM") == 0) return CN_ECC_INJECT_ARM_MASK;
+  if (strcmp(name, "SCRUB_ACTIVE") == 0) return CN_SCRUB_ACTIVE_MASK;
+  if (strcmp(name, "SCRUB_VISIT") == 0) return CN_SCRUB_VISIT_MASK;
   if (strcmp(name, "FAULT_INFO_VALID") == 0) return (int)CN_FAULT_INFO_VALID_MASK;
   if (strcmp(name, "RING_STATE_CLEAR") == 0) return (int)CN_RING_STATE_CLEAR_MASK;
   if (strcmp(name, "SEM_FAULTED") == 0) return CN_SEM_FAULTED_MASK;

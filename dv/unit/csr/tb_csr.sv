@@ -20,6 +20,7 @@ module tb_csr;
   cn_axil_if axil ();
   cn_csr_if ctl ();
   cn_glb_status_if glb_status ();
+  cn_perf_if perf ();
   cn_sem_if sem_tx ();
   cn_sem_if sem_rx ();
 
@@ -30,6 +31,7 @@ module tb_csr;
       .axil       (axil),
       .ctl        (ctl),
       .glb_status (glb_status),
+      .perf       (perf),
       .sem_tx     (sem_tx),
       .sem_rx     (sem_rx),
       .irq        (irq)
@@ -149,37 +151,53 @@ module tb_csr;
   // COMMAND PROCESSOR AND GLB SIDE
   // ==========================================================================
   task automatic idle_inputs();
-    axil.aw_valid                = 1'b0;
-    axil.aw_addr                 = '0;
-    axil.w_valid                 = 1'b0;
-    axil.w_data                  = '0;
-    axil.w_strb                  = '0;
-    axil.b_ready                 = 1'b0;
-    axil.ar_valid                = 1'b0;
-    axil.ar_addr                 = '0;
-    axil.r_ready                 = 1'b0;
-    ctl.ring_tail                = '0;
-    ctl.ring_state               = '{default: RING_IDLE};
-    ctl.commit                   = 1'b0;
-    ctl.idle                     = 1'b0;
-    ctl.fault_valid              = 1'b0;
-    ctl.fault_code               = FAULT_NONE;
-    ctl.fault_ring               = '0;
-    ctl.fault_desc               = '0;
-    ctl.fault_addr               = '0;
-    ctl.ring_done                = '0;
-    ctl.tile_overrun             = 1'b0;
-    ctl.layer_done               = 1'b0;
-    ctl.tile_done                = 1'b0;
-    ctl.cluster_busy             = '0;
-    glb_status.init_done         = 1'b0;
-    glb_status.ecc_corrected     = '0;
-    glb_status.ecc_uncorrectable = 1'b0;
-    glb_status.ecc_addr          = '0;
-    sem_tx.ready                 = 1'b0;
-    sem_rx.valid                 = 1'b0;
-    sem_rx.instance_id           = '0;
-    sem_rx.index                 = '0;
+    axil.aw_valid                  = 1'b0;
+    axil.aw_addr                   = '0;
+    axil.w_valid                   = 1'b0;
+    axil.w_data                    = '0;
+    axil.w_strb                    = '0;
+    axil.b_ready                   = 1'b0;
+    axil.ar_valid                  = 1'b0;
+    axil.ar_addr                   = '0;
+    axil.r_ready                   = 1'b0;
+    ctl.ring_tail                  = '0;
+    ctl.ring_state                 = '{default: RING_IDLE};
+    ctl.commit                     = 1'b0;
+    ctl.idle                       = 1'b0;
+    ctl.fault_valid                = 1'b0;
+    ctl.fault_code                 = FAULT_NONE;
+    ctl.fault_ring                 = '0;
+    ctl.fault_desc                 = '0;
+    ctl.fault_addr                 = '0;
+    ctl.ring_done                  = '0;
+    ctl.tile_overrun               = 1'b0;
+    ctl.layer_done                 = 1'b0;
+    ctl.tile_done                  = 1'b0;
+    ctl.cluster_busy               = '0;
+    glb_status.init_done           = 1'b0;
+    glb_status.ecc_corrected       = '0;
+    glb_status.ecc_uncorrectable   = 1'b0;
+    glb_status.ecc_addr            = '0;
+    glb_status.inject_fired        = 1'b0;
+    glb_status.scrub_row           = '0;
+    glb_status.scrub_visit         = 1'b0;
+    glb_status.scrub_pass          = 1'b0;
+    glb_status.scrub_corrected     = '0;
+    glb_status.scrub_uncorrectable = '0;
+    glb_status.scrub_error_row     = '0;
+    ctl.stall_load                 = 1'b0;
+    ctl.stall_store                = 1'b0;
+    perf.step                      = '0;
+    perf.stall_input               = '0;
+    perf.stall_drain               = '0;
+    perf.read_issue                = 1'b0;
+    perf.read_beat                 = 1'b0;
+    perf.read_finish               = 1'b0;
+    perf.write_beat                = 1'b0;
+    sem_tx.ready                   = 1'b0;
+    sem_rx.valid                   = 1'b0;
+    sem_rx.instance_id             = '0;
+    sem_rx.index                   = '0;
   endtask
 
   // pulse counters
@@ -228,7 +246,7 @@ module tb_csr;
     logic [31:0] expected;
     logic [1:0] resp;
     count = cn_reg_count();
-    check(count == 25 + 32 + 18, "header lists every register");
+    check(count == 25 + 32 + 18 + 10 + 2 * 23, "header lists every register");
     for (int i = 0; i < count; i++) begin
       read_resp(12'(cn_reg_offset(i)), data, resp);
       check(resp == AXI_RESP_OKAY, $sformatf("%s at 0x%03h is mapped", cn_reg_name(i), cn_reg_offset(i)));
@@ -299,7 +317,7 @@ module tb_csr;
     write(reg_at("CTRL"), 32'h1);
     check(ctl.enable && !ctl.halt, "CTRL clears halt");
     write(reg_at("IRQ_ENABLE"), 32'hFFFF_FFFF);
-    expect_reg("IRQ_ENABLE", 32'h7FF);
+    expect_reg("IRQ_ENABLE", cn_field_mask("IRQ_ALL"));
     write(reg_at("IRQ_ENABLE"), 32'h0);
 
     // byte strobes
@@ -369,7 +387,12 @@ module tb_csr;
         12'h248,
         12'h24C,
         12'h2FC,
-        12'h300,
+        12'h0A8,
+        12'h0AC,
+        12'h0CC,
+        12'h0D4,
+        12'h3B8,
+        12'h3FC,
         12'hFFC,
         12'h002,
         12'h101
@@ -721,6 +744,281 @@ module tb_csr;
     expect_reg("WATCHDOG_ACTIVE", 32'h0001_0000);
   endtask
 
+  task automatic test_inject();
+    logic [31:0] data;
+    logic [38:0] expected_mask;
+
+    check(!glb_status.inject_arm, "injector off after reset");
+    write(reg_at("ECC_INJECT_ROW"), 32'hFFFF_9ABC);
+    expect_reg("ECC_INJECT_ROW", 32'h1ABC);
+    write(reg_at("ECC_INJECT_CTRL"), 32'hFFE4_C50B);  // arm, double, lane 2, bits 5 and 36
+    expect_reg("ECC_INJECT_CTRL", 32'h0024_050B);
+    expected_mask = (39'(1) << 5) | (39'(1) << 36);
+    check(glb_status.inject_arm && glb_status.inject_row == 15'h1ABC && glb_status.inject_lane == 2'd2,
+          "armed injection reaches the GLB");
+    check(glb_status.inject_mask == expected_mask, $sformatf("double mask %h", glb_status.inject_mask));
+
+    // firing clears ARM only
+    @(negedge clk);
+    glb_status.inject_fired = 1'b1;
+    @(negedge clk);
+    glb_status.inject_fired = 1'b0;
+    @(negedge clk);
+    check(!glb_status.inject_arm, "fired injection disarms");
+    expect_reg("ECC_INJECT_CTRL", 32'h0024_050A);
+
+    // single bit, check bit, and bit numbers past the code word
+    write(reg_at("ECC_INJECT_CTRL"), 32'h0026_2605);  // arm, lane 1, bit 38, DOUBLE clear
+    check(glb_status.inject_mask == 39'(1) << 38 && glb_status.inject_lane == 2'd1, "single check-bit mask");
+    write(reg_at("ECC_INJECT_CTRL"), 32'h0027_2703);  // bits 39 both, double
+    check(glb_status.inject_mask == '0 && glb_status.inject_arm, "bits past the code word flip nothing");
+    write(reg_at("ECC_INJECT_CTRL"), 32'h0001_0103);  // equal bits flip one
+    check(glb_status.inject_mask == 39'(2), "equal bits give one flip");
+
+    // disarm by write
+    write(reg_at("ECC_INJECT_CTRL"), 32'h0);
+    check(!glb_status.inject_arm, "ARM written 0 disarms");
+
+    // an arming write in the cycle of a firing is kept
+    write(reg_at("ECC_INJECT_CTRL"), 32'h0000_0101);
+    fork
+      write(reg_at("ECC_INJECT_CTRL"), 32'h0000_0201);
+      begin
+        wait_write_fire();
+        glb_status.inject_fired = 1'b1;
+        @(negedge clk);
+        glb_status.inject_fired = 1'b0;
+      end
+    join
+    check(glb_status.inject_arm && glb_status.inject_mask == 39'(4), "new arming wins over the firing");
+    write(reg_at("ECC_INJECT_CTRL"), 32'h0);
+    read(reg_at("ECC_INJECT_CTRL"), data);
+    check_eq(data, 32'h0, "injector control cleared");
+  endtask
+
+  task automatic test_scrub();
+    logic [31:0] data;
+    int corrected;
+    int uncorrectable;
+
+    check(!glb_status.scrub_enable && glb_status.scrub_interval == 24'h100, "scrub off with its reset interval");
+    write(reg_at("SCRUB_INTERVAL"), 32'hFF12_3456);
+    expect_reg("SCRUB_INTERVAL", 32'h0012_3456);
+    check(glb_status.scrub_interval == 24'h12_3456, "interval reaches the GLB");
+    write(reg_at("SCRUB_CTRL"), 32'hFFFF_FFFF);
+    expect_reg("SCRUB_CTRL", 32'h1);
+    check(glb_status.scrub_enable, "enable reaches the GLB");
+
+    // status
+    glb_status.init_done   = 1'b0;
+    glb_status.scrub_row   = 11'h5A3;
+    glb_status.scrub_visit = 1'b1;
+    expect_reg("SCRUB_STATUS", 32'h0002_05A3);
+    glb_status.init_done = 1'b1;
+    expect_reg("SCRUB_STATUS", 32'h0003_05A3);
+    glb_status.scrub_visit = 1'b0;
+    expect_reg("SCRUB_STATUS", 32'h0001_05A3);
+
+    // passes and row counts
+    corrected = 0;
+    uncorrectable = 0;
+    write(reg_at("IRQ_STATUS"), cn_field_mask("IRQ_ALL"));
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      glb_status.scrub_pass          = i % 7 == 0;
+      glb_status.scrub_corrected     = 5'($urandom_range(0, 16));
+      glb_status.scrub_uncorrectable = (i == 13 || i == 29) ? 5'(1 + i % 3) : '0;
+      glb_status.scrub_error_row     = 15'(i * 31);
+      corrected += glb_status.scrub_corrected;
+      uncorrectable += glb_status.scrub_uncorrectable;
+    end
+    @(negedge clk);
+    glb_status.scrub_pass          = 1'b0;
+    glb_status.scrub_corrected     = '0;
+    glb_status.scrub_uncorrectable = '0;
+    glb_status.scrub_error_row     = '0;
+    expect_reg("SCRUB_PASSES", 6);
+    expect_reg("SCRUB_CORRECTED", corrected);
+    expect_reg("SCRUB_UNCORRECTABLE", uncorrectable);
+    expect_reg("SCRUB_LAST_ROW", 29 * 31);
+    read(reg_at("IRQ_STATUS"), data);
+    check_eq(data, cn_field_mask("IRQ_SCRUB"), "scrub finding sets only SCRUB_ERROR");
+    expect_reg("ECC_UNCORRECTABLE", 2);
+
+    // saturation
+    force u_dut.scrub_corrected = 32'hFFFF_FFFE;
+    @(negedge clk);
+    release u_dut.scrub_corrected;
+    glb_status.scrub_corrected = 5'd16;
+    @(negedge clk);
+    glb_status.scrub_corrected = '0;
+    expect_reg("SCRUB_CORRECTED", 32'hFFFF_FFFF);
+
+    write(reg_at("IRQ_STATUS"), cn_field_mask("IRQ_ALL"));
+    write(reg_at("SCRUB_CTRL"), 32'h0);
+    check(!glb_status.scrub_enable, "scrub disabled");
+  endtask
+
+  // PERFORMANCE COUNTERS
+  typedef logic [63:0] perf_values_t[23];
+
+  task automatic read_perf(input int index, output logic [63:0] value);
+    logic [31:0] low;
+    logic [31:0] high;
+    read(12'(32'h300 + 8 * index), low);
+    read(12'(32'h304 + 8 * index), high);
+    value = {high, low};
+  endtask
+
+  int   tb_latency;
+  int   tb_latency_max;
+  int   tb_preemptions;
+  logic tb_preempted;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctl.ring_state[2] == RING_PREEMPTED && !tb_preempted) begin
+        tb_preemptions++;
+        if (tb_latency > tb_latency_max) tb_latency_max = tb_latency;
+      end
+      if (ctl.ring_state[2] == RING_RUNNING && ctl.ring_head[0] != ctl.ring_tail[0]) tb_latency++;
+      else if (ctl.ring_state[2] != RING_RUNNING) tb_latency = 0;
+      tb_preempted = ctl.ring_state[2] == RING_PREEMPTED;
+    end
+  end
+
+  task automatic test_perf();
+    perf_values_t expected;
+    logic [63:0] value;
+    logic [63:0] first;
+    int outstanding;
+    int events;
+
+    write(reg_at("PERF_CLEAR"), 32'h1);
+    for (int i = 0; i < 23; i++) expected[i] = '0;
+    outstanding = 0;
+    events = 200 + $urandom_range(0, 100);
+
+    for (int c = 0; c < events; c++) begin
+      @(negedge clk);
+      ctl.cluster_busy             = 8'($urandom);
+      perf.step                    = 8'($urandom) & ctl.cluster_busy;
+      perf.stall_input             = 8'($urandom) & ctl.cluster_busy & ~perf.step;
+      perf.stall_drain             = 8'($urandom) & ctl.cluster_busy & ~perf.step & ~perf.stall_input;
+      ctl.stall_load               = $urandom_range(0, 3) == 0;
+      ctl.stall_store              = !ctl.stall_load && $urandom_range(0, 3) == 0;
+      perf.read_beat               = $urandom_range(0, 1);
+      perf.write_beat              = $urandom_range(0, 1);
+      perf.read_issue              = outstanding < 64 && $urandom_range(0, 2) != 0;
+      perf.read_finish             = outstanding > 0 && $urandom_range(0, 2) == 0;
+      ctl.layer_done               = $urandom_range(0, 30) == 0;
+      ctl.tile_done                = $urandom_range(0, 5) == 0;
+      glb_status.ecc_corrected     = $urandom_range(0, 9) == 0 ? 5'($urandom_range(1, 16)) : '0;
+      glb_status.ecc_uncorrectable = $urandom_range(0, 20) == 0;
+      for (int n = 0; n < 8; n++) expected[1+n] += 64'(ctl.cluster_busy[n]);
+      expected[9] += 64'($countones(perf.step));
+      expected[10] += 64'($countones(perf.stall_input));
+      expected[11] += 64'($countones(perf.stall_drain));
+      expected[12] += 64'(ctl.stall_load);
+      expected[13] += 64'(ctl.stall_store);
+      expected[14] += 32 * 64'(perf.read_beat);
+      expected[15] += 32 * 64'(perf.write_beat);
+      outstanding += int'(perf.read_issue) - int'(perf.read_finish);
+      if (64'(outstanding) > expected[16]) expected[16] = 64'(outstanding);
+      expected[17] += 64'(ctl.layer_done);
+      expected[18] += 64'(ctl.tile_done);
+      expected[21] += 64'(glb_status.ecc_corrected);
+      expected[22] += 64'(glb_status.ecc_uncorrectable);
+    end
+    @(negedge clk);
+    idle_events();
+
+    // the maximum follows the count one cycle later, so the last value counts too
+    for (int i = 1; i < 23; i++) begin
+      if (i == 19 || i == 20) continue;
+      read_perf(i, value);
+      check(value == expected[i], $sformatf("PERF%0d seen %0d expected %0d", i, value, expected[i]));
+    end
+    read_perf(0, value);
+    check(value > 64'(events) && value < 64'(events + 5000), $sformatf("PERF_CYCLES %0d after clear", value));
+    perf.read_finish = 1'b0;
+    while (outstanding > 0) begin
+      @(negedge clk);
+      perf.read_finish = 1'b1;
+      outstanding--;
+    end
+    @(negedge clk);
+    perf.read_finish = 1'b0;
+
+    // snapshot and carry across the 32-bit wrap, with another counter read between
+    force u_dut.u_perf.count_low[9] = 32'hFFFF_FFF0;
+    @(negedge clk);
+    release u_dut.u_perf.count_low[9];
+    repeat (3) begin
+      @(negedge clk);
+      perf.step = 8'hFF;
+    end
+    @(negedge clk);
+    perf.step = '0;
+    repeat (4) @(negedge clk);
+    read(12'h348, value[31:0]);
+    read_perf(10, first);
+    read(12'h34C, value[63:32]);
+    check(value == 64'h1_0000_0008 + (expected[9] & 64'hFFFF_FFFF_0000_0000), $sformatf(
+          "MAC_ACTIVE across the wrap reads %h", value));
+
+    // preemption latency from the ring registers and states
+    tb_latency = 0;
+    tb_latency_max = 0;
+    tb_preemptions = 0;
+    tb_preempted = 1'b0;
+    write(reg_at("RING0_SIZE"), 32'h4);
+    ctl.ring_state = '{RING_IDLE, RING_RUNNING, RING_IDLE, RING_IDLE};
+    repeat (10) @(negedge clk);
+    write(reg_at("RING0_HEAD"), 32'h3);
+    repeat (37) @(negedge clk);
+    ctl.ring_state = '{RING_IDLE, RING_PREEMPTED, RING_RUNNING, RING_IDLE};
+    repeat (5) @(negedge clk);
+    ctl.ring_state = '{RING_IDLE, RING_RUNNING, RING_IDLE, RING_IDLE};
+    repeat (12) @(negedge clk);
+    ctl.ring_state = '{RING_IDLE, RING_PREEMPTED, RING_IDLE, RING_IDLE};
+    repeat (3) @(negedge clk);
+    ctl.ring_state = '{default: RING_IDLE};
+    write(reg_at("RING0_HEAD"), 32'h0);
+    write(reg_at("RING0_SIZE"), 32'h0);
+    read_perf(19, value);
+    check(value == 2 && tb_preemptions == 2, $sformatf("PERF_PREEMPTIONS %0d", value));
+    read_perf(20, value);
+    check(value == 64'(tb_latency_max) && tb_latency_max > 30, $sformatf(
+          "PERF_PREEMPT_MAX %0d expected %0d", value, tb_latency_max));
+
+    // clear
+    write(reg_at("PERF_CLEAR"), 32'h1);
+    for (int i = 1; i < 23; i++) begin
+      read_perf(i, value);
+      check(value == 0, $sformatf("PERF%0d cleared", i));
+    end
+    read_perf(0, value);
+    check(value < 64'd2000, "PERF_CYCLES restarts at the clear");
+  endtask
+
+  task automatic idle_events();
+    ctl.cluster_busy             = '0;
+    ctl.stall_load               = 1'b0;
+    ctl.stall_store              = 1'b0;
+    ctl.layer_done               = 1'b0;
+    ctl.tile_done                = 1'b0;
+    perf.step                    = '0;
+    perf.stall_input             = '0;
+    perf.stall_drain             = '0;
+    perf.read_issue              = 1'b0;
+    perf.read_beat               = 1'b0;
+    perf.read_finish             = 1'b0;
+    perf.write_beat              = 1'b0;
+    glb_status.ecc_corrected     = '0;
+    glb_status.ecc_uncorrectable = 1'b0;
+  endtask
+
   // ==========================================================================
   // MAIN
   // ==========================================================================
@@ -762,6 +1060,12 @@ module tb_csr;
     test_semaphores();
     $display("-- status");
     test_status();
+    $display("-- inject");
+    test_inject();
+    $display("-- scrub");
+    test_scrub();
+    $display("-- perf");
+    test_perf();
     back_pressure = 0;
     $display("-- read_write");
     test_read_write();

@@ -86,34 +86,42 @@ module tb_glb_env #(
       .status(status)
   );
 
-  logic [     NODES-1:0][    PORTS-1:0]                   p_req;
-  logic [     NODES-1:0][    PORTS-1:0]                   p_we;
-  logic [     NODES-1:0][    PORTS-1:0][ GLB_LOCAL_W-1:0] p_addr;
-  logic [     NODES-1:0][    PORTS-1:0][GLB_ROW_BITS-1:0] p_wdata;
-  logic [     NODES-1:0][    PORTS-1:0][   GLB_LANES-1:0] p_lane_we;
-  logic [     NODES-1:0][    PORTS-1:0]                   p_gnt;
-  logic [     NODES-1:0][    PORTS-1:0]                   p_rvalid;
-  logic [     NODES-1:0][    PORTS-1:0][GLB_ROW_BITS-1:0] p_rdata;
-  logic [     NODES-1:0][    PORTS-1:0]                   p_rerr;
+  logic [     NODES-1:0][    PORTS-1:0]                                   p_req;
+  logic [     NODES-1:0][    PORTS-1:0]                                   p_we;
+  logic [     NODES-1:0][    PORTS-1:0][ GLB_LOCAL_W-1:0]                 p_addr;
+  logic [     NODES-1:0][    PORTS-1:0][GLB_ROW_BITS-1:0]                 p_wdata;
+  logic [     NODES-1:0][    PORTS-1:0][   GLB_LANES-1:0]                 p_lane_we;
+  logic [     NODES-1:0][    PORTS-1:0]                                   p_gnt;
+  logic [     NODES-1:0][    PORTS-1:0]                                   p_rvalid;
+  logic [     NODES-1:0][    PORTS-1:0][GLB_ROW_BITS-1:0]                 p_rdata;
+  logic [     NODES-1:0][    PORTS-1:0]                                   p_rerr;
 
-  logic [     NODES-1:0][          1:0]                   s_req;
-  logic [     NODES-1:0][          1:0]                   s_gnt;
-  logic [     NODES-1:0][          1:0]                   s_we;
-  logic [     NODES-1:0][          1:0][   GLB_ROW_W-1:0] s_addr;
-  logic [     NODES-1:0][          1:0][GLB_ROW_BITS-1:0] s_wdata;
-  logic [     NODES-1:0][          1:0][   GLB_LANES-1:0] s_lane_we;
-  logic [     NODES-1:0][          1:0]                   s_rvalid;
-  logic [     NODES-1:0][          1:0]                   s_corrected;
-  logic [     NODES-1:0][          1:0]                   s_uncorrectable;
-  logic [     NODES-1:0][GLB_ROW_W-1:0]                   s_ecc_row;
-  logic [     NODES-1:0]                                  s_init_done;
+  logic [     NODES-1:0][          1:0]                                   s_req;
+  logic [     NODES-1:0][          1:0]                                   s_gnt;
+  logic [     NODES-1:0][          1:0]                                   s_we;
+  logic [     NODES-1:0][          1:0][   GLB_ROW_W-1:0]                 s_addr;
+  logic [     NODES-1:0][          1:0][GLB_ROW_BITS-1:0]                 s_wdata;
+  logic [     NODES-1:0][          1:0][   GLB_LANES-1:0]                 s_lane_we;
+  logic [     NODES-1:0][          1:0]                                   s_rvalid;
+  logic [     NODES-1:0][          1:0]                                   s_corrected;
+  logic [     NODES-1:0][          1:0]                                   s_uncorrectable;
+  logic [     NODES-1:0][GLB_ROW_W-1:0]                                   s_ecc_row;
+  logic [     NODES-1:0]                                                  s_init_done;
+
+  // maintenance slot of every bank: sweep and scrub
+  logic [     NODES-1:0][          1:0]                                   m_gnt;
+  logic [     NODES-1:0][          1:0]                                   m_we;
+  logic [     NODES-1:0][          1:0][   GLB_ROW_W-1:0]                 m_row;
+  logic [     NODES-1:0][          1:0][GLB_ROW_BITS-1:0]                 m_wdata;
+  logic [     NODES-1:0][          1:0][   GLB_LANES-1:0][ECC_CODE_W-1:0] m_stored;
+  logic [     NODES-1:0]                                                  m_sweeping;
 
   // error injection, applied at the falling edge
-  logic                                                   inject;
-  int                                                     inject_bank;
-  int                                                     inject_lane;
-  logic [ GLB_ROW_W-1:0]                                  inject_row;
-  logic [ECC_CODE_W-1:0]                                  inject_mask;
+  logic                                                                   inject;
+  int                                                                     inject_bank;
+  int                                                                     inject_lane;
+  logic [ GLB_ROW_W-1:0]                                                  inject_row;
+  logic [ECC_CODE_W-1:0]                                                  inject_mask;
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
     cn_glb_port_if ports[PORTS] ();
@@ -151,7 +159,15 @@ module tb_glb_env #(
     assign s_ecc_row[n]       = slice_if[n].ecc_row;
     assign s_init_done[n]     = slice_if[n].init_done;
 
+    assign m_sweeping[n]      = !u_glb.init_done;
+
     for (genvar b = 0; b < 2; b++) begin : g_bank
+      assign m_gnt[n][b]    = u_glb.bank_gnt[b][PORTS+1];
+      assign m_we[n][b]     = u_glb.g_bank[b].maint_we;
+      assign m_row[n][b]    = u_glb.g_bank[b].sel_row;
+      assign m_wdata[n][b]  = u_glb.g_bank[b].sel_wdata;
+      assign m_stored[n][b] = u_glb.g_bank[b].stored_code;
+
       for (genvar l = 0; l < GLB_LANES; l++) begin : g_lane
         always @(negedge clk) begin
           if (inject && inject_bank == 2 * n + b && inject_lane == l) begin
@@ -241,6 +257,63 @@ module tb_glb_env #(
     pulse.uncorrectable = |bad;
     pulse.row           = GLB_ROW_W'(row);
     pulse_expect[k].push_back(pulse);
+  endfunction
+
+  // ---- hardware injector and scrub ----------------------------------------------
+  logic hw_armed;  // the model's view: armed and not yet fired
+  int hw_bank;
+  int hw_row;
+  int hw_lane;
+  logic [ECC_CODE_W-1:0] hw_mask;
+  int hw_fired_expected;
+  int hw_fired_seen;
+  int scrub_writes;  // write-backs seen at the banks
+  int scrub_reads;
+  int scrub_corrected_seen;  // status counts
+  int scrub_uncorrectable_seen;
+  int scrub_passes_seen;
+  int scrub_expect_corrected;  // scrub reads of rows with only single errors
+  int scrub_expect_uncorrectable;
+  int scrub_visits;
+  logic [GLB_GROW_W-1:0] scrub_last_error;
+  int scrub_read_row[BANKS];  // row of the last scrub read, or -1
+  logic [ROWS-1:0] scrub_written[BANKS];
+  logic [ROWS-1:0] scrub_read_seen[BANKS];
+  logic [ROWS-1:0] scrub_raced[BANKS];  // written by a requester after its scrub read
+
+  // A granted write of the armed row and lane takes the flip on top of its own data.
+  function automatic void model_inject(input int k, input int row, input logic [3:0] lane_we, input int n, input int b);
+    logic [38:0] code;
+    if (!hw_armed || k != hw_bank || row != hw_row || !lane_we[hw_lane]) return;
+    code = encode(mem[k][row][32*hw_lane+:32]) ^ hw_mask;
+    check(m_stored[n][b][hw_lane] == code, $sformatf(
+          "bank %0d row %0d lane %0d stored without the injected flip", k, row, hw_lane));
+    flips[k][row][hw_lane] = hw_mask;
+    hw_armed = 1'b0;
+    hw_fired_expected++;
+  endfunction
+
+  function automatic logic [38:0] encode(input logic [31:0] data);
+    localparam logic [6:0][31:0] CHECK_MASK = '{
+        32'hDA691A44,
+        32'hB5549522,
+        32'h6CB24C91,
+        32'hE38E2388,
+        32'h1F81E078,
+        32'h007FE007,
+        32'h00001FFF
+    };
+    logic [38:0] code;
+    code[31:0] = data;
+    for (int j = 0; j < 7; j++) code[32+j] = ^(data & CHECK_MASK[j]);
+    return code;
+  endfunction
+
+  // Scrub reads raise no ECC pulse towards the requesters.
+  function automatic void model_read_quiet(input int k, input int row, output row_t data, output logic [3:0] bad);
+    logic [3:0] single;
+    lane_state(k, row, single, bad);
+    data = mem[k][row];
   endfunction
 
   // ==========================================================================
@@ -488,6 +561,8 @@ module tb_glb_env #(
           port_grants[n*PORTS+i]++;
           if (p_we[n][i]) begin
             model_write(k, row, p_wdata[n][i], p_lane_we[n][i]);
+            model_inject(k, row, p_lane_we[n][i], n, int'(p_addr[n][i][GLB_BANK_BIT]));
+            if (scrub_read_row[k] == row) scrub_raced[k][row] = 1'b1;
           end else begin
             port_read_t e;
             e.due = cycle + GLB_RD_LATENCY;
@@ -514,6 +589,8 @@ module tb_glb_env #(
             check(s_addr[n][b] == w.row && s_wdata[n][b] == w.data && s_lane_we[n][b] == w.lane_we, $sformatf(
                   "bank %0d DMA write out of order or altered", k));
             model_write(k, int'(s_addr[n][b]), s_wdata[n][b], s_lane_we[n][b]);
+            model_inject(k, int'(s_addr[n][b]), s_lane_we[n][b], n, b);
+            if (scrub_read_row[k] == int'(s_addr[n][b])) scrub_raced[k][int'(s_addr[n][b])] = 1'b1;
           end
         end
         if (dma_read_grant[n][b]) begin
@@ -534,6 +611,47 @@ module tb_glb_env #(
         end
       end
     end
+
+    // ---- maintenance slot -------------------------------------------------------------
+    // A scrub write-back must carry exactly the row the model holds, so a
+    // write-back over newer data shows up as a mismatch.
+    for (int n = 0; n < NODES; n++) begin
+      for (int b = 0; b < 2; b++) begin
+        int k;
+        int row;
+        k   = 2 * n + b;
+        row = int'(m_row[n][b]);
+        if (m_gnt[n][b] && !m_sweeping[n]) begin
+          if (m_we[n][b]) begin
+            logic [3:0] single;
+            logic [3:0] double;
+            lane_state(k, row, single, double);
+            check(m_wdata[n][b] === mem[k][row], $sformatf("bank %0d row %0d scrub write-back of stale data", k, row));
+            check(single != '0 && double == '0, $sformatf(
+                  "bank %0d row %0d scrub wrote a row without one correctable error", k, row));
+            check(scrub_read_row[k] == row, $sformatf("bank %0d scrub wrote row %0d it did not read", k, row));
+            model_write(k, row, m_wdata[n][b], '1);
+            model_inject(k, row, '1, n, b);
+            scrub_written[k][row] = 1'b1;
+            scrub_writes++;
+          end else begin
+            row_t       data;
+            logic [3:0] bad;
+            model_read_quiet(k, row, data, bad);
+            if (bad != '0) scrub_expect_uncorrectable++;
+            else if (flips[k][row] != '0) scrub_expect_corrected++;
+            scrub_read_row[k]       = row;
+            scrub_read_seen[k][row] = 1'b1;
+            scrub_reads++;
+          end
+        end
+      end
+    end
+    if (status.inject_fired) hw_fired_seen++;
+    scrub_corrected_seen += int'(status.scrub_corrected);
+    scrub_uncorrectable_seen += int'(status.scrub_uncorrectable);
+    if (status.scrub_uncorrectable != '0) scrub_last_error = status.scrub_error_row;
+    if (status.scrub_pass) scrub_passes_seen++;
 
     // ---- compute read data ------------------------------------------------------
     for (int p = 0; p < NODES * PORTS; p++) begin
@@ -817,6 +935,309 @@ module tb_glb_env #(
     check(uncorrectable_seen >= 2 * 16, $sformatf("%0d uncorrectable reads reported", uncorrectable_seen));
   endtask
 
+  // ==========================================================================
+  // HARDWARE INJECTOR
+  // ==========================================================================
+  task automatic arm_injection(input int k, input int row, input int lane, input logic [ECC_CODE_W-1:0] mask);
+    @(negedge clk);
+    status.inject_row  = {BANK_INDEX_W'(k), GLB_ROW_W'(row)};
+    status.inject_lane = 2'(lane);
+    status.inject_mask = mask;
+    status.inject_arm  = 1'b1;
+    repeat (4) @(negedge clk);
+    hw_armed = 1'b1;
+    hw_bank  = k;
+    hw_row   = row;
+    hw_lane  = lane;
+    hw_mask  = mask;
+  endtask
+
+  // The register file drops ARM a few cycles after the fired pulse.
+  task automatic disarm_after_fire();
+    int waited;
+    waited = 0;
+    while (hw_fired_seen < hw_fired_expected && waited < 50) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(hw_fired_seen == hw_fired_expected, $sformatf(
+          "%0d injections fired, %0d expected", hw_fired_seen, hw_fired_expected));
+    repeat (2) @(negedge clk);
+    status.inject_arm = 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic directed_injector();
+    int node;
+    int row;
+    int lane;
+    int k;
+    logic [ECC_CODE_W-1:0] mask;
+    int reads_before;
+
+    quiesce();
+    hw_fired_expected  = 0;
+    hw_fired_seen      = 0;
+    corrected_seen     = 0;
+    uncorrectable_seen = 0;
+
+    // one and two flips, data and check bits, through compute and DMA writes
+    for (int t = 0; t < 24; t++) begin
+      int first;
+      int second;
+      node  = $urandom_range(NODES - 1);
+      k     = 2 * node + $urandom_range(1);
+      row   = $urandom_range(ROWS - 1);
+      lane  = $urandom_range(GLB_LANES - 1);
+      first = (t % 3 == 0) ? 32 + $urandom_range(6) : $urandom_range(31);
+      mask  = ECC_CODE_W'(1) << first;
+      if (t % 2 == 1) begin
+        do second = $urandom_range(ECC_CODE_W - 1); while (second == first);
+        mask |= ECC_CODE_W'(1) << second;
+      end
+      arm_injection(k, row, lane, mask);
+
+      // a write without the chosen lane leaves the injector armed
+      port_access_lanes(node, 3, 1'b1, {1'(k % 2), GLB_ROW_W'(row)}, random_row(), ~(4'(1) << lane));
+      check(hw_armed, "a write without the chosen lane fired the injector");
+
+      // the firing write, then a second write in the same cycles ARM is still high
+      if (t % 4 < 2) port_access(node, 6, 1'b1, {1'(k % 2), GLB_ROW_W'(row)}, random_row());
+      else dma_write({NODE_ID_W'(node), 1'(k % 2), GLB_ROW_W'(row)}, random_row(), '1);
+      check(!hw_armed, "the armed write did not fire");
+      if (t % 4 == 3) begin
+        int other;
+        other = (row + 1) % ROWS;
+        port_access(node, 1, 1'b1, {1'(k % 2), GLB_ROW_W'(other)}, random_row());
+        port_access(node, 2, 1'b1, {1'(k % 2), GLB_ROW_W'(row)}, random_row());
+        port_access(node, 2, 1'b1, {1'(k % 2), GLB_ROW_W'(row)}, random_row());
+        port_access(node, 4, 1'b0, {1'(k % 2), GLB_ROW_W'(row)}, '0);
+        check(flips[k][row] == '0, "a later write cleared the model, the design must agree");
+      end
+      disarm_after_fire();
+
+      // read back: one flip corrected, two detected
+      reads_before = corrected_seen + uncorrectable_seen;
+      port_access(node, 5, 1'b0, {1'(k % 2), GLB_ROW_W'(row)}, '0);
+      dma_read({NODE_ID_W'(node), 1'(k % 2), GLB_ROW_W'(row)});
+      repeat (4) @(negedge clk);
+      if (t % 4 != 3) check(corrected_seen + uncorrectable_seen == reads_before + 2, "injected error not reported");
+      port_access(node, 0, 1'b1, {1'(k % 2), GLB_ROW_W'(row)}, random_row());
+    end
+
+    // ARM dropped before any write: nothing fires
+    arm_injection(1, 5, 0, 39'h3);
+    @(negedge clk);
+    status.inject_arm = 1'b0;
+    hw_armed = 1'b0;
+    repeat (3) @(negedge clk);
+    port_access(0, 6, 1'b1, {1'b1, GLB_ROW_W'(5)}, random_row());
+    repeat (8) @(negedge clk);
+    check(hw_fired_seen == hw_fired_expected, "a disarmed injector fired");
+    quiesce();
+  endtask
+
+  // ==========================================================================
+  // SCRUB
+  // ==========================================================================
+  task automatic scrub_clear_records();
+    for (int k = 0; k < BANKS; k++) begin
+      scrub_read_row[k]  = -1;
+      scrub_written[k]   = '0;
+      scrub_read_seen[k] = '0;
+      scrub_raced[k]     = '0;
+    end
+    scrub_writes               = 0;
+    scrub_reads                = 0;
+    scrub_corrected_seen       = 0;
+    scrub_uncorrectable_seen   = 0;
+    scrub_passes_seen          = 0;
+    scrub_expect_corrected     = 0;
+    scrub_expect_uncorrectable = 0;
+    scrub_last_error           = '0;
+  endtask
+
+  function automatic void backdoor_flip(input int k, input int row, input int lane, input logic [ECC_CODE_W-1:0] mask);
+    injection_t j;
+    j.bank = k;
+    j.row  = row;
+    j.lane = lane;
+    j.mask = mask;
+    inject_queue.push_back(j);
+  endfunction
+
+  task automatic wait_scrub_row(input int row);
+    int waited;
+    waited = 0;
+    while (int'(status.scrub_row) < row && waited < 200000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(int'(status.scrub_row) >= row, $sformatf("scrub never reached row %0d", row));
+  endtask
+
+  task automatic directed_scrub(input logic full_pass);
+    int singles;
+    int doubles;
+    int race_k;
+    int race_row;
+    int race_lane;
+    int write_k;
+    logic [10:0] paused_row;
+    int reads_paused;
+
+    quiesce();
+    scrub_clear_records();
+    status.scrub_interval = 24'd3;  // acts as 16
+    singles = 0;
+    doubles = 0;
+
+    // Single errors in rows 64 to 119 of every bank and doubles in rows 120
+    // to 123. Traffic mostly uses rows 0 to 63 of the same banks, so the
+    // scrub competes for every bank while most errors survive until it comes.
+    for (int k = 0; k < BANKS; k++) begin
+      for (int row = 64; row < 120; row += 4 + (k % 3)) begin
+        backdoor_flip(k, row, $urandom_range(GLB_LANES - 1), ECC_CODE_W'(1) << $urandom_range(ECC_CODE_W - 1));
+        singles++;
+      end
+      backdoor_flip(k, 120 + k % 4, k % GLB_LANES, ECC_CODE_W'(3) << (k % 30));
+      doubles++;
+    end
+    repeat (inject_queue.size() + 2) @(negedge clk);
+
+    status.scrub_enable = 1'b1;
+    traffic(6, 20, 20, 0, 64);
+    wait_scrub_row(130);
+    traffic(0, 0, 0, 0, 0);
+    quiesce();
+    check(scrub_uncorrectable_seen == scrub_expect_uncorrectable && scrub_expect_uncorrectable > doubles / 2, $sformatf(
+          "%0d uncorrectable rows reported, %0d read by the scrub, %0d injected",
+          scrub_uncorrectable_seen,
+          scrub_expect_uncorrectable,
+          doubles
+          ));
+    check(scrub_corrected_seen == scrub_writes && scrub_writes <= scrub_expect_corrected && scrub_writes > singles / 2,
+          $sformatf(
+          "%0d write-backs, %0d reported, %0d rows read with single errors, %0d injected",
+          scrub_writes,
+          scrub_corrected_seen,
+          scrub_expect_corrected,
+          singles
+          ));
+    check(scrub_last_error[GLB_ROW_W-1:0] >= GLB_ROW_W'(120) && scrub_last_error[GLB_ROW_W-1:0] <= GLB_ROW_W'(123),
+          $sformatf("scrub error row %h is not a double-error row", scrub_last_error));
+    for (int k = 0; k < BANKS; k++) begin
+      for (int row = 0; row < 130; row++) begin
+        logic [3:0] single;
+        logic [3:0] double;
+        check(scrub_read_seen[k][row], $sformatf("bank %0d row %0d never read by the scrub", k, row));
+        lane_state(k, row, single, double);
+        check(single == '0 || scrub_raced[k][row], $sformatf(
+              "bank %0d row %0d still holds a single error after the scrub", k, row));
+      end
+    end
+
+    // pause: the visit in progress ends and the row holds
+    @(negedge clk);
+    status.scrub_enable = 1'b0;
+    repeat (40) @(negedge clk);
+    check(!status.scrub_visit, "visit still open after the pause");
+    paused_row   = status.scrub_row;
+    reads_paused = scrub_reads;
+    repeat (200) @(negedge clk);
+    check(status.scrub_row == paused_row && scrub_reads == reads_paused, "scrub moved while paused");
+
+    // race: a compute write of other lanes lands between the scrub read and its write-back
+    race_k    = 1;
+    race_row  = int'(paused_row) + 3;
+    race_lane = 2;
+    write_k   = race_k;
+    backdoor_flip(race_k, race_row, race_lane, ECC_CODE_W'(1) << 7);
+    repeat (3) @(negedge clk);
+    status.scrub_enable = 1'b1;
+    check(int'(status.scrub_row) == int'(paused_row) || int'(status.scrub_row) == int'(paused_row) + 1,
+          "scrub resumed at its row");
+    while (!(m_gnt[race_k/2][race_k%2] && !m_we[race_k/2][race_k%2] && int'(m_row[race_k/2][race_k%2]) == race_row))
+      @(posedge clk);
+    @(negedge clk);
+    p_req[race_k/2][4]     = 1'b1;
+    p_we[race_k/2][4]      = 1'b1;
+    p_addr[race_k/2][4]    = {1'(race_k % 2), GLB_ROW_W'(race_row)};
+    p_wdata[race_k/2][4]   = random_row();
+    p_lane_we[race_k/2][4] = 4'b0001;
+    @(negedge clk);
+    p_req[race_k/2][4] = 1'b0;
+    wait_scrub_row(race_row + 2);
+    check(!scrub_written[race_k][race_row], "scrub wrote back over a newer write");
+    begin
+      logic [3:0] single;
+      logic [3:0] double;
+      lane_state(race_k, race_row, single, double);
+      check(single == 4'(1 << race_lane), "the raced row keeps its single error for the next pass");
+    end
+
+    // the next pass corrects the raced row
+    if (full_pass) begin
+      wait_scrub_row(ROWS - 1);
+      while (status.scrub_row != GLB_ROW_W'(race_row + 2)) @(negedge clk);
+      check(scrub_written[race_k][race_row], "raced row not corrected on the next pass");
+      check(scrub_passes_seen == 1, $sformatf("%0d passes reported", scrub_passes_seen));
+    end
+
+    // reset in mid-walk: the walk restarts at row 0 after the sweep, never during it
+    status.scrub_enable = 1'b1;
+    wait_scrub_row(int'(status.scrub_row) + 2);
+    scrub_clear_records();
+    fork
+      reset_for(2);
+      begin
+        int visits_in_sweep;
+        visits_in_sweep = 0;
+        @(negedge clk);
+        while (!rst_n) @(negedge clk);
+        while (!status.init_done) begin
+          if (status.scrub_visit || status.scrub_row != '0) visits_in_sweep++;
+          @(negedge clk);
+        end
+        check(visits_in_sweep == 0, "scrub ran during the sweep or kept its row through reset");
+      end
+    join
+    wait_init();
+    backdoor_flip(6 % BANKS, 2, 1, ECC_CODE_W'(1) << 33);
+    repeat (3) @(negedge clk);
+    check(int'(status.scrub_row) < 2, "scrub did not restart at row 0 after reset");
+    wait_scrub_row(5);
+    check(scrub_written[6%BANKS][2], "scrub after reset did not correct row 2");
+    status.scrub_enable = 1'b0;
+    repeat (40) @(negedge clk);
+    quiesce();
+  endtask
+
+  task automatic port_access_lanes(input int n, input int i, input logic we, input logic [GLB_LOCAL_W-1:0] addr,
+                                   input row_t data, input logic [3:0] lanes);
+    int grants_at_start;
+    @(negedge clk);
+    grants_at_start = port_grants[n*PORTS+i];
+    p_req[n][i]     = 1'b1;
+    p_we[n][i]      = we;
+    p_addr[n][i]    = addr;
+    p_wdata[n][i]   = data;
+    p_lane_we[n][i] = lanes;
+    while (port_grants[n*PORTS+i] == grants_at_start) @(negedge clk);
+  endtask
+
+  task automatic dma_write(input logic [GLB_GROW_W-1:0] addr, input row_t data, input logic [3:0] lanes);
+    int accepted_at_start;
+    @(negedge clk);
+    accepted_at_start = accepted_rows;
+    wr_valid[0]       = 1'b1;
+    wr_addr[0]        = addr;
+    wr_data[0]        = data;
+    wr_lane_we[0]     = lanes;
+    while (accepted_rows == accepted_at_start) @(negedge clk);
+    while (!write_queues_empty()) @(negedge clk);
+  endtask
+
   task automatic wait_init();
     while (cycle < ROWS + 4) @(negedge clk);
     check(first_grant_cycle == ROWS, $sformatf("access held through the sweep granted at cycle %0d", first_grant_cycle
@@ -830,31 +1251,41 @@ module tb_glb_env #(
     real write_rate_seen;
     real read_rate_seen;
 
-    passed             = 0;
-    failed             = 0;
-    finished           = 1'b0;
-    rst_n              = 1'b0;
-    cycle              = 0;
-    p_req              = '0;
-    p_we               = '0;
-    p_addr             = '0;
-    p_wdata            = '0;
-    p_lane_we          = '0;
-    p_granted          = '0;
-    wr_valid           = '0;
-    wr_addr            = '0;
-    wr_data            = '0;
-    wr_lane_we         = '0;
-    wr_accepted        = '0;
-    rd_valid           = 1'b0;
-    rd_row_valid       = '0;
-    rd_addr            = '0;
-    rd_accepted        = 1'b0;
-    inject             = 1'b0;
-    inject_bank        = 0;
-    inject_lane        = 0;
-    inject_row         = '0;
-    inject_mask        = '0;
+    passed                = 0;
+    failed                = 0;
+    finished              = 1'b0;
+    rst_n                 = 1'b0;
+    cycle                 = 0;
+    p_req                 = '0;
+    p_we                  = '0;
+    p_addr                = '0;
+    p_wdata               = '0;
+    p_lane_we             = '0;
+    p_granted             = '0;
+    wr_valid              = '0;
+    wr_addr               = '0;
+    wr_data               = '0;
+    wr_lane_we            = '0;
+    wr_accepted           = '0;
+    rd_valid              = 1'b0;
+    rd_row_valid          = '0;
+    rd_addr               = '0;
+    rd_accepted           = 1'b0;
+    inject                = 1'b0;
+    inject_bank           = 0;
+    inject_lane           = 0;
+    inject_row            = '0;
+    inject_mask           = '0;
+    status.inject_arm     = 1'b0;
+    status.inject_row     = '0;
+    status.inject_lane    = '0;
+    status.inject_mask    = '0;
+    status.scrub_enable   = 1'b0;
+    status.scrub_interval = 24'h100;
+    hw_armed              = 1'b0;
+    hw_fired_expected     = 0;
+    hw_fired_seen         = 0;
+    scrub_clear_records();
     stream_mode        = 1'b0;
     stream_row         = 0;
     sweep_mode         = 1'b0;
@@ -926,6 +1357,8 @@ module tb_glb_env #(
     directed_ecc();
     repeat (8) @(negedge clk);
     check(status_corrected_total == corrected_seen, "status counted every corrected read");
+    directed_injector();
+    directed_scrub(NODES < MAX_NODES);
 
     // situations the random traffic must have reached
     check(dma_waits > 0, "no DMA request ever waited behind compute");
