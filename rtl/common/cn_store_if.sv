@@ -10,9 +10,13 @@ interface cn_store_if;
   logic                                 read_done;  // pulse, oldest job has read its last GLB row
   logic                                 ack_done;  // pulse, oldest job has every B response
   logic                                 ack_error;  // that job saw SLVERR or DECERR
-  logic [AXI_ADDR_W-1:0]                error_addr;
+  logic [AXI_ADDR_W-1:0]                error_addr;  // DRAM address, or the GLB row for ECC
+  // The fault record takes the code from here once the command processor reads it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cn_fault_e                            error_code;  // FAULT_STORE_ERROR or FAULT_ECC
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                 idle;  // nothing queued, no B outstanding
 
-  modport cmd(output job_valid, job_tile, job_half, job_ctx, input job_ready, read_done, ack_done, ack_error, error_addr, idle);
-  modport dma(input job_valid, job_tile, job_half, job_ctx, output job_ready, read_done, ack_done, ack_error, error_addr, idle);
+  modport cmd(output job_valid, job_tile, job_half, job_ctx, input job_ready, read_done, ack_done, ack_error, error_addr, error_code, idle);
+  modport dma(input job_valid, job_tile, job_half, job_ctx, output job_ready, read_done, ack_done, ack_error, error_addr, error_code, idle);
 endinterface

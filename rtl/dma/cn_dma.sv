@@ -220,6 +220,8 @@ module cn_dma
   logic pair_valid;
   logic [AXI_DATA_W-1:0] pair_data;
   logic pair_run_last;
+  logic pair_error;
+  logic [GLB_GROW_W-1:0] pair_error_row;
   logic pair_pop;
   logic piece_valid;
   logic piece_ready;
@@ -279,22 +281,26 @@ module cn_dma
       .pair_valid      (pair_valid),
       .pair_data       (pair_data),
       .pair_run_last   (pair_run_last),
+      .pair_error      (pair_error),
+      .pair_error_row  (pair_error_row),
       .pair_pop        (pair_pop)
   );
 
   cn_dma_store_align u_store_align (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .chunk_valid  (store_chunk_valid),
-      .chunk        (store_chunk),
-      .chunk_pop    (store_chunk_pop),
-      .pair_valid   (pair_valid),
-      .pair_data    (pair_data),
-      .pair_run_last(pair_run_last),
-      .pair_pop     (pair_pop),
-      .piece_valid  (piece_valid),
-      .piece_ready  (piece_ready),
-      .piece        (piece)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chunk_valid   (store_chunk_valid),
+      .chunk         (store_chunk),
+      .chunk_pop     (store_chunk_pop),
+      .pair_valid    (pair_valid),
+      .pair_data     (pair_data),
+      .pair_run_last (pair_run_last),
+      .pair_error    (pair_error),
+      .pair_error_row(pair_error_row),
+      .pair_pop      (pair_pop),
+      .piece_valid   (piece_valid),
+      .piece_ready   (piece_ready),
+      .piece         (piece)
   );
 
   cn_dma_write u_write (
@@ -306,6 +312,7 @@ module cn_dma
       .ack_done   (store.ack_done),
       .ack_error  (store.ack_error),
       .error_addr (store.error_addr),
+      .error_code (store.error_code),
       .aw_valid   (axi.aw_valid),
       .aw_ready   (axi.aw_ready),
       .aw_id      (axi.aw_id),

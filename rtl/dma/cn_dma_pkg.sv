@@ -86,6 +86,8 @@ package cn_dma_pkg;
     logic [BLOCK_W-1:0] block;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
+    logic ecc_error;  // holds a byte of an uncorrectable row pair
+    logic [GLB_GROW_W-1:0] ecc_row;
   } cn_piece_t;
 
 endpackage

@@ -11,6 +11,8 @@ module cn_dma_store_align
     input  logic                       pair_valid,
     input  logic      [AXI_DATA_W-1:0] pair_data,
     input  logic                       pair_run_last,
+    input  logic                       pair_error,
+    input  logic      [GLB_GROW_W-1:0] pair_error_row,
     output logic                       pair_pop,
     output logic                       piece_valid,
     input  logic                       piece_ready,
@@ -22,6 +24,8 @@ module cn_dma_store_align
   // WINDOW
   logic [1:0] window_valid;
   logic [1:0] window_last;
+  logic [1:0] window_error;
+  logic [1:0][GLB_GROW_W-1:0] window_error_row;
   logic [1:0][AXI_DATA_W-1:0] window;
   logic [POS_W-1:0] position;  // next run byte within window[0]
 
@@ -37,7 +41,12 @@ module cn_dma_store_align
   logic [1:0] keep;
   logic [1:0] kept_valid;
   logic [1:0] kept_last;
+  logic [1:0] kept_error;
+  logic [1:0][GLB_GROW_W-1:0] kept_error_row;
   logic [1:0][AXI_DATA_W-1:0] kept;
+  logic spills;  // the piece also takes bytes from window[1]
+  logic piece_error;
+  logic [GLB_GROW_W-1:0] piece_error_row;
 
   assign out_free = !piece_valid || piece_ready;
   assign is_end = chunk.kind == SPAN_END;
@@ -46,6 +55,9 @@ module cn_dma_store_align
   assign take = chunk_valid && out_free && (is_end || have_bytes);
   assign chunk_pop = take;
   assign position_next = (POS_W + 1)'(reach);
+  assign spills = reach > (POS_W + 2)'(AXI_BEAT_BYTES);
+  assign piece_error = !is_end && (window_error[0] || (spills && window_error[1]));
+  assign piece_error_row = window_error[0] ? window_error_row[0] : window_error_row[1];
 
   always_comb begin
     rotate  = 6'(position) - 6'(chunk.offset);
@@ -68,6 +80,8 @@ module cn_dma_store_align
     kept_valid = '0;
     kept_last = '0;
     kept = window;
+    kept_error = window_error;
+    kept_error_row = window_error_row;
     if (keep[0]) begin
       kept_valid[0] = 1'b1;
       kept_last[0] = window_last[0];
@@ -79,6 +93,8 @@ module cn_dma_store_align
       kept_valid[0] = 1'b1;
       kept_last[0] = window_last[1];
       kept[0] = window[1];
+      kept_error[0] = window_error[1];
+      kept_error_row[0] = window_error_row[1];
     end
     pair_pop = pair_valid && !kept_valid[1];
   end
@@ -106,9 +122,18 @@ module cn_dma_store_align
 
   always_ff @(posedge clk) begin
     window <= kept;
+    window_error <= kept_error;
+    window_error_row <= kept_error_row;
     if (pair_pop) begin
-      if (kept_valid[0]) window[1] <= pair_data;
-      else window[0] <= pair_data;
+      if (kept_valid[0]) begin
+        window[1] <= pair_data;
+        window_error[1] <= pair_error;
+        window_error_row[1] <= pair_error_row;
+      end else begin
+        window[0] <= pair_data;
+        window_error[0] <= pair_error;
+        window_error_row[0] <= pair_error_row;
+      end
     end
   end
 
@@ -125,10 +150,12 @@ module cn_dma_store_align
 
   always_ff @(posedge clk) begin
     if (take) begin
-      piece.last  <= is_end;
+      piece.last <= is_end;
       piece.block <= chunk.block;
-      piece.data  <= rotated[AXI_DATA_W-1:0];
-      piece.strb  <= is_end ? '0 : strobe;
+      piece.data <= rotated[AXI_DATA_W-1:0];
+      piece.strb <= is_end ? '0 : strobe;
+      piece.ecc_error <= piece_error;
+      piece.ecc_row <= piece_error_row;
     end
   end
 

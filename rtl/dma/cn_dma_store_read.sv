@@ -23,6 +23,8 @@ module cn_dma_store_read
     output logic                                        pair_valid,
     output logic     [AXI_DATA_W-1:0]                   pair_data,
     output logic                                        pair_run_last,
+    output logic                                        pair_error,        // a row of the pair is uncorrectable
+    output logic     [GLB_GROW_W-1:0]                   pair_error_row,
     input  logic                                        pair_pop
 );
 
@@ -32,6 +34,7 @@ module cn_dma_store_read
   typedef struct packed {
     logic job_last;
     logic run_last;
+    logic [GLB_GROW_W-1:0] row;
   } track_t;
 
   // DESCRIPTOR QUEUE
@@ -169,7 +172,8 @@ module cn_dma_store_read
   // RESPONSE TRACKING
   assign track_in.job_last = request_job_last;
   assign track_in.run_last = request_run_last;
-  assign track_pop = glb_rsp_valid;
+  assign track_in.row      = glb_rd_addr[0];
+  assign track_pop         = glb_rsp_valid;
 
   cn_fifo #(
       .WIDTH($bits(track_t)),
@@ -193,15 +197,26 @@ module cn_dma_store_read
   end
 
   // PAIR QUEUE
-  logic [AXI_DATA_W:0] queue_in;
-  logic [AXI_DATA_W:0] queue_head;
-  logic queue_empty;
-  logic queue_full;
+  typedef struct packed {
+    logic run_last;
+    logic error;
+    logic [GLB_GROW_W-1:0] error_row;
+    logic [AXI_DATA_W-1:0] data;
+  } pair_t;
 
-  assign queue_in = {track_head.run_last, glb_rsp_data[1], glb_rsp_data[0]};
+  pair_t queue_in;
+  pair_t queue_head;
+  logic  queue_empty;
+  logic  queue_full;
+
+  // the lower row is reported when both fail
+  assign queue_in.run_last  = track_head.run_last;
+  assign queue_in.error     = |glb_rsp_err;
+  assign queue_in.error_row = glb_rsp_err[0] ? track_head.row : track_head.row + 1'b1;
+  assign queue_in.data      = {glb_rsp_data[1], glb_rsp_data[0]};
 
   cn_fifo #(
-      .WIDTH(AXI_DATA_W + 1),
+      .WIDTH($bits(pair_t)),
       .DEPTH(PAIR_DEPTH)
   ) u_pair_fifo (
       .clk      (clk),
@@ -217,13 +232,14 @@ module cn_dma_store_read
   );
 
   assign pair_valid = !queue_empty;
-  assign pair_data = queue_head[AXI_DATA_W-1:0];
-  assign pair_run_last = queue_head[AXI_DATA_W];
+  assign pair_data = queue_head.data;
+  assign pair_run_last = queue_head.run_last;
+  assign pair_error = queue_head.error;
+  assign pair_error_row = queue_head.error_row;
 
-  // GLB read errors are reported by the GLB itself; the store writes the data it was given.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{glb_rsp_err, track_full, queue_full, desc};
+  assign unused_inputs = ^{track_full, queue_full, desc};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

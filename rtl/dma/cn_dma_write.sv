@@ -16,6 +16,7 @@ module cn_dma_write
     output logic                       ack_done,
     output logic                       ack_error,
     output logic      [AXI_ADDR_W-1:0] error_addr,
+    output cn_fault_e                  error_code,
     // AW, W and B channels
     output logic                       aw_valid,
     input  logic                       aw_ready,
@@ -46,8 +47,10 @@ module cn_dma_write
     logic [BEAT_W-1:0]  len;
   } aw_entry_t;
 
+  // A job-end marker carries the job's ECC verdict, with the GLB row in the block field.
   typedef struct packed {
     logic job_end;  // marker, no response expected
+    logic ecc_error;
     logic [BLOCK_W-1:0] block;
   } ack_entry_t;
 
@@ -59,6 +62,9 @@ module cn_dma_write
   logic [BLOCK_W-1:0] burst_block;
   logic [BEAT_W-1:0] burst_len;  // beats already queued in the open burst
   logic end_marker;  // burst closed, job-end marker still to queue
+  logic dropping;  // an uncorrectable piece was seen, the rest of the job is dropped
+  logic [GLB_GROW_W-1:0] drop_row;
+  logic cut;
 
   logic same_block;
   logic continues;
@@ -80,9 +86,9 @@ module cn_dma_write
 
   always_comb begin
     for (int i = 0; i < AXI_STRB_W; i++) byte_mask[8*i+:8] = {8{piece.strb[i]}};
-    same_block = beat_valid && !piece.last && piece.block == beat_block;
-    continues = !piece.last && piece.block == beat_block + 1'b1 && burst_len != '1 &&
-        piece.block[PAGE_BLOCKS_W-1:0] != '0;
+    cut = piece.last || (piece.ecc_error && !dropping);
+    same_block = beat_valid && !cut && piece.block == beat_block;
+    continues = !cut && piece.block == beat_block + 1'b1 && burst_len != '1 && piece.block[PAGE_BLOCKS_W-1:0] != '0;
     close_beat = beat_valid && !same_block;
     close_burst = close_beat && !continues;
     room = !w_full && !aw_full && ack_count <= ($clog2(ACK_DEPTH + 1))'(ACK_DEPTH - 2);
@@ -99,7 +105,8 @@ module cn_dma_write
     aw_in.block = burst_block;
     aw_in.len = burst_len;
     ack_in.job_end = !aw_push;
-    ack_in.block = burst_block;
+    ack_in.ecc_error = !aw_push && dropping;
+    ack_in.block = aw_push ? burst_block : BLOCK_W'(drop_row);
   end
 
   always_ff @(posedge clk) begin
@@ -110,12 +117,23 @@ module cn_dma_write
       burst_block <= '0;
       burst_len   <= '0;
       end_marker  <= 1'b0;
+      dropping    <= 1'b0;
+      drop_row    <= '0;
     end else begin
-      if (end_marker && !ack_full) end_marker <= 1'b0;
+      if (end_marker && !ack_full) begin
+        end_marker <= 1'b0;
+        dropping   <= 1'b0;
+      end
       if (take) begin
         if (piece.last) begin
           beat_valid <= 1'b0;
           end_marker <= 1'b1;
+        end else if (cut) begin
+          beat_valid <= 1'b0;
+          dropping   <= 1'b1;
+          drop_row   <= piece.ecc_row;
+        end else if (dropping) begin
+          beat_valid <= 1'b0;
         end else if (same_block) begin
           beat_strb <= beat_strb | piece.strb;
         end else begin
@@ -134,7 +152,7 @@ module cn_dma_write
   end
 
   always_ff @(posedge clk) begin
-    if (take && !piece.last) begin
+    if (take && !cut && !dropping) begin
       if (same_block) beat_data <= (beat_data & ~byte_mask) | (piece.data & byte_mask);
       else beat_data <= piece.data;
     end
@@ -242,14 +260,17 @@ module cn_dma_write
   // B CHANNEL
   logic job_error;
   logic [AXI_ADDR_W-1:0] job_error_addr;
+  logic job_end_pop;
   logic b_take;
   logic b_error;
 
   assign b_ready = !ack_empty && !ack_head.job_end;
-  assign b_take  = b_valid && b_ready;
+  assign b_take = b_valid && b_ready;
   assign b_error = b_take && b_resp[1];
-  assign ack_pop = b_take || (!ack_empty && ack_head.job_end);
+  assign job_end_pop = !ack_empty && ack_head.job_end;
+  assign ack_pop = b_take || job_end_pop;
 
+  // An ECC verdict wins over a write error of the same job.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_error <= 1'b0;
@@ -257,11 +278,13 @@ module cn_dma_write
       ack_done <= 1'b0;
       ack_error <= 1'b0;
       error_addr <= '0;
+      error_code <= FAULT_NONE;
     end else begin
-      ack_done  <= !ack_empty && ack_head.job_end;
-      ack_error <= !ack_empty && ack_head.job_end && job_error;
-      if (!ack_empty && ack_head.job_end) begin
-        error_addr <= job_error_addr;
+      ack_done  <= job_end_pop;
+      ack_error <= job_end_pop && (job_error || ack_head.ecc_error);
+      if (job_end_pop) begin
+        error_addr <= ack_head.ecc_error ? AXI_ADDR_W'(ack_head.block[GLB_GROW_W-1:0]) : job_error_addr;
+        error_code <= ack_head.ecc_error ? FAULT_ECC : FAULT_STORE_ERROR;
         job_error  <= 1'b0;
       end else if (b_error && !job_error) begin
         job_error <= 1'b1;

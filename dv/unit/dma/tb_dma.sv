@@ -42,6 +42,7 @@ module tb_dma;
   typedef struct {
     bit error;
     longint addr;
+    cn_fault_e code;
   } ack_t;
 
   localparam longint ADDR_MASK = (64'd1 << AXI_ADDR_W) - 1;
@@ -120,7 +121,7 @@ module tb_dma;
       end
       if (store.read_done) read_done_count++;
       if (fetch.req_valid && fetch.req_ready) fetch_taken++;
-      if (store.ack_done) ack_log.push_back('{store.ack_error, longint'(store.error_addr)});
+      if (store.ack_done) ack_log.push_back('{store.ack_error, longint'(store.error_addr), store.error_code});
     end
   end
 
@@ -245,6 +246,59 @@ module tb_dma;
         end
       end
     end
+  endfunction
+
+  // A store that reads an uncorrectable row writes its pieces in walk order up
+  // to the first piece holding a byte of the failing row pair. A piece is one
+  // span (an element, or the whole run when stride 1 equals the element size)
+  // cut at 32-byte DRAM blocks. Returns 1 when the job is cut.
+  function automatic bit model_store_job_ecc(stream_t s, job_t j, int bad_row);
+    longint toff;
+    bit contiguous;
+    int run_bytes;
+    contiguous = s.stride1 == s.elem;
+    run_bytes = s.count1 * s.elem;
+    toff = tile_offset(s, j.tile);
+    for (int i3 = 0; i3 < s.count3; i3++) begin
+      for (int i2 = 0; i2 < s.count2; i2++) begin
+        int row;
+        row = run_row(s, i2, i3, j.half);
+        for (int i1 = 0; i1 < (contiguous ? 1 : s.count1); i1++) begin
+          longint a;
+          int span;
+          int k;
+          a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) &
+              ADDR_MASK;
+          span = contiguous ? run_bytes : s.elem;
+          k = 0;
+          while (k < span) begin
+            int piece;
+            bit bad;
+            piece = 32 - int'((a + k) % 32);
+            if (piece > span - k) piece = span - k;
+            bad = 0;
+            for (int b = k; b < k + piece; b++) begin
+              int offset;
+              int pair;
+              offset = i1 * s.elem + b;
+              pair   = offset / 32;
+              if (((row + 2 * pair) & 32'h7fff) == bad_row) bad = 1;
+              if (((row + 2 * pair + 1) & 32'h7fff) == bad_row && run_bytes > 32 * pair + 16) bad = 1;
+            end
+            if (bad) return 1;
+            for (int b = k; b < k + piece; b++) begin
+              int offset;
+              logic [GLB_ROW_BITS-1:0] data;
+              offset = i1 * s.elem + b;
+              data = u_glb.read_row((row + offset / GLB_ROW_BYTES) & 32'h7fff);
+              expected_dram[a+b] = data[8*(offset%GLB_ROW_BYTES)+:8];
+            end
+            k += piece;
+          end
+        end
+      end
+    end
+    return 0;
   endfunction
 
   // DESCRIPTOR WORDS
@@ -977,6 +1031,7 @@ module tb_dma;
         first_error = u_mem.aw_log[i].addr;
     end
     if (ack_log.size() == 2) begin
+      check(ack_log[0].code == FAULT_STORE_ERROR, "write error: reported as a store error");
       check(ack_log[0].error && ack_log[0].addr == first_error, $sformatf(
             "write error: first job error %0d at %h, expected %h", ack_log[0].error, ack_log[0].addr, first_error));
       check(ack_log[1].error, "write error: second job also hit the error");
@@ -985,6 +1040,62 @@ module tb_dma;
     check_dram("write error");
     u_mem.error_lo.delete();
     u_mem.error_hi.delete();
+  endtask
+
+  // An uncorrectable row read by a store cuts that store and faults it with
+  // ECC. The next job of the same stream is written in full.
+  task automatic test_store_ecc(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t first;
+      job_t second;
+      int bad_row;
+      int run;
+      int offset;
+      bit cut;
+      string name;
+      name = $sformatf("store ECC %0d", round);
+      clear_expected();
+      set_pressure(pressure);
+      for (int i = 0; i < 3; i++) s[i] = idle_stream();
+      st = random_store();
+      if (round % 3 == 0) st.stride1 = st.elem;
+      fill_glb(STORE_ROWS, 4096);
+      configure(s, st, 0, 1);
+      first = random_job(0, 1);
+      second = first;
+      second.tile[0] = (first.tile[0] + 1) % 4;
+
+      // a row inside one run of the first job, its first, last or any
+      run = range(0, st.count2 * st.count3 - 1);
+      offset = round % 4 == 0 ? 0 : round % 4 == 1 ? st.count1 * st.elem - 1 : range(0, st.count1 * st.elem - 1);
+      bad_row = (run_row(st, run % st.count2, run / st.count2, first.half) + offset / GLB_ROW_BYTES) & 32'h7fff;
+      u_glb.bad_rows[bad_row] = 1;
+
+      cut = model_store_job_ecc(st, first, bad_row);
+      check(cut, $sformatf("%s: the model reads the bad row %h", name, bad_row));
+      push_store(first);
+      wait_acks(1, 100000, name);
+      u_glb.bad_rows.delete();
+      model_store_job(st, second);
+      push_store(second);
+      wait_acks(2, 100000, name);
+      check(read_done_count == 2, $sformatf("%s: both jobs read every row", name));
+      if (ack_log.size() == 2) begin
+        check(ack_log[0].error && ack_log[0].code == FAULT_ECC && ack_log[0].addr == longint'(bad_row), $sformatf(
+              "%s: first job error %0d code %0d row %h, expected ECC at row %h",
+              name,
+              ack_log[0].error,
+              ack_log[0].code,
+              ack_log[0].addr,
+              bad_row
+              ));
+        check(!ack_log[1].error, $sformatf("%s: the next job is clean", name));
+      end
+      wait_idle(5000, name);
+      check_dram(name);
+    end
   endtask
 
   // reset in the middle of traffic, then a clean job right after
@@ -1065,6 +1176,8 @@ module tb_dma;
     test_discard();
     test_fetch();
     test_write_error();
+    test_store_ecc(12, 70);
+    test_store_ecc(4, 100);
     test_reset();
 
     check(u_mem.fails == 0, $sformatf("memory model saw %0d protocol faults", u_mem.fails));

@@ -25,6 +25,7 @@ module tb_dma_glb
   int rd_pct = 100;
   logic [GLB_ROW_BITS-1:0] rows[int];
   bit touched[int];
+  bit bad_rows[int];  // rows that read back uncorrectable
   write_t landing[$];
   read_t reads[$];
   longint cycle;
@@ -88,10 +89,11 @@ module tb_dma_glb
       if (reads.size() != 0 && reads[0].respond_at <= cycle) begin
         read_t r;
         r = reads.pop_front();
-        glb.rsp_valid <= 1'b1;
+        glb.rsp_valid   <= 1'b1;
         glb.rsp_data[0] <= read_row(r.row0);
         glb.rsp_data[1] <= r.row1 >= 0 ? read_row(r.row1) : '0;
-        glb.rsp_err <= '0;
+        glb.rsp_err[0]  <= bad_rows.exists(r.row0);
+        glb.rsp_err[1]  <= r.row1 >= 0 && bad_rows.exists(r.row1);
       end
 
       for (int p = 0; p < 2; p++) wr_coin[p] <= $urandom_range(99) < wr_pct;
