@@ -408,7 +408,8 @@ The performance counters are 64 bits wide, count from reset and wrap.
 Software reads a counter by reading PERF_LO and then PERF_HI of the same
 index. Each counter has its own snapshot, so reads of other counters in
 between do not disturb it. A PERF_CLEAR write sets every counter and
-snapshot to 0, and events in the cycle of that write are not counted.
+snapshot to 0. Events in the three cycles before the write can be lost, so
+software clears the counters while the instance is idle.
 Counters that add several events in one cycle add them all. Offsets from
 0x3B8 to 0x3FF are not mapped.
 
@@ -1083,8 +1084,11 @@ Store reads
 A store reads each run from the GLB in row pairs, rows row + 2k and
 row + 2k + 1 for k = 0, 1 and so on, the second row only when the run
 reaches it. Run bytes 32k to 32k + 31 come from pair k. A *piece* is the
-bytes of one element that fall into one 32-byte DRAM block, and the pieces
-of a store are written in walk order (run by run, element by element).
+bytes of one element that fall into one 32-byte DRAM block. When the
+elements of a run are contiguous in DRAM (DRAM stride 1 equals E), the run
+is one span and a piece is the bytes of the run that fall into one block.
+The pieces of a store are written in walk order (run by run, element by
+element).
 
 When a row of a pair read by a store is uncorrectable, the first piece of
 that store holding a byte from the failing pair and every later piece of
