@@ -6,7 +6,28 @@ SEED ?= 1
 VERILATOR ?= verilator
 JOBS ?= 4
 VFLAGS := -CFLAGS -I$(CURDIR)/sw/include --timing --assert -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDPARAM \
-	--x-assign unique --x-initial unique -O2 -j $(JOBS)
+	--x-assign unique --x-initial unique -O2
+
+# VERILATED MODELS
+# The generated C++ is compiled by a second make that shares the job slots of
+# this one, or takes -j$(JOBS) when this one runs serially. One object per
+# generated file keeps each compile small and lets ccache reuse every object a
+# change leaves alone.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CXX_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+sub_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# $(call verilate,top,file list,output folder)
+define verilate
+	@mkdir -p $(3)
+	$(VERILATOR) --cc --exe --main $(VFLAGS) --Mdir $(3)/obj -o ../Vtb --top $(1) -f $(2) > $(3)/build.log 2>&1 || \
+		(tail -40 $(3)/build.log; exit 1)
+	+$(MAKE) $(sub_jobs) -C $(3)/obj -f V$(1).mk OBJCACHE=$(OBJCACHE) $(CXX_OPT) >> $(3)/build.log 2>&1 || \
+		(tail -40 $(3)/build.log; exit 1)
+endef
+
 UNITS := $(notdir $(wildcard dv/unit/*))
 
 # shipped builds: file list and top
@@ -43,9 +64,7 @@ elab-%:
 # UNIT TESTBENCHES
 # dv/unit/NAME/files.f lists the RTL and testbench of unit NAME, top tb_NAME
 $(BUILD)/unit/%/Vtb: FORCE
-	@mkdir -p $(@D)
-	$(VERILATOR) --binary $(VFLAGS) --Mdir $(@D)/obj -o ../Vtb --top tb_$* -f dv/unit/$*/files.f \
-		> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(call verilate,tb_$*,dv/unit/$*/files.f,$(@D))
 
 unit-%: $(BUILD)/unit/%/Vtb
 	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) > run.log 2>&1; \
@@ -78,9 +97,7 @@ TOP_CASES = $(sort $(wildcard dv/tests/cases/*/)) \
 	$(addprefix $(BUILD)/cases/,$(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 
 $(TB): FORCE
-	@mkdir -p $(@D)
-	$(VERILATOR) --binary $(VFLAGS) --Mdir $(@D)/obj -o ../Vtb --top tb_top -f dv/tb/files.f \
-		> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(call verilate,tb_top,dv/tb/files.f,$(@D))
 
 top: cases $(TB)
 	scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
