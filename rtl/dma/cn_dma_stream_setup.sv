@@ -3,7 +3,7 @@ module cn_dma_stream_setup
   import cn_pkg::*;
   import cn_dma_pkg::*;
 #(
-    localparam int unsigned LATENCY = 12
+    localparam int unsigned LATENCY = 13
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -19,6 +19,7 @@ module cn_dma_stream_setup
 );
 
   logic [LATENCY-1:0] stage_valid;
+  logic [TILE_LEVELS-1:0][7:0] tile_q;
 
   logic signed [TILE_LEVELS-1:0][AXI_ADDR_W-1:0] addr_product;
   logic signed [TILE_LEVELS-1:0][16:0] coord1_product;
@@ -69,11 +70,12 @@ module cn_dma_stream_setup
   // ARITHMETIC
   // The stages run freely on held inputs, so only the valid pipe needs a reset.
   always_ff @(posedge clk) begin
-    // tile products
+    // tile products, from a registered copy of the job queue head
+    tile_q <= tile;
     for (int l = 0; l < TILE_LEVELS; l++) begin
-      addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile[l]}) * $signed(cfg.tile_stride[l]));
-      coord1_product[l] <= $signed({1'b0, tile[l]}) * $signed(cfg.tile_coord1[l]);
-      coord2_product[l] <= $signed({1'b0, tile[l]}) * $signed(cfg.tile_coord2[l]);
+      addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile_q[l]}) * $signed(cfg.tile_stride[l]));
+      coord1_product[l] <= $signed({1'b0, tile_q[l]}) * $signed(cfg.tile_coord1[l]);
+      coord2_product[l] <= $signed({1'b0, tile_q[l]}) * $signed(cfg.tile_coord2[l]);
     end
 
     // adder tree

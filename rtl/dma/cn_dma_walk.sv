@@ -68,26 +68,38 @@ module cn_dma_walk
   logic nest_valid;
   logic nest_final;
   logic [1:0][15:0] nest_count_m1;
+  logic [1:0][15:0] desc_count_m1;
   logic [3:0][WALK_W-1:0] nest_base;
   logic [3:0][1:0][WALK_W-1:0] nest_stride;
+  logic [3:0][1:0][WALK_W-1:0] desc_stride;
   logic [3:0][WALK_W-1:0] nest_value;
   logic abort;
 
   always_comb begin
-    nest_count_m1[0] = desc.count3 - 1'b1;
-    nest_count_m1[1] = desc.count2 - 1'b1;
+    desc_count_m1[0] = desc.count3 - 1'b1;
+    desc_count_m1[1] = desc.count2 - 1'b1;
     nest_base[0] = desc.start;
     nest_base[1] = desc.stop;
     nest_base[2] = WALK_W'($unsigned(desc.row));
     nest_base[3] = WALK_W'(desc.coord2);
-    nest_stride[0][0] = WALK_W'(desc.stride3);
-    nest_stride[0][1] = WALK_W'(desc.stride2);
-    nest_stride[1][0] = WALK_W'(desc.stride3);
-    nest_stride[1][1] = WALK_W'(desc.stride2);
-    nest_stride[2][0] = WALK_W'(desc.glb_stride3);
-    nest_stride[2][1] = WALK_W'(desc.glb_stride2);
-    nest_stride[3][0] = '0;
-    nest_stride[3][1] = WALK_W'(1);
+    desc_stride[0][0] = WALK_W'(desc.stride3);
+    desc_stride[0][1] = WALK_W'(desc.stride2);
+    desc_stride[1][0] = WALK_W'(desc.stride3);
+    desc_stride[1][1] = WALK_W'(desc.stride2);
+    desc_stride[2][0] = WALK_W'(desc.glb_stride3);
+    desc_stride[2][1] = WALK_W'(desc.glb_stride2);
+    desc_stride[3][0] = '0;
+    desc_stride[3][1] = WALK_W'(1);
+  end
+
+  // Strides and counts are registered at the start of a walk, so the
+  // descriptor queue read never feeds the 40-bit nest adders. The nest reads
+  // neither before its first advance.
+  always_ff @(posedge clk) begin
+    if (nest_start) begin
+      nest_stride   <= desc_stride;
+      nest_count_m1 <= desc_count_m1;
+    end
   end
 
   assign abort = walking && poison[desc.job];
