@@ -49,7 +49,9 @@ module cn_cluster_seq
 
     // STATUS
     output logic busy,
-    output logic pipe_empty
+    output logic pipe_empty,
+    output logic stall_input,  // a step waits for an operand
+    output logic stall_drain   // a step has its operands but waits for drain space or a psum entry
 );
 
   localparam int unsigned ADDR_W = 16;
@@ -263,6 +265,9 @@ module cn_cluster_seq
   end
 
   assign busy = nest_valid;
+  assign stall_input = nest_valid && !operands_held;
+  assign stall_drain = nest_valid && operands_held && !pace_hold && !issue;
+
   always_comb begin
     float_busy = 1'b0;
     for (int s = 0; s < FLOAT_EXTRA; s++) float_busy |= float_q[s].valid;

@@ -82,6 +82,8 @@ module cn_cmd_layer
     output logic tile_done_pulse,
     output logic tile_overrun,
     output logic [MAX_NODES-1:0] cluster_busy,
+    output logic stall_load,  // the next tile waits for its load only
+    output logic stall_store,  // the next tile waits for a store to read the GLB
     output logic idle,
     // context records
     output logic [NUM_RINGS-1:0] ctx_valid,
@@ -400,6 +402,8 @@ module cn_cmd_layer
   assign store_push      = compute_end && tile_last && has_store;
   assign store_push_data = {run_index, tile_half};
   assign cluster_busy    = busy;
+  assign stall_load      = compute_blocked_by_load;
+  assign stall_store     = state == B_RUN && !faulted && !tile_running && !computes_started_all && !store_clear;
 
   // tile length against the active limit
   always_ff @(posedge clk) begin
@@ -452,7 +456,7 @@ module cn_cmd_layer
       new_fault_addr = load_error_seen ? load_error_addr : '0;
     end else if (store.ack_done && store.ack_error) begin
       new_fault      = 1'b1;
-      new_fault_code = FAULT_STORE_ERROR;
+      new_fault_code = store.error_code;
       new_fault_addr = store.error_addr;
     end else if (input_timeout) begin
       new_fault      = 1'b1;

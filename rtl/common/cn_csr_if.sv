@@ -48,19 +48,23 @@ interface cn_csr_if;
   logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0]  ctx_desc;
   logic [NUM_RINGS-1:0][31:0]            ctx_tile;
   logic [NUM_RINGS-1:0][RING_IDX_W-1:0]  ctx_index;
+  logic                                  stall_load;  // per cycle, the next tile waits for its load only
+  logic                                  stall_store;  // per cycle, the next tile waits for a store to read the GLB
 
   modport csr(
       output enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
       tile_limit, watchdog_limit, sem_count, sem_faulted, sem_signal_ready, sem_take_done,
       input ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
       ring_done, tile_overrun, layer_done, tile_done, cluster_busy, sem_signal_valid, sem_signal_dest,
-      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_desc, ctx_tile, ctx_index
+      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_desc, ctx_tile, ctx_index,
+      stall_load, stall_store
   );
   modport cmd(
       input enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
       tile_limit, watchdog_limit, sem_count, sem_faulted, sem_signal_ready, sem_take_done,
       output ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
       ring_done, tile_overrun, layer_done, tile_done, cluster_busy, sem_signal_valid, sem_signal_dest,
-      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_desc, ctx_tile, ctx_index
+      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_desc, ctx_tile, ctx_index,
+      stall_load, stall_store
   );
 endinterface
