@@ -95,7 +95,8 @@ onnx-check: cases
 # INSTANCE TESTS
 # script-only cases live in dv/tests/cases/NAME/, layer cases are generated from dv/tests/cases/NAME.json
 TB := $(BUILD)/tb/Vtb
-TOP_CASES = $(sort $(wildcard dv/tests/cases/*/)) \
+# dv/tests/cases/unbuilt/ holds cases of the psum save and restore, which is not built yet
+TOP_CASES = $(filter-out dv/tests/cases/unbuilt/,$(sort $(wildcard dv/tests/cases/*/))) \
 	$(addprefix $(BUILD)/cases/,$(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 
 $(TB): FORCE
@@ -104,7 +105,7 @@ $(TB): FORCE
 top: cases $(TB)
 	CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
 
-test: top unit model-check onnx-check
+test: top random unit model-check onnx-check
 
 # RANDOM LAYERS
 # fresh layers for each SEED, checked by the second model and then on the instance

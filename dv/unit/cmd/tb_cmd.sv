@@ -240,6 +240,7 @@ module tb_cmd;
     store.ack_done   = 1'b0;
     store.ack_error  = 1'b0;
     store.error_addr = '0;
+    store.error_code = FAULT_STORE_ERROR;
     store.idle       = 1'b1;
     store_unread.delete();
     store_unacked.delete();

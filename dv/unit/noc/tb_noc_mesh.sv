@@ -1031,7 +1031,9 @@ module tb_noc_mesh
     check(!inject_error, "error injection never reached a read");
 
     // UNCORRECTABLE PSUM READ
+    // No psum table, because a psum source leaves its reader idle.
     random_config(40, 1'b1);
+    desc[DW_ROUTE+PLANE_PSUM] = '0;
     desc[DW_PSUM_RD][15] = 1'b1;
     load_config();
     error_node   = $urandom_range(NODES - 1);
