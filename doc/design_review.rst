@@ -24,10 +24,11 @@ exist yet, the row says so.
      - serious
      - Resume reruns the layer prologue (static and parameter regions)
        before the psum restore.
-     - Instance case ``preempt_conv_resume``: the preempting conv loads its
-       own weights and parameters into the static rows of the preempted
-       conv, which resumes bit-exact. ``unit-cmd`` counts the second
-       prologue of the resumed layer.
+     - Instance cases ``preempt_conv_resume`` and ``preempt_resume_static``:
+       the preempting conv loads its own weights and parameters into the
+       static rows of the preempted conv, which resumes bit-exact.
+       ``preempt_resume_fc`` does the same for a fully connected layer.
+       ``unit-cmd`` counts the second prologue of the resumed layer.
    * - R2
      - One commit pulse for all units made the early first load of a
        preempting job impossible, so the latency path grew past
@@ -36,8 +37,11 @@ exist yet, the row says so.
      - Configuration commits in three groups (load, compute, store) and the
        DMA has separate load and store engines.
      - The three commit groups are built; ``unit-cmd`` checks them on every
-       layer (``three-pointer tile loop``). The preemption-latency test does
-       not exist yet.
+       layer (``three-pointer tile loop``). The early load commit of a
+       preempting layer is not built. ``preempt_latency_static`` measures
+       one doorbell instant (1,880 cycles) and then fails, a known issue.
+       The latency case with a large live psum region (``preempt_latency``)
+       waits for the psum save.
    * - R3
      - Held reorder-buffer data of a new layer drains into a region that
        overlaps an output half still being stored, and the old layer's
@@ -46,8 +50,10 @@ exist yet, the row says so.
      - A context's first GLB write and first compute tile wait until the
        previous context's stores and save have read every row.
      - In this release the new layer is taken only after the old context
-       has ended, its stores acknowledged, so the overlap cannot arise. The
-       rule matters once the early load commit is built; no test yet.
+       has ended, its stores acknowledged, so the overlap cannot arise.
+       Instance case ``preempt_store_overlap`` rings the doorbell at the
+       first output write of the old layer, with the new layer's input
+       rows over the output half being stored, and checks both outputs.
    * - R4
      - A ring preempted again during its psum restore saves a half-restored
        region over the only good copy.
@@ -55,7 +61,8 @@ exist yet, the row says so.
      - A context preempted before it finishes a tile since its resume is not
        saved again, subject to S2.
      - Not applicable yet: the psum save and restore are not built, so a
-       resumed layer has no restore in flight.
+       resumed layer has no restore in flight. ``preempt_during_restore``
+       is written and kept in ``dv/tests/cases/unbuilt``.
    * - R5
      - An error on an old read dropped the new layer's reads too, and its
        first tile waited for ever.
@@ -67,8 +74,10 @@ exist yet, the row says so.
        discard). Instance case ``slverr_weight_load``. ``unit-cmd`` (error on
        a discarded read during a preemption) checks that only the preempted
        context faults, with DISCARD_ERROR, and the preempting layer
-       completes. The instance test with 64 reads in flight during a
-       preemption is not built yet.
+       completes. Instance case ``preempt_reads_in_flight_error``: at least
+       60 reads in flight at the doorbell and SLVERR on one old read; the old
+       context faults with DISCARD_ERROR and the new layer's output is
+       correct.
    * - R6
      - After a reset in mid-traffic, stale beats and responses of the
        interconnect corrupt new transactions.
@@ -101,7 +110,10 @@ exist yet, the row says so.
      - serious
      - The write-back is cancelled when any write reached the row in
        between.
-     - Not built yet: scrub is a later feature.
+     - ``unit-glb``: a write landing between a scrub read and its
+       write-back, with the stale write-back cancelled and the row retried
+       on the next pass. Instance case ``ecc_scrub_layer`` corrects rows
+       while a layer runs on the same bank.
    * - R10
      - 16 writes awaiting B cover only 10 B per cycle at 400 cycles.
      - minor
@@ -174,7 +186,10 @@ exist yet, the row says so.
        while a higher ring waits is flushed and its layer faults, and a
        descriptor whose psum save plus pending stores exceed 2,048 cycles is
        rejected at decode.
-     - Not built yet. Planned test: doorbell to first GLB write.
+     - Both rules are built. ``unit-cmd`` checks TILE_ABORTED and the save
+       bound at decode. The save bound also rejects ``perf_depthwise3x3_28``,
+       whose single tile stores 100,352 bytes (a known issue). The doorbell
+       to first GLB write test waits for the psum save.
    * - S2
      - Skipping the second save after a resume loses a whole layer when the
        ring has moved to the next entry.
@@ -196,4 +211,6 @@ exist yet, the row says so.
      - serious
      - FENCE waits only for its own ring's earlier writes. Rings are ordered
        with each other only through semaphores.
-     - Specified. FENCE is not built yet.
+     - Built as specified. Instance case ``sem_fence`` (FENCE alone and
+       after a layer), ``unit-cmd`` (FENCE waits for its own ring's B
+       responses only).

@@ -9,6 +9,7 @@ row's test there; a failing test is a kill, a build error or time-out is not.
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import random
 import re
@@ -196,8 +197,12 @@ def prove(args):
     lines[index] = indent + row["new"] + "\n"
     with open(gate, "w") as handle:
         handle.writelines(lines)
-    packages = " ".join(os.path.abspath(p) for p in ["rtl/common/cn_pkg.sv", "rtl/dma/cn_dma_pkg.sv",
-                                                     "rtl/ppu/cn_ppu_pkg.sv"])
+    package_files = ["rtl/common/cn_pkg.sv", "rtl/dma/cn_dma_pkg.sv", "rtl/ppu/cn_ppu_pkg.sv"]
+    # the other modules of the unit and of rtl/common, unchanged in both designs
+    neighbours = sorted(set(glob.glob("rtl/common/*.sv") + glob.glob(os.path.join(os.path.dirname(row["file"]), "*.sv"))))
+    neighbours = [f for f in neighbours if f != row["file"] and f not in package_files
+                  and not re.search(r"_(checker|bind|if)\.sv$", f)]
+    packages = " ".join(os.path.abspath(p) for p in package_files + neighbours)
     with open(os.path.join(work, "mutant.eqy"), "w") as handle:
         for name, source in (("gold", gold), ("gate", gate)):
             handle.write(f"[{name}]\nread_slang {packages} {source} --top {top}\nprep -top {top}\n\n")
