@@ -95,7 +95,7 @@ onnx-check: cases
 # INSTANCE TESTS
 # script-only cases live in dv/tests/cases/NAME/, layer cases are generated from dv/tests/cases/NAME.json
 TB := $(BUILD)/tb/Vtb
-# dv/tests/cases/unbuilt/ holds the preemption cases that wait for the psum save and restore
+# dv/tests/cases/unbuilt/ holds preemption cases this release cannot run (dv/README.rst)
 TOP_CASES = $(filter-out dv/tests/cases/unbuilt/,$(sort $(wildcard dv/tests/cases/*/))) \
 	$(addprefix $(BUILD)/cases/,$(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 
