@@ -1039,11 +1039,39 @@ depths, the sequencer fields and the load walk.
      - at most 8 output channels and no padding at the top or bottom,
        because the load tests padding against the rows of node 0
    * - depthwise
-     - stride 1 without dilation, R at least 2, 16 to 128 channels in
-       multiples of 16, at most 4 strips and an even number of output rows
+     - stride 1 or 2 and at most R, no dilation, 16 to 128 channels in
+       multiples of 16, output width a multiple of the strip with at most 8
+       strips, ``R * ((strip - 1) * stride + S)`` at most 32 iact entries and
+       ``(strip - 1) * stride + S`` at most 15 pixels. Pooling only when the
+       layer is one tile
    * - fully connected
      - batch at most 16, K at most 512, N a multiple of 8 times the nodes
        times the PEs per node (even), so N is a multiple of 16
+
+Depthwise mapping
+~~~~~~~~~~~~~~~~~
+
+A depthwise layer runs in elementwise mode with 16 channels on each of C / 16
+nodes. PE 2k + b of a node computes output strip k of the current output row
+for channel block b (channels 8b to 8b + 7 of the node), and the sequencer
+walks the output rows of the tile one after another. A PE holds R input rows
+of ``(strip - 1) * stride + S`` pixels and releases ``stride`` rows after
+each output row. Because the two channel blocks of a pixel leave the drain
+as one pair and the output has one pixel per GLB row, the post-processor
+writes both halves of a row in one access.
+
+* Tiles are equal bands of output rows on tile level 0. The mapper takes the
+  fewest bands whose store (band rows x Q x C bytes) meets the save bound of
+  65,536 bytes and whose input and output fit the GLB. When the mapping
+  names no strip, it takes the most strips, up to 8, that divide Q.
+* Every tile loads the ``(band - 1) * stride + R`` input rows of its band,
+  with padding, into two streaming copies. Iact plane 0 sends strips 0 to
+  k0 - 1 from the copy in bank 0 and plane 1 sends the other strips from
+  the copy in bank 1, where the output block also lies. Odd tiles use the
+  other bank of each region. The mapper chooses k0 so that the GLB reads
+  and writes of the two banks are as even as possible.
+* Weights and parameters are one static record per node, R x S rows of 16
+  channel bytes followed by 16 parameter records.
 
 Cluster fill
 ~~~~~~~~~~~~
