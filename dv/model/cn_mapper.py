@@ -848,39 +848,95 @@ def map_fc(name, shape, mapping, tensors, dram):
 
 # DEPTHWISE CONVOLUTION
 
+SAVE_BOUND = 65536                # bytes of one output half, from the decode check of the save bound
+
+
+def depthwise_strip(q_out, mapping):
+    """The mapping's strip, or the one giving the most strips up to eight."""
+    if "strip" in mapping:
+        return mapping["strip"]
+    for strips in range(8, 0, -1):
+        if q_out % strips == 0:
+            return q_out // strips
+    return q_out
+
+
+def depthwise_split(rows_in, widths, strips, pixels, out_rows):
+    """Strips on iact plane 0, keeping the busier bank of a tile as idle as possible.
+
+    Plane 0 reads its copy in one bank, and plane 1 its copy and the output
+    writes in the other.
+    """
+    best = None
+    for first in range(1, strips + 1):
+        plane0 = rows_in * pixels * first
+        plane1 = rows_in * pixels * (strips - first) + out_rows
+        load = max(plane0, plane1)
+        if best is None or load < best[0]:
+            best = (load, first)
+    return best[1]
+
+
 def map_depthwise(name, shape, mapping, tensors, dram):
     """Depthwise convolution in elementwise mode, sixteen channels per node.
 
-    PE b*8 + h*4 + k holds channel block b of the node, output rows of parity
-    h and output strip k. The node's input stays in its own GLB, one copy per
-    bank, so that the two iact sources (plane h reads bank h) never share a
-    bank. Weights stay in the weight register file for the whole tile.
+    PE 2k + b computes output strip k of the current output row for channel
+    block b, one output row after another, so the two blocks of a pixel
+    drain as a pair and the post-processor writes them in one GLB row. The
+    output rows are split into bands, one per tile, so that each tile stores
+    less than the save bound. Each tile loads its input band twice, one copy
+    per iact plane, in different banks.
     """
     h_in, w_in, c = shape["H"], shape["W"], shape["C"]
     r, s = shape["R"], shape["S"]
+    stride = shape.get("stride", 1)
     top, bottom, left, right = shape["pads"]
-    strip = mapping["strip"]
     nodes = c // 16
-    p_out = h_in + top + bottom - r + 1
-    q_out = w_in + left + right - s + 1
+    p_out = (h_in + top + bottom - r) // stride + 1
+    q_out = (w_in + left + right - s) // stride + 1
+    strip = depthwise_strip(q_out, mapping)
     strips = q_out // strip
-    if shape.get("stride", 1) != 1 or shape.get("dilation", 1) != 1:
-        raise MappingError("the depthwise mapping runs stride 1 without dilation")
-    if r < 2:
-        raise MappingError("a depthwise window of one row releases two input rows per output row pair "
-                           "before the second has arrived, so R must be 2 or more")
+    if shape.get("dilation", 1) != 1:
+        raise MappingError("the depthwise mapping runs without dilation")
+    if stride not in (1, 2) or stride > r:
+        raise MappingError("the depthwise stride must be 1 or 2 and at most R, so that every released row has arrived")
     if c % 16 or not 1 <= nodes <= 8:
         raise MappingError("channels must be 16 per node on one to eight nodes")
-    if q_out % strip or strips > 4 or p_out % 2 or p_out // 2 > 256:
-        raise MappingError("output shape does not split into the PE strips and row pairs")
-    pixels = strip + s - 1
+    if q_out % strip or strips > 8:
+        raise MappingError("output width does not split into at most eight PE strips")
+    pixels = (strip - 1) * stride + s
     if r * pixels > cn_hw.IACT_DEPTH or 8 * pixels > 127 or r * s > cn_hw.WEIGHT_DEPTH:
         raise MappingError("the window does not fit the register files")
-    height, width = h_in + top + bottom, w_in + left + right
+    if strip > cn_hw.PSUM_DEPTH:
+        raise MappingError("a strip needs more psum entries than the register file holds")
+    width_in = (q_out - 1) * stride + s
+    pool = mapping.get("pool")
+    out_rows, out_cols = pool["out"] if pool else (p_out, q_out)
+    record_rows = r * s + 8
+
+    # BANDS
+    for tiles in range(1, p_out + 1):
+        if p_out % tiles:
+            continue
+        band = p_out // tiles
+        rows_in = (band - 1) * stride + r
+        first = depthwise_split(rows_in, width_in, strips, pixels, band * q_out)
+        column = first * strip * stride
+        width1 = width_in - column
+        block = band * q_out + (out_rows * out_cols if pool else 0)
+        store_bytes = (out_rows * out_cols if pool else band * q_out) * c
+        glb_rows = rows_in * width_in + (rows_in * width1 if first < strips else 0) + block + record_rows
+        if store_bytes <= SAVE_BOUND and glb_rows <= BANK_ROWS and band <= 256:
+            break
+        if pool:
+            raise MappingError("a pooled depthwise layer must fit one tile")
+    else:
+        raise MappingError("no band of output rows fits the save bound and the GLB")
+    if tiles > 256:
+        raise MappingError("more than 256 tiles")
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h_in * w_in * c)
-    record_rows = r * s + 8
     records = bytearray()
     params = layer_params(tensors, c)
     taps = tensors["w"].reshape(c, r * s).T
@@ -891,8 +947,6 @@ def map_depthwise(name, shape, mapping, tensors, dram):
         records += node_taps.tobytes()
         records += params[128 * n:128 * n + 128]
     w_addr = dram.take(len(records))
-    pool = mapping.get("pool")
-    out_rows, out_cols = pool["out"] if pool else (p_out, q_out)
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * c)
     mp = Mapping(name, Descriptor())
     mp.regions = {"input": (x_addr, h_in * w_in * c), "weights": (w_addr, len(records)),
@@ -903,55 +957,63 @@ def map_depthwise(name, shape, mapping, tensors, dram):
 
     # GLB
     glb = GlbAllocator()
-    i_base = glb.take("input", height * width, True)
+    copy_base = [glb.take("input, plane 0", rows_in * width_in, True)]
+    if first < strips:
+        copy_base.append(glb.take("input, plane 1", rows_in * width1, True) | 1 << 11)
     wp_base = glb.take("weights and params", record_rows, False)
-    o_base = glb.take("output", p_out * q_out + (out_rows * out_cols if pool else 0), False)
+    o_base = glb.take("output", block, True) | 1 << 11
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
     d.node_mask = (1 << nodes) - 1
     d.elementwise = True
+    d.tile_counts = [tiles, 1, 1, 1]
     for n in range(nodes):
         d.routes[cn_desc.PLANE_WEIGHT0][n] = n
-        d.routes[cn_desc.PLANE_IACT0][n] = n
-        d.routes[cn_desc.PLANE_IACT1][n] = n
+        for plane in range(len(copy_base)):
+            d.routes[cn_desc.PLANE_IACT0 + plane][n] = n
 
     # LOAD STREAMS
     wl = d.loads[0]
     wl.enable, wl.static, wl.elem_bytes = True, True, record_rows * 16
     wl.dram_base, wl.glb_base = w_addr, wp_base
     wl.count3, wl.stride3, wl.glb_stride3 = nodes, record_rows * 16, NODE_ROW_STEP
-    for copy in range(2):
-        il = d.loads[1 + copy]
-        il.enable, il.static, il.elem_bytes = True, True, 16
+    for plane, base in enumerate(copy_base):
+        offset = column if plane else 0
+        il = d.loads[1 + plane]
+        il.enable, il.streaming, il.elem_bytes = True, True, 16
         il.pad_value = tensors["pad_value"] & 0xFF
-        il.dram_base = (x_addr - left * c - top * w_in * c) & cn_hw.ADDR_MASK
-        il.glb_base = i_base | copy << 11
-        il.count1, il.stride1, il.origin1, il.extent1 = width, c, -left, w_in
-        il.count2, il.stride2, il.glb_stride2, il.origin2, il.extent2 = height, w_in * c, width, -top, h_in
+        il.dram_base = (x_addr + (offset - left) * c - top * w_in * c) & cn_hw.ADDR_MASK
+        il.glb_base = base
+        il.count1, il.stride1 = width1 if plane else width_in, c
+        il.origin1, il.extent1 = offset - left, w_in
+        il.count2, il.stride2, il.glb_stride2 = rows_in, w_in * c, width1 if plane else width_in
+        il.origin2, il.extent2 = -top, h_in
+        il.coord2 = [band * stride, 0, 0, 0]
+        il.tile_stride = [band * stride * w_in * c, 0, 0, 0]
         il.count3, il.stride3, il.glb_stride3 = nodes, 16, NODE_ROW_STEP
 
     st = d.store
-    st.enable, st.elem_bytes = True, 16
+    st.enable, st.streaming, st.elem_bytes = True, True, 16
     st.glb_base, st.dram_base = o_base + (p_out * q_out if pool else 0), y_addr
-    st.count1, st.stride1 = out_rows * out_cols, c
+    st.count1, st.stride1 = out_rows * out_cols if pool else band * q_out, c
     st.count3, st.stride3, st.glb_stride3 = nodes, 16, NODE_ROW_STEP
+    st.tile_stride = [band * q_out * c, 0, 0, 0]
 
     # CLUSTER
     pe_mask = 0
-    for block in range(2):
-        for parity in range(2):
-            for k in range(strips):
-                pe = 8 * block + 4 * parity + k
-                pe_mask |= 1 << pe
-                d.iact_plane[pe] = parity
-                d.pe_ids[pe] = PeIds(iact_row=block, iact_col=k, weight_row=block)
+    for k in range(strips):
+        for channel_block in range(2):
+            pe = 2 * k + channel_block
+            pe_mask |= 1 << pe
+            d.iact_plane[pe] = 0 if k < first else 1
+            d.pe_ids[pe] = PeIds(iact_row=channel_block, iact_col=k, weight_row=channel_block)
     d.pe_mask = pe_mask
     d.levels = [
-        SeqLevel(count=p_out // 2, iact_release=2 * pixels),
+        SeqLevel(count=band, iact_release=stride * pixels),
         SeqLevel(count=r, iact_stride=8 * pixels, weight_stride=s, reduce=True),
         SeqLevel(count=s, iact_stride=8, weight_stride=1, reduce=True),
-        SeqLevel(count=strip, iact_stride=8, psum_stride=1),
+        SeqLevel(count=strip, iact_stride=8 * stride, psum_stride=1),
         SeqLevel(), SeqLevel(),
     ]
 
@@ -960,30 +1022,34 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     ws.enable, ws.base, ws.entry1_row = True, wp_base, 1
     ws.counts = [r * s, 1, 1, 1]
     ws.strides = [1, 0, 0, 0]
-    for parity in range(2):
-        src = d.sources[cn_desc.PLANE_IACT0 + parity]
-        src.enable, src.entry1_row = True, 1
-        src.base = (i_base | parity << 11) + parity * width
-        src.counts = [p_out - 2 + r, pixels, strips, 1]
-        src.strides = [width, 1, strip, 0]
+    plane_strips = [(0, first), (first, strips)]
+    for plane, base in enumerate(copy_base):
+        low, high = plane_strips[plane]
+        src = d.sources[cn_desc.PLANE_IACT0 + plane]
+        src.enable, src.streaming, src.entry1_row = True, True, 1
+        src.base, src.tag_col = base, low
+        src.counts = [rows_in, pixels, high - low, 1]
+        src.strides = [width1 if plane else width_in, stride, strip * stride, 0]
         src.col_steps = [0, 0, 1, 0]
 
     # POST-PROCESSOR
     ppu = d.ppu
-    ppu.enable, ppu.out_base = True, o_base * 2
-    ppu.counts = [p_out // 2, strip, 2, 2 * strips]
-    ppu.out_strides = [4 * q_out, 2, 1, 2 * strip]
-    ppu.chan_steps = [0, 0, 8, 0]
+    ppu.enable, ppu.out_streaming, ppu.out_base = True, True, o_base * 2
+    ppu.counts = [band, strip, strips, 2]
+    ppu.out_strides = [2 * q_out, 2, 2 * strip, 1]
+    ppu.chan_steps = [0, 0, 0, 8]
     ppu.param_base, ppu.param_channels = wp_base + r * s, 16
     set_output_format(d, tensors)
     if pool:
         set_pooling(d, pool, (p_out, q_out), (out_rows, out_cols), 2)
 
-    mp.tiles = 1
+    mp.tiles = tiles
     mp.macs = p_out * q_out * c * r * s
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
-    mp.fill_per_tile = (p_out - 2 + r) * pixels * strips
+    mp.fill_per_tile = rows_in * pixels * max(first, strips - first)
     count_traffic(mp)
+    if mp.write_bytes // tiles > SAVE_BOUND:
+        raise MappingError("a tile stores more than the save bound")
     return mp
 
 
