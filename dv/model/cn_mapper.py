@@ -1029,7 +1029,7 @@ def map_depthwise(name, shape, mapping, tensors, dram):
         src.enable, src.streaming, src.entry1_row = True, True, 1
         src.base, src.tag_col = base, low
         src.counts = [rows_in, pixels, high - low, 1]
-        src.strides = [width1 if plane else width_in, stride, strip * stride, 0]
+        src.strides = [width1 if plane else width_in, 1, strip * stride, 0]
         src.col_steps = [0, 0, 1, 0]
 
     # POST-PROCESSOR
