@@ -1038,6 +1038,13 @@ depths, the sequencer fields and the load walk.
    * - convolution, row split
      - at most 8 output channels and no padding at the top or bottom,
        because the load tests padding against the rows of node 0
+   * - grouped convolution
+     - one block of output channels per node, each block inside one group,
+       and input channels per group a multiple of 16, without chains,
+       channel tiles or a row split. The nodes of a group are neighbours in
+       one mesh row, and the first of them loads the group's input slice and
+       feeds the others (grouped multicast, or high bandwidth with one node
+       per group)
    * - depthwise
      - stride 1 or 2 and at most R, no dilation, 16 to 128 channels in
        multiples of 16, output width a multiple of the strip with at most 8
