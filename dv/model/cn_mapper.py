@@ -337,6 +337,19 @@ def place_conv(groups, chain, mode):
     raise MappingError(f"no placement of {groups} output blocks by a chain of {chain} in mode {mode}")
 
 
+def place_grouped(nodes, groups):
+    """Node n computes output block n. The nodes of one group are neighbours, and
+    the first of them holds the group's input slice and feeds the others."""
+    per_group = nodes // groups
+    if nodes % groups or (per_group > 1 and 4 % per_group):
+        raise MappingError(f"{groups} groups do not split {nodes} nodes into rows or row segments")
+    members = list(range(nodes))
+    sources = {n: n // per_group * per_group for n in members}
+    mode = "high bandwidth" if per_group == 1 else "grouped multicast"
+    return Placement(mode, members, {n: n for n in members}, {n: 0 for n in members}, sources, {},
+                     sorted(set(sources.values())), members)
+
+
 def node_grid(nodes):
     """The nodes as first + a * step_a + b * step_b, a inner, in sorted order."""
     nodes = sorted(nodes)
@@ -441,13 +454,28 @@ def map_conv(name, shape, mapping, tensors, dram):
     if nodes % chain:
         raise MappingError("the node count must be a multiple of the chain length")
     groups = nodes // chain
+    conv_groups = shape.get("groups", 1)
+    if conv_groups > 1:
+        # Every node computes one block of a single group, so the blocks of a
+        # group sit on neighbouring nodes and share that group's input slice.
+        if chain > 1 or split > 1 or row_split > 1:
+            raise MappingError("a grouped convolution runs without chains, channel tiles or a row split")
+        if c % conv_groups or m_total % conv_groups or (c // conv_groups) % 16:
+            raise MappingError("input channels per group must be a multiple of 16")
+        if m_total != lanes * nodes or (m_total // conv_groups) % lanes:
+            raise MappingError("a grouped convolution needs one block of output channels per node, "
+                               "each inside one group")
     # A channel count below a multiple of 16 is rounded up on one node: each
     # pixel element then also reads the first channels of the next pixel,
     # which meet zero weights.
     c_pad = -(-c // 16) * 16 if split == 1 and chain == 1 else c
+    if conv_groups > 1:
+        c_pad = c // conv_groups
     if c_pad % (16 * split * chain):
         raise MappingError("input channels of each node and tile must be a multiple of 16")
     ct = c_pad // (split * chain)
+    if conv_groups > 1:
+        ct = c_pad
     if m_total > lanes and m_total % (lanes * groups):
         raise MappingError("output channels must fill the lanes of every chain, or be below a node's count on one chain")
     m_tiles = max(1, m_total // (lanes * groups))
@@ -466,6 +494,9 @@ def map_conv(name, shape, mapping, tensors, dram):
         place = Placement("row split", band_nodes, {n: 0 for n in band_nodes}, {n: 0 for n in band_nodes},
                           {n: n for n in band_nodes}, {}, band_nodes, band_nodes)
         weight_place = Placement("broadcast", [0], {0: 0}, {0: 0}, {0: 0}, {}, [0], [0])
+    elif conv_groups > 1:
+        place = place_grouped(nodes, conv_groups)
+        weight_place = place
     else:
         place = place_conv(groups, chain, mapping.get("iact_mode"))
         weight_place = place
@@ -543,7 +574,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     d = mp.descriptor
     # Without a chain, plane 1 reads its own copy of the input in node 1,
     # because two sources on one bank each get half its rate.
-    iact1_copy = chain == 1 and row_split == 1 and nodes > 1 and rows_per_tile == 2
+    iact1_copy = chain == 1 and row_split == 1 and nodes > 1 and rows_per_tile == 2 and conv_groups == 1
     d.node_mask = sum(1 << n for n in place.nodes)
     d.tile_counts = [split, tiles, m_tiles, 1]
     d.tile_reduce_mask = 1 if split > 1 else 0
@@ -582,6 +613,8 @@ def map_conv(name, shape, mapping, tensors, dram):
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
     elif chain > 1:
         il.count3, il.stride3, il.glb_stride3 = chain, ct, slice_step * NODE_ROW_STEP
+    elif conv_groups > 1:
+        il.count3, il.stride3, il.glb_stride3 = conv_groups, ct, slice_step * NODE_ROW_STEP
     elif row_split > 1:
         il.origin2, il.extent2 = 0, 0
         il.count3, il.stride3, il.glb_stride3 = nodes, band * stride * w * c, NODE_ROW_STEP
@@ -674,7 +707,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         set_pooling(d, pool, (rows_per_tile, q_out), (rows_per_tile // pool["stride"], out_cols), out_units_per_pixel)
 
     mp.tiles = tiles * split * m_tiles
-    mp.macs = p_out * q_out * m_total * c * r * s
+    mp.macs = p_out * q_out * m_total * c // conv_groups * r * s
     check_mapping(mp, place.nodes, mapping.get("tile_limit", 0))
     mp.fill_per_tile = r * cpairs * pixels * strips
     count_traffic(mp)
