@@ -1008,6 +1008,10 @@ A psum source sends only when it holds a credit of the 16-word buffer at
 its destination, so a slow chain stalls the drains behind it and no word
 is lost.
 
+A psum table names one source per destination and each source once, so it
+describes only chains. Its two modes are an empty table (every cluster
+delivers its own psums) and one or more chains.
+
 Layer shapes
 ~~~~~~~~~~~~
 
@@ -1052,8 +1056,12 @@ depths, the sequencer fields and the load walk.
        ``(strip - 1) * stride + S`` at most 15 pixels. Pooling only when the
        layer is one tile
    * - fully connected
-     - batch at most 16, K at most 512, N a multiple of 8 times the nodes
-       times the PEs per node (even), so N is a multiple of 16
+     - batch at most 16, K at most 512, an even number of PEs per node (at
+       most 8), and N a multiple of the nodes times the tile count, where
+       the mapper takes the fewest tiles that leave each node at most 8
+       outputs per PE (16 with INT4 weights). A node whose share of N is
+       below its PE outputs computes the rest with zero weights, and the
+       store writes only its share
 
 Depthwise mapping
 ~~~~~~~~~~~~~~~~~
