@@ -745,22 +745,32 @@ def map_fc(name, shape, mapping, tensors, dram):
         raise MappingError("batch must be at most 16")
     if k_in // 2 > 256 or k_in // 8 > 256:
         raise MappingError("K must be at most 512")
-    if n_out % per_tile or pes > 8 or pes % 2:
-        raise MappingError("N must be a multiple of the outputs per tile, with an even PE count of at most 8")
-    tiles = n_out // per_tile
+    if pes > 8 or pes % 2:
+        raise MappingError("the PE count must be even and at most 8")
+    # Each node of a tile gives the next node_outputs of N. Short of the
+    # node's PE outputs the rest are zero weights, and the store skips them.
+    tiles = next((t for t in range(-(-n_out // per_tile), n_out + 1)
+                  if n_out % (t * nodes) == 0 and n_out // (t * nodes) <= pes * lanes), None)
+    if tiles is None:
+        raise MappingError("N does not split evenly over the nodes of any tile count")
+    node_outputs = n_out // (tiles * nodes)
     if tiles > 256:
         raise MappingError("more than 256 tiles")
+    n_pad = tiles * per_tile
+    padded_index = np.array([(n // node_outputs) * pes * lanes + n % node_outputs for n in range(n_out)])
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch_in * k_true)
-    w_padded = np.zeros((n_out, k_in), dtype=np.asarray(tensors["w"]).dtype)
-    w_padded[:, :k_true] = tensors["w"]
+    w_padded = np.zeros((n_pad, k_in), dtype=np.asarray(tensors["w"]).dtype)
+    w_padded[padded_index, :k_true] = tensors["w"]
     if int4:
         w_bytes = pack_int4_fc_weights(w_padded, tiles, nodes, pes)
     else:
         w_bytes = pack_fc_weights(w_padded, tiles, nodes, pes)
     w_addr = dram.take(len(w_bytes))
-    p_bytes = pack_fc_params(layer_params(tensors, n_out), tiles, nodes)
+    records = np.zeros((n_pad, 8), dtype=np.uint8)
+    records[padded_index] = np.frombuffer(layer_params(tensors, n_out), dtype=np.uint8).reshape(n_out, 8)
+    p_bytes = pack_fc_params(records.tobytes(), tiles, nodes)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch_in * n_out)
     mp = Mapping(name, Descriptor())
@@ -824,8 +834,12 @@ def map_fc(name, shape, mapping, tensors, dram):
     st.glb_base, st.dram_base = o_base, y_addr
     st.elem_bytes = pes * lanes
     st.count1, st.stride1 = batch_in, n_out
-    st.count3, st.stride3, st.glb_stride3 = nodes, pes * lanes, NODE_ROW_STEP
-    st.tile_stride = [per_tile, 0, 0, 0]
+    if node_outputs < pes * lanes:
+        # one run per batch row, so each element starts at its row
+        st.elem_bytes = node_outputs
+        st.count1, st.count2, st.stride2, st.glb_stride2 = 1, batch_in, n_out, pes * lanes // 16
+    st.count3, st.stride3, st.glb_stride3 = nodes, node_outputs, NODE_ROW_STEP
+    st.tile_stride = [nodes * node_outputs, 0, 0, 0]
 
     # CLUSTER
     half = pes // 2
