@@ -1049,6 +1049,10 @@ depths, the sequencer fields and the load walk.
        one mesh row, and the first of them loads the group's input slice and
        feeds the others (grouped multicast, or high bandwidth with one node
        per group)
+   * - convolution, row stationary
+     - R at most 4, output rows a multiple of 4, output width one strip of
+       at most 16 pixels (``(Q - 1) * stride + S`` at most 16 input pixels),
+       at most 8 output channels per node and input channels a multiple of 16
    * - depthwise
      - stride 1 or 2 and at most R, no dilation, 16 to 128 channels in
        multiples of 16, output width a multiple of the strip with at most 8
@@ -1062,6 +1066,28 @@ depths, the sequencer fields and the load walk.
        outputs per PE (16 with INT4 weights). A node whose share of N is
        below its PE outputs computes the rest with zero weights, and the
        store writes only its share
+
+Row-stationary mapping
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``"dataflow": "row stationary"`` a convolution follows the row-stationary
+dataflow (Efficient Processing of Deep Neural Networks, section 5.7.4). Each
+node computes one block of 8 output channels for 4 output rows per tile, and
+node 0 broadcasts the input rows to every node.
+
+* PE 4q + r convolves kernel row r with input row ``q * stride + r`` of the
+  tile, over every input channel and the S taps, for the whole output row q.
+  PEs with r at or above R are disabled.
+* The reduction group size is 4, so the drain adds the kernel rows of each
+  output row and hands one word per output row and pixel to the
+  post-processor.
+* Iact words carry the tag row ``q * stride + r`` of their input row and go
+  to every PE of that diagonal (PE iact row ID q * stride + r, column ID
+  15). Weight words carry kernel row r as tag row and go to the 4 PEs of
+  that row (PE weight row ID r).
+* Both networks send one channel pair block (16 channels) at a time, all
+  input rows or kernel rows of that block before the next, so that no PE
+  runs ahead of another by more than a block.
 
 Depthwise mapping
 ~~~~~~~~~~~~~~~~~
