@@ -1050,9 +1050,11 @@ depths, the sequencer fields and the load walk.
        feeds the others (grouped multicast, or high bandwidth with one node
        per group)
    * - convolution, row stationary
-     - R at most 4, output rows a multiple of 4, output width one strip of
-       at most 16 pixels (``(Q - 1) * stride + S`` at most 16 input pixels),
-       at most 8 output channels per node and input channels a multiple of 16
+     - INT8 without dilation, groups or pooling, R at most 4, output rows a
+       multiple of 4, output width one strip of at most 16 pixels
+       (``(Q - 1) * stride + S`` at most 16 input pixels) and one block of
+       at most 8 output channels per node. Input channels are rounded up to
+       16 as on a single chain
    * - depthwise
      - stride 1 or 2 and at most R, no dilation, 16 to 128 channels in
        multiples of 16, output width a multiple of the strip with at most 8
