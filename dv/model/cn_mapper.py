@@ -716,6 +716,163 @@ def map_conv(name, shape, mapping, tensors, dram):
     return mp
 
 
+# CONVOLUTION, ROW STATIONARY
+
+RS_ROWS = 4                       # output rows per tile, one per PE row
+
+
+def map_conv_rows(name, shape, mapping, tensors, dram):
+    """Row-stationary convolution: PE 4q + r convolves kernel row r with input row q*stride + r.
+
+    The reduction groups of four PEs add the kernel rows of output row q in
+    the drain. Input rows reach their PE diagonal by tag, and node 0
+    broadcasts them to every node, which holds one block of eight output
+    channels.
+    """
+    h, w, c, m_total = shape["H"], shape["W"], shape["C"], shape["M"]
+    r, s = shape["R"], shape["S"]
+    stride = shape.get("stride", 1)
+    top, bottom, left, right = shape["pads"]
+    nodes = mapping.get("nodes", 1)
+    lanes = 8
+    if layer_format(tensors) != "int8":
+        raise MappingError("the row-stationary mapping runs INT8 only")
+    if shape.get("dilation", 1) != 1 or shape.get("groups", 1) != 1 or mapping.get("pool"):
+        raise MappingError("the row-stationary mapping runs without dilation, groups or pooling")
+    if r > RS_ROWS:
+        raise MappingError("R must be at most 4, one kernel row per PE of a reduction group")
+    p_out = (h + top + bottom - r) // stride + 1
+    q_out = (w + left + right - s) // stride + 1
+    pixels = (q_out - 1) * stride + s
+    rows_in = (RS_ROWS - 1) * stride + r
+    if p_out % RS_ROWS or p_out // RS_ROWS > 256:
+        raise MappingError("output rows must be a multiple of 4, at most 256 tiles")
+    if q_out > cn_hw.PSUM_DEPTH or 2 * pixels > cn_hw.IACT_DEPTH or 16 * stride > 127 or rows_in > 16:
+        raise MappingError("an output row must fit one strip of the register files")
+    if m_total > lanes * nodes or (nodes > 1 and m_total != lanes * nodes):
+        raise MappingError("every node takes one block of eight output channels")
+    c_pad = -(-c // 16) * 16
+    cpairs = c_pad // 16
+    tiles = p_out // RS_ROWS
+    pixel_rows = cpairs
+    row_rows = pixels * pixel_rows
+
+    # DRAM
+    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
+    padded = np.zeros((nodes * lanes, c_pad, r, s), dtype=np.int8)
+    padded[:m_total, :c] = tensors["w"]
+    # entry (c, r, s) of node n holds W[8n+i][c][r][s] in byte i, rows in (channel pair block, s, channel pair, r) order
+    blocks = padded.reshape(nodes, lanes, cpairs, 8, 2, r, s)
+    w_bytes = np.ascontiguousarray(blocks.transpose(0, 2, 6, 3, 5, 4, 1)).tobytes()
+    node_bytes = len(w_bytes) // nodes
+    w_addr = dram.take(len(w_bytes))
+    p_bytes = layer_params(tensors, lanes * nodes)
+    p_addr = dram.take(len(p_bytes))
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
+    mp = Mapping(name, Descriptor())
+    mp.regions = {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
+                  "params": (p_addr, len(p_bytes)), "output": (y_addr, p_out * q_out * m_total)}
+    mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
+    if "x_addr" not in tensors:
+        mp.images.append((x_addr, tensors["x"].tobytes()))
+
+    # GLB
+    glb = GlbAllocator()
+    weight_rows = node_bytes // 16
+    w_base = glb.take("weights", weight_rows, False)
+    p_base = glb.take("params", lanes // 2, False)
+    i_base = glb.take("iacts", rows_in * row_rows, True)
+    tile_pixels = RS_ROWS * q_out
+    o_base = glb.take("output", tile_pixels, True)
+    mp.glb_rows = max(glb.used)
+
+    d = mp.descriptor
+    d.node_mask = (1 << nodes) - 1
+    d.tile_counts = [tiles, 1, 1, 1]
+    d.group_log2 = 2
+    for n in range(nodes):
+        d.routes[cn_desc.PLANE_WEIGHT0][n] = n
+        d.routes[cn_desc.PLANE_IACT0][n] = 0
+
+    # LOAD STREAMS
+    wl = d.loads[0]
+    wl.enable, wl.static, wl.elem_bytes = True, True, node_bytes
+    wl.dram_base, wl.glb_base = w_addr, w_base
+    wl.count3, wl.stride3, wl.glb_stride3 = nodes, node_bytes, NODE_ROW_STEP
+
+    il = d.loads[1]
+    il.enable, il.streaming, il.elem_bytes = True, True, c_pad
+    il.pad_value = tensors["pad_value"] & 0xFF
+    il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
+    il.glb_base = i_base
+    il.count1, il.stride1, il.origin1, il.extent1 = pixels, c, -left, w
+    il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
+    il.origin2, il.extent2 = -top, h
+    il.coord2 = [RS_ROWS * stride, 0, 0, 0]
+    il.tile_stride = [RS_ROWS * stride * w * c, 0, 0, 0]
+
+    pl = d.loads[2]
+    pl.enable, pl.static, pl.elem_bytes = True, True, 8 * lanes
+    pl.dram_base, pl.glb_base = p_addr, p_base
+    pl.count3, pl.stride3, pl.glb_stride3 = nodes, 8 * lanes, NODE_ROW_STEP
+
+    st = d.store
+    st.enable, st.streaming = True, True
+    st.glb_base, st.dram_base = o_base, y_addr
+    if m_total % lanes == 0:
+        st.elem_bytes = lanes
+        st.count2, st.stride2, st.glb_stride2 = nodes, lanes, NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = tile_pixels, m_total, 1
+    else:
+        st.elem_bytes = m_total
+        st.count2, st.stride2, st.glb_stride2 = tile_pixels, m_total, 1
+    st.tile_stride = [tile_pixels * m_total, 0, 0, 0]
+
+    # CLUSTER
+    pe_mask = 0
+    for q in range(RS_ROWS):
+        for kernel_row in range(r):
+            pe = RS_ROWS * q + kernel_row
+            pe_mask |= 1 << pe
+            d.pe_ids[pe] = PeIds(iact_row=q * stride + kernel_row, weight_row=kernel_row)
+    d.pe_mask = pe_mask
+    d.levels = [
+        SeqLevel(count=cpairs, iact_release=2 * pixels, reduce=True),
+        SeqLevel(count=s, iact_stride=16, reduce=True),
+        SeqLevel(count=2, iact_stride=8, reduce=True),
+        SeqLevel(count=8, iact_stride=1, weight_release=1, reduce=True),
+        SeqLevel(count=q_out, iact_stride=16 * stride, psum_stride=1),
+        SeqLevel(),
+    ]
+
+    # NETWORK SOURCES
+    ws = d.sources[cn_desc.PLANE_WEIGHT0]
+    ws.enable, ws.base = True, w_base
+    ws.counts = [cpairs, s, 8, r]
+    ws.strides = [s * 8 * r, 8 * r, r, 1]
+    ws.row_steps = [0, 0, 0, 1]
+    src = d.sources[cn_desc.PLANE_IACT0]
+    src.enable, src.streaming, src.base = True, True, i_base
+    src.counts = [cpairs, rows_in, pixels, 1]
+    src.strides = [1, row_rows, pixel_rows, 0]
+    src.row_steps = [0, 1, 0, 0]
+
+    # POST-PROCESSOR
+    ppu = d.ppu
+    ppu.enable, ppu.out_streaming, ppu.out_base = True, True, o_base * 2
+    ppu.counts = [q_out, RS_ROWS, 1, 1]
+    ppu.out_strides = [2, 2 * q_out, 0, 0]
+    ppu.param_base, ppu.param_channels = p_base, lanes
+    set_output_format(d, tensors)
+
+    mp.tiles = tiles
+    mp.macs = p_out * q_out * m_total * c * r * s
+    check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
+    mp.fill_per_tile = cpairs * max(rows_in * pixels, s * 8 * r)
+    count_traffic(mp)
+    return mp
+
+
 # FULLY CONNECTED
 
 def map_fc(name, shape, mapping, tensors, dram):
@@ -1102,6 +1259,8 @@ def map_depthwise(name, shape, mapping, tensors, dram):
 
 def map_layer(name, layer, tensors, dram):
     mapping = dict(layer["mapping"], pool=layer["pool"]) if "pool" in layer else layer["mapping"]
+    if layer["kind"] == "conv" and mapping.get("dataflow") == "row stationary":
+        return map_conv_rows(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "conv":
         return map_conv(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "depthwise":
