@@ -1040,8 +1040,11 @@ depths, the sequencer fields and the load walk.
      - stride and dilation at most 7, output rows a multiple of the rows per
        tile (1 or 2), at most 256 row tiles
    * - convolution, row split
-     - at most 8 output channels and no padding at the top or bottom,
-       because the load tests padding against the rows of node 0
+     - at most 8 output channels on every node, or 16 on the two mesh rows
+       of four nodes each (block b on row b, weights multicast along the row
+       from its first node, input bands sent down the columns from row 0),
+       and no padding at the top or bottom, because the load tests padding
+       against the rows of node 0
    * - grouped convolution
      - one block of output channels per node, each block inside one group,
        and input channels per group a multiple of 16, without chains,
