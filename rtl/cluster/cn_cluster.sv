@@ -2,11 +2,12 @@
 module cn_cluster
   import cn_pkg::*;
 #(
-    parameter int unsigned NODE       = 0,
-    parameter int unsigned PES        = PES_PER_CLUSTER,
-    parameter int unsigned IACT_DEPTH = IACT_RF_DEPTH,
-    parameter int unsigned WGT_DEPTH  = WGT_RF_DEPTH,
-    parameter int unsigned PSUM_DEPTH = PSUM_RF_DEPTH
+    parameter int unsigned NODE        = 0,
+    parameter int unsigned PES         = PES_PER_CLUSTER,
+    parameter int unsigned IACT_DEPTH  = IACT_RF_DEPTH,
+    parameter int unsigned WGT_DEPTH   = WGT_RF_DEPTH,
+    parameter int unsigned PSUM_DEPTH  = PSUM_RF_DEPTH,
+    parameter int unsigned DRAIN_DEPTH = 4                 // drain queue words per PE
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,7 +27,6 @@ module cn_cluster
     output logic perf_stall_drain
 );
 
-  localparam int unsigned DRAIN_DEPTH = 4;
   localparam int unsigned WATCHDOG_W = 32;  // cn_tile_if watchdog_limit
   localparam bit IACT_DEPTH_OK = 2 ** $clog2(IACT_DEPTH) == IACT_DEPTH && IACT_DEPTH >= 2;
   localparam bit WGT_DEPTH_OK = 2 ** $clog2(WGT_DEPTH) == WGT_DEPTH && WGT_DEPTH >= 2;
