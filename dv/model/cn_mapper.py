@@ -454,6 +454,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     if nodes % chain:
         raise MappingError("the node count must be a multiple of the chain length")
     groups = nodes // chain
+    two_rows = False
     conv_groups = shape.get("groups", 1)
     if conv_groups > 1:
         # Every node computes one block of a single group, so the blocks of a
@@ -476,7 +477,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     ct = c_pad // (split * chain)
     if conv_groups > 1:
         ct = c_pad
-    if m_total > lanes and m_total % (lanes * groups):
+    if m_total > lanes and m_total % (lanes * groups) and row_split == 1:
         raise MappingError("output channels must fill the lanes of every chain, or be below a node's count on one chain")
     m_tiles = max(1, m_total // (lanes * groups))
     if int4 and strip > cn_hw.PSUM_DEPTH // 2:
@@ -487,13 +488,23 @@ def map_conv(name, shape, mapping, tensors, dram):
         # Every node runs its own band of output rows with the same weights,
         # broadcast from node 0. A load walks one band per node, and its
         # padding test cannot follow the band, so no vertical padding.
-        if chain > 1 or split > 1 or m_total > 8 or top or bottom or nodes != row_split:
-            raise MappingError("a row split needs one block of at most eight output channels on every node "
-                               "and no vertical padding")
+        # With two blocks, mesh row b takes block b, its first node multicasts
+        # the weights along the row and row 0 sends its bands down the columns.
+        row_blocks = nodes // row_split
+        two_rows = row_blocks == 2 and row_split == 4 and m_total == 2 * lanes
+        if chain > 1 or split > 1 or top or bottom or not (two_rows or (nodes == row_split and m_total <= 8)):
+            raise MappingError("a row split needs one block of at most eight output channels on every node, "
+                               "or two blocks on the two mesh rows, and no vertical padding")
         band_nodes = list(range(nodes))
-        place = Placement("row split", band_nodes, {n: 0 for n in band_nodes}, {n: 0 for n in band_nodes},
-                          {n: n for n in band_nodes}, {}, band_nodes, band_nodes)
-        weight_place = Placement("broadcast", [0], {0: 0}, {0: 0}, {0: 0}, {}, [0], [0])
+        place = Placement("row split", band_nodes, {n: n // row_split for n in band_nodes},
+                          {n: 0 for n in band_nodes}, {n: n % row_split for n in band_nodes}, {},
+                          list(range(row_split)), band_nodes)
+        heads = list(range(0, nodes, row_split))
+        weight_place = Placement("grouped multicast" if two_rows else "broadcast", heads,
+                                 {n: n // row_split for n in heads}, {n: 0 for n in heads},
+                                 {n: n for n in heads}, {}, [0], heads)
+        if two_rows:
+            groups = row_blocks
     elif conv_groups > 1:
         place = place_grouped(nodes, conv_groups)
         weight_place = place
@@ -560,7 +571,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     i_base = glb.take("iacts", rows_in * row_rows, True)
     packed_output = m_total % lanes == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
-    out_units_per_pixel = 2
+    out_units_per_pixel = 1 if two_rows else 2
     block_rows = (rows_per_tile * q_out * out_units_per_pixel + 1) // 2
     tile_pixels = rows_per_tile * q_out
     if pool:
@@ -579,7 +590,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     d.tile_counts = [split, tiles, m_tiles, 1]
     d.tile_reduce_mask = 1 if split > 1 else 0
     for n in place.nodes:
-        d.routes[cn_desc.PLANE_WEIGHT0][n] = 0 if row_split > 1 else n
+        d.routes[cn_desc.PLANE_WEIGHT0][n] = n // row_split * row_split if row_split > 1 else n
         d.routes[cn_desc.PLANE_IACT0][n] = place.iact_source[n]
         if rows_per_tile == 2:
             d.routes[cn_desc.PLANE_IACT1][n] = 1 if iact1_copy else place.iact_source[n]
@@ -617,7 +628,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         il.count3, il.stride3, il.glb_stride3 = conv_groups, ct, slice_step * NODE_ROW_STEP
     elif row_split > 1:
         il.origin2, il.extent2 = 0, 0
-        il.count3, il.stride3, il.glb_stride3 = nodes, band * stride * w * c, NODE_ROW_STEP
+        il.count3, il.stride3, il.glb_stride3 = row_split, band * stride * w * c, NODE_ROW_STEP
 
     pl = d.loads[2]
     pl.enable, pl.static, pl.streaming, pl.elem_bytes = True, m_tiles == 1, m_tiles > 1, 8
@@ -645,6 +656,11 @@ def map_conv(name, shape, mapping, tensors, dram):
         st.elem_bytes = m_total
         st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
         st.count3, st.stride3, st.glb_stride3 = nodes, band * q_out * m_total, NODE_ROW_STEP
+    if two_rows:
+        st.elem_bytes = lanes
+        st.count1, st.stride1 = rows_per_tile * q_out, m_total
+        st.count2, st.stride2, st.glb_stride2 = row_split, band * q_out * m_total, NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = groups, lanes, row_split * NODE_ROW_STEP
     st.tile_stride = [0, tile_pixels * m_total, lanes * groups, 0]
 
     # CLUSTER
