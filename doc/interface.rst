@@ -1111,9 +1111,10 @@ writes both halves of a row in one access.
   65,536 bytes and whose input and output fit the GLB. When the mapping
   names no strip, it takes the most strips, up to 8, that divide Q.
 * Every tile loads the ``(band - 1) * stride + R`` input rows of its band,
-  with padding, into two streaming copies. Iact plane 0 sends strips 0 to
-  k0 - 1 from the copy in bank 0 and plane 1 sends the other strips from
-  the copy in bank 1, where the output block also lies. Odd tiles use the
+  with padding, into two streaming copies, the second holding only the
+  columns of its strips. Iact plane 0 sends strips 0 to k0 - 1 from the
+  copy in bank 0 and plane 1 sends the other strips from the copy in bank
+  1, where the output block also lies. Odd tiles use the
   other bank of each region. The mapper chooses k0 so that the GLB reads
   and writes of the two banks are as even as possible.
 * Weights and parameters are one static record per node, R x S rows of 16
