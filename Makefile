@@ -30,7 +30,7 @@ define verilate
 		(tail -40 $(3)/build.log; exit 1)
 endef
 
-UNITS := $(notdir $(wildcard dv/unit/*))
+UNITS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
 # shipped builds: file list and top
 BUILDS := full layout_1x2 formal_2x2

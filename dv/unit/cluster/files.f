@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/common/cn_pkg.sv
 rtl/common/cn_cfg_if.sv
 rtl/common/cn_tile_if.sv

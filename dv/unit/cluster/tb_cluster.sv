@@ -1,3 +1,5 @@
+`include "cn_stop_on_fail.svh"
+
 module tb_cluster
   import cn_pkg::*;
 #(
@@ -70,10 +72,7 @@ module tb_cluster
     end else begin
       failed++;
       $display("FAIL %0t: %s", $time, message);
-      if ($test$plusargs("stop_on_fail")) begin
-        $display("%0d passed, %0d failed", passed, failed);
-        $finish;
-      end
+      `CN_STOP_ON_FAIL(passed, failed)
     end
   endtask
 

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/common/cn_pkg.sv
 rtl/common/cn_csr_if.sv
 rtl/common/cn_fetch_if.sv

@@ -1,3 +1,5 @@
+`include "cn_stop_on_fail.svh"
+
 module tb_csr;
   import cn_pkg::*;
 
@@ -49,10 +51,7 @@ module tb_csr;
     end else begin
       failed++;
       $display("FAIL %0t: %s", $time, what);
-      if ($test$plusargs("stop_on_fail")) begin
-        $display("%0d passed, %0d failed", passed, failed);
-        $finish;
-      end
+      `CN_STOP_ON_FAIL(passed, failed)
     end
   endtask
 

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/common/cn_pkg.sv
 rtl/dma/cn_dma_pkg.sv
 rtl/common/cn_axi_if.sv

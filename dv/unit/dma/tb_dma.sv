@@ -1,3 +1,5 @@
+`include "cn_stop_on_fail.svh"
+
 module tb_dma;
   import cn_pkg::*;
 
@@ -97,10 +99,7 @@ module tb_dma;
     end else begin
       failed++;
       $display("FAIL: %s", message);
-      if ($test$plusargs("stop_on_fail")) begin
-        $display("%0d passed, %0d failed", passed, failed);
-        $finish;
-      end
+      `CN_STOP_ON_FAIL(passed, failed)
     end
   endfunction
 

@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/common/cn_pkg.sv
 rtl/common/cn_glb_dma_if.sv
 rtl/common/cn_glb_port_if.sv

@@ -1,3 +1,5 @@
+`include "cn_stop_on_fail.svh"
+
 module tb_glb;
 
   localparam int unsigned TIMEOUT_CYCLES = 400000;
@@ -41,10 +43,7 @@ module tb_glb;
     end else begin
       failed++;
       if (failed <= 30) $display("SECDED: %s", what);
-      if ($test$plusargs("stop_on_fail")) begin
-        $display("%0d passed, %0d failed", passed, failed);
-        $finish;
-      end
+      `CN_STOP_ON_FAIL(passed, failed)
     end
   endfunction
 

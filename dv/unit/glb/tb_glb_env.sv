@@ -1,3 +1,5 @@
+`include "cn_stop_on_fail.svh"
+
 module tb_glb_env #(
     parameter int unsigned NODES  = 2,
     parameter int unsigned CYCLES = 20000
@@ -190,10 +192,7 @@ module tb_glb_env #(
     end else begin
       failed++;
       if (failed <= 30) $display("[NODES=%0d] cycle %0d: %s", NODES, cycle, what);
-      if ($test$plusargs("stop_on_fail")) begin
-        $display("%0d passed, %0d failed", passed, failed);
-        $finish;
-      end
+      `CN_STOP_ON_FAIL(passed, failed)
     end
   endfunction
 

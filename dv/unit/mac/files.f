@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/common/cn_pkg.sv
 rtl/common/cn_fp32_add.sv
 rtl/mac/cn_fp8_mul.sv

@@ -1,3 +1,5 @@
+`include "cn_stop_on_fail.svh"
+
 module tb_mac;
   import cn_pkg::*;
 
@@ -243,10 +245,7 @@ module tb_mac;
           $display("FAIL mode %0d elementwise %0b: iact %h weight %h byte %0d init %0b old %h got %h expected %h",
                    m, ew, done.v.iact, done.v.weight, done.v.iact_byte, done.v.init, done.v.old, psum_new & mask,
                    want & mask);
-          if ($test$plusargs("stop_on_fail")) begin
-            $display("%0d passed, %0d failed", passed, failed);
-            $finish;
-          end
+          `CN_STOP_ON_FAIL(passed, failed)
         end
         last = want;
         have_last = 1'b1;
@@ -256,10 +255,7 @@ module tb_mac;
           failed++;
           $display("FAIL mode %0d: psum_new changed between results, got %h held %h", m, psum_new & hold_mask,
                    last & hold_mask);
-          if ($test$plusargs("stop_on_fail")) begin
-            $display("%0d passed, %0d failed", passed, failed);
-            $finish;
-          end
+          `CN_STOP_ON_FAIL(passed, failed)
         end
       end
 

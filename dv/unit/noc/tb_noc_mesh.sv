@@ -1,4 +1,6 @@
 // Mesh of network stops with GLB, cluster buffer and drain models, and the delivery checks.
+`include "cn_stop_on_fail.svh"
+
 module tb_noc_mesh
   import cn_pkg::*;
 #(
@@ -36,10 +38,7 @@ module tb_noc_mesh
     end else begin
       failed++;
       $display("[%0dx%0d] FAIL %s (cycle %0d)", ROWS, COLS, what, cycle);
-      if ($test$plusargs("stop_on_fail")) begin
-        $display("%0d passed, %0d failed", passed, failed);
-        $finish;
-      end
+      `CN_STOP_ON_FAIL(passed, failed)
     end
   endtask
 

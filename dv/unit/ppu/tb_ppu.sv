@@ -1,3 +1,5 @@
+`include "cn_stop_on_fail.svh"
+
 module tb_ppu;
   import cn_pkg::*;
   import tb_ppu_ref_pkg::*;
@@ -44,10 +46,7 @@ module tb_ppu;
     end else begin
       failed++;
       $display("FAIL %0t: %s", $time, what);
-      if ($test$plusargs("stop_on_fail")) begin
-        $display("%0d passed, %0d failed", passed, failed);
-        $finish;
-      end
+      `CN_STOP_ON_FAIL(passed, failed)
     end
   endfunction
 
