@@ -21,10 +21,10 @@ export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 sub_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
 
-# $(call verilate,top,file list,output folder)
+# $(call verilate,top,file list,output folder[,extra flags])
 define verilate
 	@mkdir -p $(3)
-	$(VERILATOR) --cc --exe --main $(VFLAGS) --Mdir $(3)/obj -o ../Vtb --top $(1) -f $(2) > $(3)/build.log 2>&1 || \
+	$(VERILATOR) --cc --exe --main $(VFLAGS) $(4) --Mdir $(3)/obj -o ../Vtb --top $(1) -f $(2) > $(3)/build.log 2>&1 || \
 		(tail -40 $(3)/build.log; exit 1)
 	+$(MAKE) $(sub_jobs) -C $(3)/obj -f V$(1).mk OBJCACHE=$(OBJCACHE) $(CXX_OPT) >> $(3)/build.log 2>&1 || \
 		(tail -40 $(3)/build.log; exit 1)
@@ -43,7 +43,7 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint elab test unit cases model-check onnx-check top mutants formal formal-sim clean FORCE
+.PHONY: all lint elab test unit cases model-check onnx-check top coverage mutants formal formal-sim clean FORCE
 
 all: lint test elab
 
@@ -116,6 +116,42 @@ random: $(TB)
 	$(PYTHON) dv/model/test_model.py --cases $(BUILD)/random > $(BUILD)/random_model.log 2>&1 || (tail -5 $(BUILD)/random_model.log; exit 1)
 	scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(BUILD)/random/*/
 
+# COVERAGE
+# Line and branch coverage of the RTL over every unit testbench and every
+# instance case, built apart from the normal models under $(COV).
+COV := $(BUILD)/cov
+COV_FLAGS := --coverage-line
+COV_MIN ?= 90
+COV_EXCLUDE := dv/coverage/exclusions.txt
+
+$(COV)/unit/%/Vtb: FORCE
+	$(call verilate,tb_$*,dv/unit/$*/files.f,$(@D),$(COV_FLAGS))
+
+cov-unit-%: $(COV)/unit/%/Vtb
+	@cd $(COV)/unit/$* && rm -f coverage.dat && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
+		+verilator+coverage+file+coverage.dat > run.log 2>&1; tail -1 run.log
+	@scripts/check_result.sh $(COV)/unit/$*/run.log
+	@test -s $(COV)/unit/$*/coverage.dat || (echo "FAIL $(COV)/unit/$*: no coverage data"; exit 1)
+
+$(COV)/tb/Vtb: FORCE
+	$(call verilate,tb_top,dv/tb/files.f,$(@D),$(COV_FLAGS))
+
+cov-top: cases $(COV)/tb/Vtb
+	@rm -rf $(COV)/tb/logs
+	COVERAGE=1 CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(COV)/tb/Vtb $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
+
+# The instance model is built after the unit models so that no two large
+# compiles share the machine.
+$(COV)/tb/Vtb: | $(addprefix $(COV)/unit/,$(addsuffix /Vtb,$(UNITS)))
+
+coverage: $(addprefix cov-unit-,$(UNITS)) cov-top
+	verilator_coverage --write $(COV)/merged.dat $(foreach unit,$(UNITS),$(COV)/unit/$(unit)/coverage.dat) \
+		$(COV)/tb/logs/*.dat \
+		> $(COV)/merge.log 2>&1 || (tail -20 $(COV)/merge.log; exit 1)
+	verilator_coverage --write-info $(COV)/merged.info $(COV)/merged.dat >> $(COV)/merge.log 2>&1 || \
+		(tail -20 $(COV)/merge.log; exit 1)
+	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclude $(COV_EXCLUDE) $(COV)/merged.info | tee $(COV)/report.txt
+
 # FORMAL
 # bounded proofs of exactly-once in-order delivery at 2 x 2, and the same properties as SVA in simulation
 FORMAL_PROOFS := cn_wnoc cn_inoc cn_pnoc
@@ -144,7 +180,7 @@ mutants:
 	+$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS) | tee $(BUILD)/mutants.log
 	@scripts/check_result.sh $(BUILD)/mutants.log
 
-.PRECIOUS: $(BUILD)/unit/%/Vtb
+.PRECIOUS: $(BUILD)/unit/%/Vtb $(COV)/unit/%/Vtb
 
 FORCE:
 

@@ -8,10 +8,13 @@ shift 3
 logs=$(dirname "$tb")/logs
 mkdir -p "$logs"
 
+# A model built for coverage writes its data beside the log of each case.
 run_one() {
   local dir=$1 name
+  local extra=()
   name=$(basename "$dir")
-  "$tb" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +case="$dir" >"$logs/$name.log" 2>&1
+  [[ -n ${COVERAGE:-} ]] && extra=(+verilator+coverage+file+"$logs/$name.dat")
+  "$tb" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +case="$dir" "${extra[@]}" >"$logs/$name.log" 2>&1
   return 0
 }
 export -f run_one

@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+import argparse
+import fnmatch
+import re
+import sys
+from collections import defaultdict
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path) as f:
+        for number, text in enumerate(f, 1):
+            text = text.strip()
+            if not text or text.startswith('#'):
+                continue
+            fields = text.split(None, 1)
+            if len(fields) < 2:
+                sys.exit(f'FAIL {path}:{number}: exclusion without a reason')
+            where, reason = fields
+            pattern, _, span = where.partition(':')
+            first, last = 0, 0
+            if span:
+                low, _, high = span.partition('-')
+                first, last = int(low), int(high or low)
+            rules.append({'pattern': pattern, 'first': first, 'last': last, 'reason': reason,
+                          'where': where, 'used': 0})
+    return rules
+
+
+def excluded(rules, path, line):
+    for rule in rules:
+        if not fnmatch.fnmatch(path, rule['pattern']):
+            continue
+        if rule['first'] and not rule['first'] <= line <= rule['last']:
+            continue
+        rule['used'] += 1
+        return True
+    return False
+
+
+def read_info(path):
+    lines = defaultdict(dict)  # file -> line -> count
+    branches = defaultdict(dict)  # file -> (line, block, name) -> count
+    current = None
+    with open(path) as f:
+        for text in f:
+            text = text.strip()
+            if text.startswith('SF:'):
+                current = text[3:]
+            elif text.startswith('DA:'):
+                line, count = text[3:].split(',')[:2]
+                lines[current][int(line)] = lines[current].get(int(line), 0) + int(count)
+            elif text.startswith('BRDA:'):
+                line, block, name, count = text[5:].split(',')
+                key = (int(line), block, name, len(branches[current]))
+                branches[current][key] = 0 if count == '-' else int(count)
+            elif text in ('end_of_record', 'TN:verilator_coverage') or text.startswith(('BRF:', 'BRH:', 'TN:')):
+                pass
+            elif text:
+                sys.exit(f'FAIL {path}: unparsed line "{text}"')
+    return lines, branches
+
+
+def rtl_modules(file_list):
+    with open(file_list) as f:
+        paths = [p.strip() for p in f if p.strip().startswith('rtl/')]
+    found = []
+    for path in paths:
+        with open(path) as source:
+            if re.search(r'^module\s', source.read(), re.M):
+                found.append(path)
+    return found
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('info')
+    parser.add_argument('--exclude', required=True)
+    parser.add_argument('--min', type=float, required=True)
+    parser.add_argument('--design', default='rtl/cn_top.f')
+    args = parser.parse_args()
+
+    rules = read_exclusions(args.exclude)
+    lines, branches = read_info(args.info)
+
+    # Tally by unit
+    units = defaultdict(lambda: [0, 0, 0, 0])  # lines hit, lines, branches hit, branches
+    missed = []
+    for path in sorted(set(lines) | set(branches)):
+        if not path.startswith('rtl/'):
+            continue
+        unit = path.split('/')[1]
+        for line, count in sorted(lines[path].items()):
+            if excluded(rules, path, line):
+                continue
+            units[unit][0] += count > 0
+            units[unit][1] += 1
+            if count == 0:
+                missed.append(f'{path}:{line} line')
+        for key, count in sorted(branches[path].items()):
+            if excluded(rules, path, key[0]):
+                continue
+            units[unit][2] += count > 0
+            units[unit][3] += 1
+            if count == 0:
+                missed.append(f'{path}:{key[0]} branch {key[2]}')
+
+    status = 0
+    absent = [p for p in rtl_modules(args.design) if p not in lines and not any(
+        fnmatch.fnmatch(p, r['pattern']) and not r['first'] for r in rules)]
+    for path in absent:
+        print(f'FAIL {path}: no coverage data')
+        status = 1
+    for rule in rules:
+        if rule['used'] == 0:
+            print(f'FAIL {args.exclude}: {rule["where"]} matches no coverage point')
+            status = 1
+
+    # Report
+    print(f'{"unit":<10} {"lines":<17} {"branches":<17}')
+    total = [0, 0, 0, 0]
+    for unit in sorted(units):
+        counts = units[unit]
+        total = [a + b for a, b in zip(total, counts)]
+        print(f'{unit:<10} {percent(counts[0], counts[1]):6.1f}% {counts[0]:>4}/{counts[1]:<4}'
+              f' {percent(counts[2], counts[3]):6.1f}% {counts[2]:>4}/{counts[3]:<4}')
+    line_pct = percent(total[0], total[1])
+    branch_pct = percent(total[2], total[3])
+    print(f'{"total":<10} {line_pct:6.1f}% {total[0]:>4}/{total[1]:<4}'
+          f' {branch_pct:6.1f}% {total[2]:>4}/{total[3]:<4}')
+
+    with open(args.info + '.missed', 'w') as f:
+        f.write('\n'.join(missed) + '\n')
+    if total[1] == 0 or total[3] == 0:
+        status = 1
+    if line_pct < args.min or branch_pct < args.min:
+        status = 1
+    verdict = 'FAIL' if status else 'PASS'
+    print(f'{verdict} coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, minimum {args.min:.0f}%')
+    return status
+
+
+if __name__ == '__main__':
+    sys.exit(main())
