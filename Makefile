@@ -140,8 +140,8 @@ cov-top: cases $(COV)/tb/Vtb
 	@rm -rf $(COV)/tb/logs
 	COVERAGE=1 CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(COV)/tb/Vtb $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
 
-# The instance model is built after the unit models so that no two large
-# compiles share the machine.
+# The instance model is built after the unit models, so that it never shares
+# the machine with their compiles.
 $(COV)/tb/Vtb: | $(addprefix $(COV)/unit/,$(addsuffix /Vtb,$(UNITS)))
 
 coverage: $(addprefix cov-unit-,$(UNITS)) cov-top
@@ -150,7 +150,8 @@ coverage: $(addprefix cov-unit-,$(UNITS)) cov-top
 		> $(COV)/merge.log 2>&1 || (tail -20 $(COV)/merge.log; exit 1)
 	verilator_coverage --write-info $(COV)/merged.info $(COV)/merged.dat >> $(COV)/merge.log 2>&1 || \
 		(tail -20 $(COV)/merge.log; exit 1)
-	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclude $(COV_EXCLUDE) $(COV)/merged.info | tee $(COV)/report.txt
+	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclude $(COV_EXCLUDE) $(COV)/merged.info > $(COV)/report.txt; \
+		status=$$?; cat $(COV)/report.txt; exit $$status
 
 # FORMAL
 # bounded proofs of exactly-once in-order delivery at 2 x 2, and the same properties as SVA in simulation
