@@ -154,8 +154,9 @@ coverage: $(addprefix cov-unit-,$(UNITS)) cov-top
 		status=$$?; cat $(COV)/report.txt; exit $$status
 
 # FORMAL
-# bounded proofs of exactly-once in-order delivery at 2 x 2, and the same properties as SVA in simulation
-FORMAL_PROOFS := cn_wnoc cn_inoc cn_pnoc
+# bounded proofs at 2 x 2 of exactly-once in-order delivery and of the psum GLB ports, and the same properties
+# as SVA in simulation
+FORMAL_PROOFS := cn_wnoc cn_inoc cn_pnoc cn_pnoc_glb
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
 

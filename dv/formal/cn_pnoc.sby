@@ -1,12 +1,13 @@
 [options]
 mode bmc
+timeout 3600
 depth 14
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --top cn_pnoc_formal cn_pkg.sv cn_cfg_if.sv cn_tile_if.sv cn_glb_port_if.sv cn_noc_port_if.sv cn_psum_in_if.sv cn_drain_if.sv cn_fifo.sv cn_loop_nest.sv cn_noc_router.sv cn_noc_credit.sv cn_noc_table.sv cn_noc_tile_ctrl.sv cn_psum_queue.sv cn_psum_reader.sv cn_psum_writer.sv cn_pnoc.sv cn_noc_credit_props.sv cn_noc_formal_route.sv cn_pnoc_formal.sv
+read_slang -DFORMAL -G GLB_PATHS=0 --top cn_pnoc_formal cn_pkg.sv cn_cfg_if.sv cn_tile_if.sv cn_glb_port_if.sv cn_noc_port_if.sv cn_psum_in_if.sv cn_drain_if.sv cn_fifo.sv cn_loop_nest.sv cn_noc_router.sv cn_noc_credit.sv cn_noc_table.sv cn_noc_tile_ctrl.sv cn_psum_queue.sv cn_psum_reader.sv cn_psum_writer.sv cn_pnoc.sv cn_noc_credit_props.sv cn_noc_formal_route.sv cn_pnoc_formal.sv
 prep -top cn_pnoc_formal
 
 [files]

@@ -1,7 +1,9 @@
 // Delivery proof harness for the psum network on a 2 x 2 mesh.
 module cn_pnoc_formal
   import cn_pkg::*;
-(
+#(
+    parameter bit GLB_PATHS = 1'b1  // configure the psum reader and writer
+) (
     input logic clk,
     input logic rst_n,
 
@@ -11,6 +13,11 @@ module cn_pnoc_formal
     input logic [1:0] track_node,  // the tracked word: source node and drain number
     input logic [7:0] track_seq,
     input logic [PSUM_WORD_W-1:0] track_data,
+    input logic drain_to_glb,
+    input logic psum_in_glb,
+    input logic reader_enable,
+    input logic writer_enable,
+    input logic [31:0] writer_counts,  // writer nest word 1
 
     // environment, free in every cycle
     input logic tile_request,
@@ -21,6 +28,7 @@ module cn_pnoc_formal
     input logic [3:0][1:0][PSUM_WORD_W-1:0] drain_data,
     input logic [3:0][1:0] glb_grant,  // reader and writer ports
     input logic [3:0] buffer_pop,
+    input logic [3:0] psum_in_ready,
 
     output logic legal
 );
@@ -30,8 +38,8 @@ module cn_pnoc_formal
   localparam int unsigned NODES = MESH_ROWS * MESH_COLS;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned OCC_W = 6;
-  localparam int unsigned CFG_STEPS = 4;
-  localparam int unsigned STEP_W = 3;
+  localparam int unsigned CFG_STEPS = GLB_PATHS ? 7 : 4;
+  localparam int unsigned STEP_W = 4;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -65,8 +73,9 @@ module cn_pnoc_formal
   // ==========================================================================
   // CONFIGURATION SEQUENCE
   // ==========================================================================
-  // The GLB psum reader and writer stay disabled, so a node that is no psum
-  // source drops its drained words.
+  // The reader and writer nests start at row 0 with zero strides, and the
+  // reader takes one word per tile. Without GLB_PATHS both stay disabled and
+  // the configuration is four cycles shorter.
   logic [STEP_W-1:0] cfg_step;
   logic configured;
 
@@ -89,17 +98,31 @@ module cn_pnoc_formal
       cfg[n].addr  = '0;
       cfg[n].data  = '0;
       case (cfg_step)
-        3'd0: begin
+        4'd0: begin
           cfg[n].addr = CFG_ADDR_W'(DW_FLAGS);
-          cfg[n].data = {16'd0, 4'd0, node_mask, 8'd0};
+          cfg[n].data = {
+            4'd0, psum_in_glb, 1'b0, drain_to_glb ? DRAIN_GLB : DRAIN_PPU, 12'd0, node_mask, 8'd0
+          };
         end
-        3'd1: begin
+        4'd1: begin
           cfg[n].addr = CFG_ADDR_W'(DW_ROUTE + PLANE_PSUM);
           cfg[n].data = table_word;
         end
-        3'd2: begin
+        4'd2: begin
           cfg[n].addr = CFG_ADDR_W'(CFG_ROUTER_BASE + PLANE_PSUM * MAX_NODES + n);
           cfg[n].data = 32'(router_sel[n]);
+        end
+        4'd3: begin
+          cfg[n].addr = CFG_ADDR_W'(DW_PSUM_RD);
+          cfg[n].data = {16'd0, reader_enable, 15'd0};
+        end
+        4'd4: begin
+          cfg[n].addr = CFG_ADDR_W'(DW_PSUM_WR);
+          cfg[n].data = {16'd0, writer_enable, 15'd0};
+        end
+        4'd5: begin
+          cfg[n].addr = CFG_ADDR_W'(DW_PSUM_WR + 1);
+          cfg[n].data = writer_counts;
         end
         default: ;
       endcase
@@ -114,11 +137,23 @@ module cn_pnoc_formal
   // ==========================================================================
   logic tile_start;
   logic tile_open;
+  logic readers_idle;
+  logic [NODES-1:0] reader_idle;  // no psum read in flight and no psum-in word waiting
   logic [NODES-1:0] node_done;
   logic [NODES-1:0] node_ended;
   logic [NODES-1:0] node_empty;
 
   assign tile_start = configured && !tile_open && tile_request;
+
+  // A cluster finishes its tile only after it has taken every psum-in word,
+  // so the simulation starts the next tile once each reader is idle. The
+  // proofs leave that out, which only adds behaviours, but the bound psum
+  // checker then flags a reader restarted with reads in flight.
+`ifdef FORMAL
+  assign readers_idle = 1'b1;
+`else
+  assign readers_idle = reader_idle == '1;
+`endif
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -129,7 +164,7 @@ module cn_pnoc_formal
       node_ended <= '0;
     end else if (tile_open) begin
       node_ended <= node_ended | node_done;
-      if ((node_ended | node_done) == '1) tile_open <= 1'b0;
+      if ((node_ended | node_done) == '1 && readers_idle) tile_open <= 1'b0;
     end
   end
 
@@ -162,6 +197,10 @@ module cn_pnoc_formal
   logic [NODES-1:0] arrive;
   logic [NODES-1:0][PSUM_WORD_W-1:0] arrive_word;
   logic [NODES-1:0] pop;
+  logic [NODES-1:0] glb_busy;  // any GLB port or psum-in request of the node
+  logic [NODES-1:0] write_grant;
+  logic [NODES-1:0] write_upper;
+  logic [NODES-1:0][GLB_ROW_BITS-1:0] write_data;
   count_t drained;
   count_t drained_next;  // number of the second word of a transfer
   logic tracked_drained;  // the tracked word has entered the network stop
@@ -245,7 +284,13 @@ module cn_pnoc_formal
     assign glb_wr.rvalid = 1'b0;
     assign glb_wr.rdata = '0;
     assign glb_wr.rerr = 1'b0;
-    assign glb_psum.ready = 1'b1;
+    assign glb_psum.ready = psum_in_ready[n];
+
+    assign glb_busy[n] = glb_rd.req || glb_wr.req || glb_psum.valid;
+    assign reader_idle[n] = !glb_rd.req && read_pipe == '0 && !glb_psum.valid;
+    assign write_grant[n] = glb_wr.req && glb_wr.gnt;
+    assign write_upper[n] = glb_wr.addr[GLB_LOCAL_W-1];
+    assign write_data[n] = glb_wr.wdata;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -255,7 +300,7 @@ module cn_pnoc_formal
       end
     end
 
-    // The ports only drive the disabled reader and writer.
+    // The harness checks the write port and models the read port.
     /* verilator lint_off UNUSEDSIGNAL */
     logic ports_unused;
     assign ports_unused = glb_rd.we ^ (^glb_rd.addr) ^ (^glb_rd.wdata) ^ (^glb_rd.lane_we) ^ glb_wr.we ^
@@ -317,7 +362,8 @@ module cn_pnoc_formal
     if (!rst_n) begin
       drained <= '0;
     end else if (drain_ready[track_node]) begin
-      if (drain_pair_taken[track_node] && drained < count_t'('1) - 1'b1) drained <= drained + count_t'(2);
+      if (drain_pair_taken[track_node] && drained < count_t'('1) - 1'b1)
+        drained <= drained + count_t'(2);
       else if (drained != '1) drained <= drained + 1'b1;
     end
   end
@@ -348,6 +394,39 @@ module cn_pnoc_formal
   end
 
   // ==========================================================================
+  // GLB PSUM WRITES
+  // ==========================================================================
+  // The mark bits lie in the lower row of a word, which the writer stores
+  // first. A tile whose drain goes to the post-processor writes nothing, so a
+  // later word may be written although the tracked word never is.
+  logic [NODES-1:0] write_lower;
+  logic [NODES-1:0] written;  // the lower row of the tracked word is written
+  logic [NODES-1:0] upper_due;  // the next upper row is that of the tracked word
+  logic [NODES-1:0] later_written;
+
+  always_comb begin
+    for (int n = 0; n < NODES; n++) write_lower[n] = write_grant[n] && !write_upper[n];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written <= '0;
+      upper_due <= '0;
+      later_written <= '0;
+    end else begin
+      for (int n = 0; n < NODES; n++) begin
+        if (write_lower[n] && write_data[n][MARK_LATER]) later_written[n] <= 1'b1;
+        if (write_lower[n] && write_data[n][MARK_TRACKED]) begin
+          written[n]   <= 1'b1;
+          upper_due[n] <= 1'b1;
+        end else if (write_grant[n] && write_upper[n]) begin
+          upper_due[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // EXPECTED WORDS
   // ==========================================================================
   logic [NODES-1:0] is_tracked;
@@ -358,6 +437,11 @@ module cn_pnoc_formal
   logic [NODES-1:0] payload_ok;
   logic [NODES-1:0] buffer_ok;
   logic [NODES-1:0] delivered_ok;
+  logic [NODES-1:0] is_source;
+  logic [NODES-1:0] write_tracked;
+  logic [NODES-1:0] write_earlier;
+  logic [NODES-1:0] write_lower_ok;
+  logic [NODES-1:0] write_upper_ok;
   logic all_empty;
 
   always_comb begin
@@ -370,6 +454,14 @@ module cn_pnoc_formal
       payload_ok[n] = arrive_word[n] == tracked_word;
       buffer_ok[n] = occupancy[n] <= OCC_W'(NOC_BUF_DEPTH);
       delivered_ok[n] = !named[n] || seen[n];
+      is_source[n] = 1'b0;
+      for (int d = 0; d < NODES; d++) begin
+        if (entry_valid[d] && entry_source[d] == NODE_ID_W'(n)) is_source[n] = 1'b1;
+      end
+      write_tracked[n]  = write_lower[n] && write_data[n][MARK_TRACKED];
+      write_earlier[n]  = write_lower[n] && write_data[n][MARK_EARLIER];
+      write_lower_ok[n] = write_data[n] == tracked_word[GLB_ROW_BITS-1:0];
+      write_upper_ok[n] = write_data[n] == tracked_word[PSUM_WORD_W-1:GLB_ROW_BITS];
     end
   end
 
@@ -383,6 +475,8 @@ module cn_pnoc_formal
   logic [1:0] track_node_hold;
   count_t track_seq_hold;
   logic [PSUM_WORD_W-1:0] track_data_hold;
+  logic [1:0] flags_hold;
+  logic [33:0] nest_hold;
   logic layer_stable;
 
   always_ff @(posedge clk) begin
@@ -391,10 +485,13 @@ module cn_pnoc_formal
     track_node_hold <= track_node;
     track_seq_hold <= track_seq;
     track_data_hold <= track_data;
+    flags_hold <= {psum_in_glb, drain_to_glb};
+    nest_hold <= {reader_enable, writer_enable, writer_counts};
   end
 
   assign layer_stable = table_word == table_hold && node_mask == mask_hold && track_node == track_node_hold &&
-      track_seq == track_seq_hold && track_data == track_data_hold;
+      track_seq == track_seq_hold && track_data == track_data_hold && {psum_in_glb, drain_to_glb} == flags_hold &&
+      {reader_enable, writer_enable, writer_counts} == nest_hold;
 
 `ifdef FORMAL
   // Reset is applied in the first cycle only.
@@ -436,10 +533,20 @@ module cn_pnoc_formal
     // DELIVERY WHEN EMPTY
     assert property (@(posedge clk) !rst_n || !all_empty || !tracked_drained || delivered_ok[n]);
     assert property (@(posedge clk) !rst_n || !all_empty || occupancy[n] == '0);
+
+    // A PSUM SOURCE LEAVES THE GLB ALONE
+    assert property (@(posedge clk) !rst_n || !is_source[n] || !glb_busy[n]);
+
+    // GLB WRITES ONCE, IN ORDER AND INTACT
+    assert property (@(posedge clk) !rst_n || !write_tracked[n] || !written[n]);
+    assert property (@(posedge clk) !rst_n || !write_earlier[n] || !written[n]);
+    assert property (@(posedge clk) !rst_n || !write_tracked[n] || !later_written[n]);
+    assert property (@(posedge clk) !rst_n || !write_tracked[n] || write_lower_ok[n]);
+    assert property (@(posedge clk) !rst_n || !write_grant[n] || !write_upper[n] || !upper_due[n] || write_upper_ok[n]);
   end
 `else
   // Conditions of the checks that held, for the simulation summary
-  localparam int unsigned PROPS = 7;
+  localparam int unsigned PROPS = 11;
   int unsigned fired [PROPS];
   int unsigned failed[PROPS];
   int unsigned hits  [PROPS];
@@ -454,6 +561,10 @@ module cn_pnoc_formal
       if (arrive[n] && is_tracked[n]) hits[4]++;
       if (occupancy[n] == OCC_W'(NOC_BUF_DEPTH)) hits[5]++;
       if (all_empty && named[n] && tracked_drained) hits[6]++;
+      if (is_source[n] && tile_open) hits[7]++;
+      if (write_tracked[n]) hits[8]++;
+      if (write_earlier[n] || write_tracked[n]) hits[9]++;
+      if (write_grant[n] && write_upper[n] && upper_due[n]) hits[10]++;
     end
   end
 
@@ -490,6 +601,24 @@ module cn_pnoc_formal
     assert property (@(posedge clk) disable iff (!rst_n) all_empty |->
         occupancy[n] == '0 && (!tracked_drained || delivered_ok[n]))
     else failed[6]++;
+
+    // A PSUM SOURCE LEAVES THE GLB ALONE
+    assert property (@(posedge clk) disable iff (!rst_n) is_source[n] |-> !glb_busy[n])
+    else failed[7]++;
+
+    // GLB WRITES ONCE, IN ORDER AND INTACT
+    assert property (@(posedge clk) disable iff (!rst_n) write_tracked[n] |-> !written[n] && write_lower_ok[n])
+    else failed[8]++;
+
+    assert property (@(posedge clk) disable iff (!rst_n) write_earlier[n] |-> !written[n])
+    else failed[9]++;
+
+    assert property (@(posedge clk) disable iff (!rst_n) write_tracked[n] |-> !later_written[n])
+    else failed[9]++;
+
+    assert property (@(posedge clk) disable iff (!rst_n) write_grant[n] && write_upper[n] && upper_due[n] |->
+        write_upper_ok[n])
+    else failed[10]++;
   end
 `endif
 

@@ -1,5 +1,6 @@
 [options]
 mode bmc
+timeout 3600
 depth 28
 
 [engines]

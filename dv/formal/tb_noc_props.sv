@@ -4,7 +4,7 @@ module tb_noc_props;
 
   localparam int unsigned NETWORKS = 2;
   localparam int unsigned PROPS = 9;
-  localparam int unsigned PSUM_PROPS = 7;
+  localparam int unsigned PSUM_PROPS = 11;
   localparam int unsigned NODES = 4;
   localparam int unsigned PLANES = 2;
 
@@ -35,6 +35,12 @@ module tb_noc_props;
   logic [1:0] psum_track_node;
   logic [7:0] psum_track_seq;
   logic [PSUM_WORD_W-1:0] psum_track_data;
+  logic drain_to_glb;
+  logic psum_in_glb;
+  logic reader_enable;
+  logic writer_enable;
+  logic [31:0] writer_counts;
+  logic [3:0] psum_in_ready;
   logic psum_tile_request;
   logic psum_tile_first;
   logic psum_tile_last;
@@ -75,22 +81,28 @@ module tb_noc_props;
   end
 
   cn_pnoc_formal u_psum (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .table_word  (psum_table),
-      .node_mask   (psum_mask),
-      .track_node  (psum_track_node),
-      .track_seq   (psum_track_seq),
-      .track_data  (psum_track_data),
-      .tile_request(psum_tile_request),
-      .tile_first  (psum_tile_first),
-      .tile_last   (psum_tile_last),
-      .drain_valid (drain_valid),
-      .drain_pair  (drain_pair),
-      .drain_data  (drain_data),
-      .glb_grant   (psum_grant),
-      .buffer_pop  (psum_pop),
-      .legal       (psum_legal)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .table_word   (psum_table),
+      .node_mask    (psum_mask),
+      .track_node   (psum_track_node),
+      .track_seq    (psum_track_seq),
+      .track_data   (psum_track_data),
+      .drain_to_glb (drain_to_glb),
+      .psum_in_glb  (psum_in_glb),
+      .reader_enable(reader_enable),
+      .writer_enable(writer_enable),
+      .writer_counts(writer_counts),
+      .tile_request (psum_tile_request),
+      .tile_first   (psum_tile_first),
+      .tile_last    (psum_tile_last),
+      .drain_valid  (drain_valid),
+      .drain_pair   (drain_pair),
+      .drain_data   (drain_data),
+      .glb_grant    (psum_grant),
+      .buffer_pop   (psum_pop),
+      .psum_in_ready(psum_in_ready),
+      .legal        (psum_legal)
   );
 
   // ==========================================================================
@@ -162,6 +174,13 @@ module tb_noc_props;
     end while (!psum_legal && tries < 1000);
     if (!psum_legal) psum_table = '0;
 
+    drain_to_glb  = 1'($urandom);
+    psum_in_glb   = 1'($urandom);
+    reader_enable = ($urandom_range(3) != 0);
+    writer_enable = ($urandom_range(3) != 0);
+    writer_counts = '0;
+    for (int l = 0; l < NEST_LEVELS; l++) writer_counts[8*l+:8] = 8'($urandom_range(2));
+
     psum_track_node = 2'($urandom);
     psum_track_seq  = 8'($urandom_range(40));
     for (int i = 0; i < PSUM_WORD_W / 32; i++) psum_track_data[32*i+:32] = $urandom;
@@ -181,7 +200,8 @@ module tb_noc_props;
         for (int i = 0; i < PSUM_WORD_W / 32; i++) drain_data[n][w][32*i+:32] = $urandom;
       end
       psum_grant[n] = 2'($urandom);
-      psum_pop[n]   = ($urandom_range(99) < pop_rate);
+      psum_pop[n] = ($urandom_range(99) < pop_rate);
+      psum_in_ready[n] = ($urandom_range(99) < pop_rate);
     end
     for (int k = 0; k < NETWORKS; k++) begin
       tile_request[k] = ($urandom_range(3) == 0);
@@ -237,7 +257,8 @@ module tb_noc_props;
     failed[1] = g_net[1].u_harness.failed;
     for (int k = 0; k < NETWORKS; k++) begin
       for (int i = 0; i < PROPS; i++) begin
-        $display("network %0d property %0d: %0d checked, %0d failed", k, i, fired[k][i], failed[k][i]);
+        $display("network %0d property %0d: %0d checked, %0d failed", k, i, fired[k][i],
+                 failed[k][i]);
         passed_total += fired[k][i] - failed[k][i];
         failed_total += failed[k][i];
         if (fired[k][i] == 0) begin
@@ -247,7 +268,8 @@ module tb_noc_props;
       end
     end
     for (int i = 0; i < PSUM_PROPS; i++) begin
-      $display("psum network property %0d: %0d checked, %0d failed", i, u_psum.fired[i], u_psum.failed[i]);
+      $display("psum network property %0d: %0d checked, %0d failed", i, u_psum.fired[i],
+               u_psum.failed[i]);
       passed_total += u_psum.fired[i] - u_psum.failed[i];
       failed_total += u_psum.failed[i];
       if (u_psum.fired[i] == 0) begin
