@@ -61,13 +61,13 @@ def read_info(path):
     return lines, branches
 
 
-def rtl_modules(file_list):
+def procedural_files(file_list):
     with open(file_list) as f:
         paths = [p.strip() for p in f if p.strip().startswith('rtl/')]
     found = []
     for path in paths:
         with open(path) as source:
-            if re.search(r'^module\s', source.read(), re.M):
+            if re.search(r'^\s*(always\w*|initial)\b', source.read(), re.M):
                 found.append(path)
     return found
 
@@ -110,11 +110,16 @@ def main():
                 missed.append(f'{path}:{key[0]} branch {key[2]}')
 
     status = 0
-    absent = [p for p in rtl_modules(args.design) if p not in lines and not any(
-        fnmatch.fnmatch(p, r['pattern']) and not r['first'] for r in rules)]
-    for path in absent:
-        print(f'FAIL {path}: no coverage data')
-        status = 1
+    # A design file with procedural code must have points unless it is excluded whole.
+    for path in procedural_files(args.design):
+        if path in lines:
+            continue
+        whole = [r for r in rules if not r['first'] and fnmatch.fnmatch(path, r['pattern'])]
+        for rule in whole:
+            rule['used'] += 1
+        if not whole:
+            print(f'FAIL {path}: no coverage data')
+            status = 1
     for rule in rules:
         if rule['used'] == 0:
             print(f'FAIL {args.exclude}: {rule["where"]} matches no coverage point')
