@@ -757,9 +757,11 @@ format walks the same loops with padding off (``pad`` is always false) and
 writes each element's E bytes from the GLB run to ``DRAM[a .. a+E-1]``,
 where the run is read starting at byte 0 of ``row``. Elements of one store
 that overlap in DRAM are written in an unspecified order.
-Loads write their GLB rows in no fixed order. When two runs of the loads
-of one tile, or of the layer prologue, write the same GLB row, the row ends
-up holding the bytes of one of them, and which one is not specified.
+The loads of one tile (or of the layer prologue) write their GLB rows in no
+fixed order, and the next tile's loads write only after every row of the
+previous one is written. When two runs of one tile's loads write the same
+GLB row, the row ends up holding the bytes of one of them, and which one is
+not specified.
 
 A static load stream (static = 1) is loaded once, in the layer prologue,
 with all tile indices zero. A streaming or plain load stream (static = 0)
