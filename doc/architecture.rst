@@ -253,9 +253,14 @@ tail is filled with the pad value, and padding outside the tensor is
 inserted without a DRAM read. Reads are split into bursts of up to 256
 bytes that never cross 4 KiB; each takes one of 62 reorder-buffer slots,
 whose number is its ARID and which is tagged with its context. Beats are
-written to the slot in any order and drained to the realigner in issue
-order. The reorder buffer is banked one-port RAM with a skid buffer per
-bank. Command fetches use ARID 62 and 63 and a buffer of their own.
+written to the slot in any order. A burst whose every block fills two whole
+GLB rows, at rows spaced evenly, is written to the GLB straight from its
+slot as soon as all its beats are in, in any order of bursts. The other
+bursts drain to the realigner in issue order, and the realigner counts the
+direct bursts' rows as they pass, so a slot is freed once its data has left
+and one slow read no longer holds the completed ones behind it. The reorder
+buffer is banked one-port RAM with a skid buffer per bank. Command fetches
+use ARID 62 and 63 and a buffer of their own.
 
 Load and store are separate engines with their own configuration. An error
 response marks its slot and context: the DMA stops issuing for that context,

@@ -30,6 +30,7 @@ module cn_dma
   logic [1:0] load_walk_ready;
   cn_walk_t [1:0] load_walk;
   logic [JOBS-1:0] poison;
+  logic [JOB_W-1:0] oldest_job;
   logic read_error;
   logic [JOB_W-1:0] read_error_job;
   logic [RING_ID_W-1:0] read_error_ctx;
@@ -54,6 +55,14 @@ module cn_dma
   logic [JOB_W-1:0] alloc_job;
   logic [RING_ID_W-1:0] alloc_ctx;
   logic [BLOCK_W-1:0] alloc_block;
+  logic alloc_direct;
+  logic [GLB_GROW_W-1:0] alloc_row;
+  logic [GLB_GROW_W-1:0] alloc_step;
+  logic beat_skip;
+  logic direct_valid;
+  logic [AXI_DATA_W-1:0] direct_data;
+  logic [GLB_GROW_W-1:0] direct_row;
+  logic direct_pop;
   logic [1:0] fetch_last;
   logic beat_valid;
   logic [AXI_DATA_W-1:0] beat_data;
@@ -75,6 +84,7 @@ module cn_dma
       .issue_end      (issue_end),
       .end_allowed    (end_allowed),
       .job_end        (job_end),
+      .oldest_job     (oldest_job),
       .poison         (poison)
   );
 
@@ -130,6 +140,9 @@ module cn_dma
       .alloc_job      (alloc_job),
       .alloc_ctx      (alloc_ctx),
       .alloc_block    (alloc_block),
+      .alloc_direct   (alloc_direct),
+      .alloc_row      (alloc_row),
+      .alloc_step     (alloc_step),
       .fetch_req_valid(fetch.req_valid),
       .fetch_req_ready(fetch.req_ready),
       .fetch_req_addr (fetch.req_addr),
@@ -155,7 +168,11 @@ module cn_dma
       .alloc_job      (alloc_job),
       .alloc_ctx      (alloc_ctx),
       .alloc_block    (alloc_block),
+      .alloc_direct   (alloc_direct),
+      .alloc_row      (alloc_row),
+      .alloc_step     (alloc_step),
       .poison         (poison),
+      .oldest_job     (oldest_job),
       .r_valid        (axi.r_valid),
       .r_ready        (axi.r_ready),
       .r_id           (axi.r_id),
@@ -174,14 +191,13 @@ module cn_dma
       .read_error_addr(read_error_addr),
       .beat_valid     (beat_valid),
       .beat_data      (beat_data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .beat_job       (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .beat_skip      (beat_skip),
       .beat_pop       (beat_pop),
-      .job_busy       (job_busy),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .empty          ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .direct_valid   (direct_valid),
+      .direct_data    (direct_data),
+      .direct_row     (direct_row),
+      .direct_pop     (direct_pop),
+      .job_busy       (job_busy)
   );
 
   cn_dma_realign u_realign (
@@ -192,7 +208,12 @@ module cn_dma
       .chunk_pop     (load_chunk_pop),
       .beat_valid    (beat_valid),
       .beat_data     (beat_data),
+      .beat_skip     (beat_skip),
       .beat_pop      (beat_pop),
+      .direct_valid  (direct_valid),
+      .direct_data   (direct_data),
+      .direct_row    (direct_row),
+      .direct_pop    (direct_pop),
       .poison        (poison),
       .job_busy      (job_busy),
       .end_allowed   (end_allowed),

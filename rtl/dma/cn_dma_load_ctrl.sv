@@ -22,6 +22,7 @@ module cn_dma_load_ctrl
     input  logic                              issue_end,        // burst builder passed a job end
     output logic                              end_allowed,
     input  logic                              job_end,          // oldest job has all rows in the banks
+    output logic           [       JOB_W-1:0] oldest_job,
     output logic           [        JOBS-1:0] poison
 );
 
@@ -45,6 +46,7 @@ module cn_dma_load_ctrl
   assign load.idle = job_count == '0;
   assign poison = entry_error | entry_kill;
   assign end_allowed = pending_ends != '0;
+  assign oldest_job = done_ptr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -79,6 +79,8 @@ package cn_dma_pkg;
     logic [BLOCK_W-1:0] block;
     logic [JOB_W-1:0] job;
     logic [RING_ID_W-1:0] ctx;
+    logic direct;  // the block fills two whole rows and no other chunk reads it
+    logic [GLB_GROW_W-1:0] row;  // first of those rows
   } cn_block_t;
 
   typedef struct packed {

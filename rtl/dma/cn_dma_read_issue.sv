@@ -21,6 +21,9 @@ module cn_dma_read_issue
     output logic      [     JOB_W-1:0] alloc_job,
     output logic      [ RING_ID_W-1:0] alloc_ctx,
     output logic      [   BLOCK_W-1:0] alloc_block,
+    output logic                       alloc_direct,
+    output logic      [GLB_GROW_W-1:0] alloc_row,
+    output logic      [GLB_GROW_W-1:0] alloc_step,
     // command fetch
     input  logic                       fetch_req_valid,
     output logic                       fetch_req_ready,
@@ -51,6 +54,11 @@ module cn_dma_read_issue
   logic [BEAT_W-1:0] open_len;
   logic [JOB_W-1:0] open_job;
   logic [RING_ID_W-1:0] open_ctx;
+  logic open_direct;  // every block so far is direct, at rows open_row + k * open_step
+  logic [GLB_GROW_W-1:0] open_row;
+  logic [GLB_GROW_W-1:0] open_step;
+  logic [GLB_GROW_W-1:0] open_last_row;
+  logic [GLB_GROW_W-1:0] row_step;
   logic mergeable;
   logic close_wanted;
   logic close_drop;
@@ -85,6 +93,10 @@ module cn_dma_read_issue
   assign alloc_job   = open_job;
   assign alloc_ctx   = open_ctx;
   assign alloc_block = open_block;
+  assign alloc_direct = open_direct;
+  assign alloc_row = open_row;
+  assign alloc_step = open_step;
+  assign row_step = block.row - open_last_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,11 +106,18 @@ module cn_dma_read_issue
       open_len   <= '0;
       open_job   <= '0;
       open_ctx   <= '0;
+      open_direct <= 1'b0;
+      open_row <= '0;
+      open_step <= '0;
+      open_last_row <= '0;
     end else begin
       if (close_done) open_valid <= 1'b0;
       if (take_block && extend) begin
         open_len  <= open_len + 1'b1;
         open_next <= open_next + 1'b1;
+        open_last_row <= block.row;
+        if (open_len == '0) open_step <= row_step;
+        if (!block.direct || (open_len != '0 && row_step != open_step)) open_direct <= 1'b0;
       end else if (take_block && !block.last) begin
         open_valid <= 1'b1;
         open_block <= block.block;
@@ -106,6 +125,10 @@ module cn_dma_read_issue
         open_len   <= '0;
         open_job   <= block.job;
         open_ctx   <= block.ctx;
+        open_direct <= block.direct;
+        open_row <= block.row;
+        open_step <= '0;
+        open_last_row <= block.row;
       end
     end
   end

@@ -12,7 +12,12 @@ module cn_dma_realign
     output logic                                         chunk_pop,
     input  logic                                         beat_valid,
     input  logic      [AXI_DATA_W-1:0]                   beat_data,
+    input  logic                                         beat_skip,
     output logic                                         beat_pop,
+    input  logic                                         direct_valid,
+    input  logic      [AXI_DATA_W-1:0]                   direct_data,
+    input  logic      [  GLB_GROW_W-1:0]                 direct_row,
+    output logic                                         direct_pop,
     input  logic      [      JOBS-1:0]                   poison,
     input  logic      [      JOBS-1:0]                   job_busy,
     input  logic                                         end_allowed,
@@ -53,6 +58,7 @@ module cn_dma_realign
   logic [GLB_GROW_W-1:0] stage_row;
   logic [7:0] stage_pad;
   logic [JOB_W-1:0] stage_job;
+  logic stage_skip;  // the rows went out directly, only the row count moves
 
   always_comb begin
     need_beat = chunk.kind == SPAN_DATA && chunk.new_block;
@@ -80,6 +86,7 @@ module cn_dma_realign
       stage_row   <= chunk.row;
       stage_pad   <= chunk.pad_value;
       stage_job   <= chunk.job;
+      stage_skip  <= need_beat && beat_skip;
     end
   end
 
@@ -105,6 +112,7 @@ module cn_dma_realign
   logic space;
   logic [1:0][QUEUE_COUNT_W-1:0] queue_count;
   logic [GLB_ROW_BITS-1:0] pad_row;
+  logic pack_rows;
 
   function automatic logic [GLB_ROW_BITS-1:0] pad_above(input logic [GLB_ROW_BITS-1:0] row,
                                                         input logic [ROW_BYTES_W-1:0] used, input logic [7:0] pad);
@@ -138,13 +146,23 @@ module cn_dma_realign
       out_valid[0] = !flush_drop && space;
       out_addr[0]  = row_ptr;
       out_data[0]  = pad_above(partial, fill, flush_pad);
-    end else if (pack && !poison[stage_job]) begin
-      out_valid[0] = rows_out != '0;
+    end else if (pack_rows) begin
+      out_valid[0] = 1'b1;
       out_valid[1] = rows_out[1];
       if (full_rows == 2'd0) out_data[0] = pad_row;
       if (full_rows == 2'd1) out_data[1] = pad_row;
+    end else if (direct_pop) begin
+      out_valid = 2'b11;
+      out_addr[0] = direct_row;
+      out_addr[1] = direct_row + 1'b1;
+      out_data[0] = direct_data[0+:GLB_ROW_BITS];
+      out_data[1] = direct_data[GLB_ROW_BITS+:GLB_ROW_BITS];
     end
   end
+
+  // direct beats take the write ports whenever the pack stage leaves them free
+  assign pack_rows = pack && !poison[stage_job] && !stage_skip && rows_out != '0;
+  assign direct_pop = direct_valid && space && !flush_pending && !pack_rows;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

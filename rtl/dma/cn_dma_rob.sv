@@ -1,11 +1,13 @@
-// Read reorder buffer: 62 slots of eight beats in eight one-port banks, drained in issue order.
+// Read reorder buffer: slots of up to eight beats in eight one-port banks, freed as soon as their data has left.
 module cn_dma_rob
   import cn_pkg::*;
   import cn_dma_pkg::*;
 #(
-    localparam int unsigned SLOTS = AXI_LOAD_SLOTS,
+    parameter int unsigned SLOTS = AXI_LOAD_SLOTS,
+    parameter int unsigned ORDER_DEPTH = 64,
     localparam int unsigned SKID_DEPTH = 3,
     localparam int unsigned OUT_DEPTH = 4,
+    localparam int unsigned DIRECT_DEPTH = 4,
     localparam int unsigned BANK_ROWS = 64
 ) (
     input  logic                  clk,
@@ -18,7 +20,11 @@ module cn_dma_rob
     input  logic [     JOB_W-1:0] alloc_job,
     input  logic [ RING_ID_W-1:0] alloc_ctx,
     input  logic [   BLOCK_W-1:0] alloc_block,
+    input  logic                  alloc_direct,
+    input  logic [GLB_GROW_W-1:0] alloc_row,
+    input  logic [GLB_GROW_W-1:0] alloc_step,
     input  logic [      JOBS-1:0] poison,
+    input  logic [     JOB_W-1:0] oldest_job,
     // R channel
     input  logic                  r_valid,
     output logic                  r_ready,
@@ -38,16 +44,22 @@ module cn_dma_rob
     output logic [     JOB_W-1:0] read_error_job,
     output logic [ RING_ID_W-1:0] read_error_ctx,
     output logic [AXI_ADDR_W-1:0] read_error_addr,
-    // beats in issue order
+    // beats in issue order, a skipped beat stands for one that went out directly
     output logic                  beat_valid,
     output logic [AXI_DATA_W-1:0] beat_data,
-    output logic [     JOB_W-1:0] beat_job,
+    output logic                  beat_skip,
     input  logic                  beat_pop,
-    output logic [      JOBS-1:0] job_busy,         // the job still owns a slot or a queued beat
-    output logic                  empty
+    // direct beats, two whole GLB rows each
+    output logic                  direct_valid,
+    output logic [AXI_DATA_W-1:0] direct_data,
+    output logic [GLB_GROW_W-1:0] direct_row,
+    input  logic                  direct_pop,
+    output logic [      JOBS-1:0] job_busy          // the job still owns a slot or a queued beat
 );
 
   localparam int unsigned ROW_W = $clog2(BANK_ROWS);
+  localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH + 1);
+  localparam int unsigned PENDING_W = $clog2(DIRECT_DEPTH + 2);
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -56,41 +68,64 @@ module cn_dma_rob
   } skid_entry_t;
 
   typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic direct;
+    logic [BEAT_W-1:0] len;
+    logic [JOB_W-1:0] job;
+  } order_entry_t;
+
+  typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
+    logic skip;
     logic [JOB_W-1:0] job;
   } out_entry_t;
 
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [GLB_GROW_W-1:0] row;
+    logic [JOB_W-1:0] job;
+  } direct_entry_t;
+
+  // Lowest set bit in two levels of eight, so the search is 16 selects deep rather than one per slot.
+  function automatic logic [SLOT_W-1:0] first_set(input logic [SLOTS-1:0] bits);
+    logic [63:0] padded;
+    logic [7:0] group_any;
+    logic [7:0][2:0] group_first;
+    padded = 64'(bits);
+    for (int g = 0; g < 8; g++) begin
+      group_any[g]   = padded[8*g+:8] != '0;
+      group_first[g] = '0;
+      for (int i = 7; i >= 0; i--) if (padded[8*g+i]) group_first[g] = 3'(i);
+    end
+    first_set = '0;
+    for (int g = 7; g >= 0; g--) if (group_any[g]) first_set = {3'(g), group_first[g]};
+  endfunction
+
   // SLOT TABLE
+  logic [SLOTS-1:0] slot_valid;
   logic [SLOTS-1:0][BEAT_W-1:0] slot_len;
   logic [SLOTS-1:0][JOB_W-1:0] slot_job;
   logic [SLOTS-1:0][RING_ID_W-1:0] slot_ctx;
   logic [SLOTS-1:0][BLOCK_W-1:0] slot_block;
+  logic [SLOTS-1:0] slot_direct;
+  logic [SLOTS-1:0][GLB_GROW_W-1:0] slot_row;
+  logic [SLOTS-1:0][GLB_GROW_W-1:0] slot_step;
   logic [SLOTS-1:0][AXI_MAX_BEATS-1:0] written;
   logic [SLOTS-1:0][BEAT_W-1:0] received;
-  logic [SLOT_W-1:0] alloc_ptr;
-  logic [SLOT_W-1:0] head_ptr;
-  logic [SLOT_W:0] used;
-  logic [BEAT_W-1:0] read_beat;
-  logic head_valid;
-  logic head_drop;
-  logic head_complete;
-  logic [AXI_MAX_BEATS-1:0] head_mask;
-  logic free_head;
-  logic read_issue;
-  logic read_last;
+  logic [SLOTS-1:0] complete;
+  logic [SLOTS-1:0] valid_next;
+  logic slot_open;
 
-  assign slot = alloc_ptr;
-  assign slot_free = used != (SLOT_W + 1)'(SLOTS);
-  assign empty = used == '0;
-  assign head_valid = used != '0;
-  assign head_drop = head_valid && poison[slot_job[head_ptr]];
-  assign head_mask = ~(8'hFE << slot_len[head_ptr]);
-  assign head_complete = (written[head_ptr] & head_mask) == head_mask;
-  assign read_last = read_beat == slot_len[head_ptr];
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      complete[s] = (written[s] | (8'hFE << slot_len[s])) == '1;
+    end
+  end
 
   // R INTAKE
   logic load_beat;
   logic fetch_beat;
+  logic [SLOT_W-1:0] in_slot;
   logic [BEAT_W-1:0] in_beat;
   logic stage_valid;
   logic [SLOT_W-1:0] stage_slot;
@@ -100,8 +135,9 @@ module cn_dma_rob
   logic [ROB_BANK_W-1:0] in_bank;
 
   assign load_beat = r_valid && r_ready && r_id < AXI_ID_W'(SLOTS);
-  assign fetch_beat = r_valid && r_ready && r_id >= AXI_ID_W'(SLOTS);
-  assign in_beat = received[r_id[SLOT_W-1:0]];
+  assign fetch_beat = r_valid && r_ready && r_id >= AXI_ID_W'(AXI_LOAD_SLOTS);
+  assign in_slot = r_id[SLOT_W-1:0];
+  assign in_beat = received[in_slot];
   assign in_bank = ROB_BANK_W'(r_id) + ROB_BANK_W'(in_beat);
   assign stage_bank = ROB_BANK_W'(stage_slot) + ROB_BANK_W'(stage_beat);
 
@@ -116,7 +152,7 @@ module cn_dma_rob
     end else begin
       stage_valid <= load_beat;
       if (load_beat) begin
-        stage_slot <= r_id[SLOT_W-1:0];
+        stage_slot <= in_slot;
         stage_beat <= in_beat;
       end
       fetch_valid <= fetch_beat;
@@ -136,9 +172,144 @@ module cn_dma_rob
       fetch_error <= r_resp[1];
     end
     if (load_beat && r_resp[1]) begin
-      read_error_job  <= slot_job[r_id[SLOT_W-1:0]];
-      read_error_ctx  <= slot_ctx[r_id[SLOT_W-1:0]];
-      read_error_addr <= {slot_block[r_id[SLOT_W-1:0]], OFFSET_W'(0)};
+      read_error_job  <= slot_job[in_slot];
+      read_error_ctx  <= slot_ctx[in_slot];
+      read_error_addr <= {slot_block[in_slot], OFFSET_W'(0)};
+    end
+  end
+
+  // ISSUE ORDER
+  order_entry_t order_in;
+  order_entry_t head;
+  logic order_empty;
+  logic order_pop;
+  logic [ORDER_W-1:0] order_count;
+
+  assign order_in.slot = slot;
+  assign order_in.direct = alloc_direct;
+  assign order_in.len = alloc_len;
+  assign order_in.job = alloc_job;
+
+  cn_fifo #(
+      .WIDTH($bits(order_entry_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (alloc),
+      .push_data(order_in),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pop      (order_pop),
+      .pop_data (head),
+      .empty    (order_empty),
+      .count    (order_count)
+  );
+
+  // Slots are handed out lowest first from a registered pick, so allocation never waits on the free logic.
+  assign slot_free = slot_open && order_count != ORDER_W'(ORDER_DEPTH);
+
+  // HEAD
+  // The head walks the bursts in issue order. It reads the beats of other bursts and passes a skip for each beat
+  // of a direct one, whether or not that beat has arrived, so the realigner keeps its row arithmetic.
+  logic [BEAT_W-1:0] read_beat;
+  logic head_drop;
+  logic head_read;
+  logic head_skip;
+  logic head_last;
+  logic head_free;
+  logic out_credit;
+  logic [ROB_BANK_W-1:0] head_bank;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic head_inflight;
+  logic head_inflight_skip;
+  logic [ROB_BANK_W-1:0] head_inflight_bank;
+  logic [JOB_W-1:0] head_inflight_job;
+
+  assign out_credit = 32'(out_count) + 32'(head_inflight) < OUT_DEPTH;
+  assign head_drop = !order_empty && poison[head.job];
+  assign head_read = !order_empty && !head_drop && !head.direct && written[head.slot][read_beat] && out_credit;
+  assign head_skip = !order_empty && !head_drop && head.direct && out_credit;
+  assign head_last = read_beat == head.len;
+  assign head_free = head_read && head_last;
+  assign order_pop = head_drop || ((head_read || head_skip) && head_last);
+  assign head_bank = ROB_BANK_W'(head.slot) + ROB_BANK_W'(read_beat);
+
+  // DRAIN
+  // Complete direct slots of the oldest job go to the GLB in any order, so a later job never overtakes an earlier
+  // one's rows. Complete slots of a poisoned job are freed here unread.
+  logic [SLOTS-1:0] candidate;
+  logic [SLOTS-1:0] choice;
+  logic [SLOT_W-1:0] pick;
+  logic drain_valid;
+  logic [SLOT_W-1:0] drain_slot;
+  logic [BEAT_W-1:0] drain_beat;
+  logic [BEAT_W-1:0] drain_len;
+  logic [JOB_W-1:0] drain_job;
+  logic [GLB_GROW_W-1:0] drain_row;
+  logic [GLB_GROW_W-1:0] drain_step;
+  logic drain_drop;
+  logic drain_read;
+  logic drain_free;
+  logic drain_select;
+  logic direct_credit;
+  logic [ROB_BANK_W-1:0] drain_bank;
+  logic [$clog2(DIRECT_DEPTH+1)-1:0] direct_count;
+  logic drain_inflight;
+  logic [ROB_BANK_W-1:0] drain_inflight_bank;
+  logic [JOB_W-1:0] drain_inflight_job;
+  logic [GLB_GROW_W-1:0] drain_inflight_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      candidate <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        candidate[s] <= slot_valid[s] && complete[s] &&
+            ((slot_direct[s] && slot_job[s] == oldest_job) || poison[slot_job[s]]);
+      end
+    end
+  end
+
+  always_comb begin
+    choice = candidate & slot_valid;
+    if (drain_valid) choice[drain_slot] = 1'b0;
+  end
+
+  assign pick = first_set(choice);
+  assign direct_credit = 32'(direct_count) + 32'(drain_inflight) < DIRECT_DEPTH;
+  assign drain_bank = ROB_BANK_W'(drain_slot) + ROB_BANK_W'(drain_beat);
+  assign drain_drop = drain_valid && poison[drain_job];
+  assign drain_read = drain_valid && !drain_drop && direct_credit && !(head_read && head_bank == drain_bank);
+  assign drain_free = drain_drop || (drain_read && drain_beat == drain_len);
+  assign drain_select = (!drain_valid || drain_free) && choice != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_valid <= 1'b0;
+      drain_slot  <= '0;
+      drain_beat  <= '0;
+      drain_len   <= '0;
+      drain_job   <= '0;
+      drain_row   <= '0;
+      drain_step  <= '0;
+    end else begin
+      if (drain_select) begin
+        drain_valid <= 1'b1;
+        drain_slot  <= pick;
+        drain_beat  <= '0;
+        drain_len   <= slot_len[pick];
+        drain_job   <= slot_job[pick];
+        drain_row   <= slot_row[pick];
+        drain_step  <= slot_step[pick];
+      end else if (drain_free) begin
+        drain_valid <= 1'b0;
+      end else if (drain_read) begin
+        drain_beat <= drain_beat + 1'b1;
+        drain_row  <= drain_row + drain_step;
+      end
     end
   end
 
@@ -154,18 +325,18 @@ module cn_dma_rob
   logic [ROB_BANKS-1:0] bank_write;
   logic [ROB_BANKS-1:0] bypass;
   skid_entry_t [ROB_BANKS-1:0] write_entry;
+  logic [ROB_BANKS-1:0][ROW_W-1:0] read_row;
   logic [ROB_BANKS-1:0][AXI_DATA_W-1:0] bank_rdata;
-  logic [ROB_BANK_W-1:0] read_bank_index;
   logic ready_next;
 
   assign stage_entry.slot = stage_slot;
   assign stage_entry.beat = stage_beat;
   assign stage_entry.data = stage_data;
-  assign read_bank_index  = ROB_BANK_W'(head_ptr) + ROB_BANK_W'(read_beat);
 
   for (genvar b = 0; b < ROB_BANKS; b++) begin : g_bank
     // Reads take the bank first, a queued write next, and a fresh beat goes straight in only when the skid is empty.
-    assign read_bank[b] = read_issue && read_bank_index == ROB_BANK_W'(b);
+    assign read_bank[b] = (head_read && head_bank == ROB_BANK_W'(b)) || (drain_read && drain_bank == ROB_BANK_W'(b));
+    assign read_row[b] = (head_read && head_bank == ROB_BANK_W'(b)) ? ROW_W'(head.slot) : ROW_W'(drain_slot);
     assign skid_pop[b] = !read_bank[b] && !skid_empty[b];
     assign bypass[b] = stage_valid && stage_bank == ROB_BANK_W'(b) && !read_bank[b] && skid_empty[b];
     assign skid_push[b] = stage_valid && stage_bank == ROB_BANK_W'(b) && !bypass[b];
@@ -195,7 +366,7 @@ module cn_dma_rob
         .clk  (clk),
         .ce   (read_bank[b] || bank_write[b]),
         .we   (bank_write[b]),
-        .addr (read_bank[b] ? ROW_W'(head_ptr) : ROW_W'(write_entry[b].slot)),
+        .addr (read_bank[b] ? read_row[b] : ROW_W'(write_entry[b].slot)),
         .wdata(write_entry[b].data),
         .rdata(bank_rdata[b])
     );
@@ -216,35 +387,42 @@ module cn_dma_rob
     else r_ready <= ready_next;
   end
 
-  // READ SIDE
-  logic inflight_valid;
-  logic [ROB_BANK_W-1:0] inflight_bank;
-  logic [JOB_W-1:0] inflight_job;
-  logic out_full;
+  // OUTPUT QUEUES
   logic out_empty;
   logic out_pop;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   out_entry_t out_in;
   out_entry_t out_head;
-
-  assign read_issue = head_valid && !head_drop && written[head_ptr][read_beat] &&
-      32'(out_count) + 32'(inflight_valid) < OUT_DEPTH;
-  assign free_head = (read_issue && read_last) || (head_drop && head_complete);
+  logic direct_empty;
+  logic direct_drop;
+  direct_entry_t direct_in;
+  direct_entry_t direct_head;
+  logic [JOBS-1:0][PENDING_W-1:0] direct_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inflight_valid <= 1'b0;
-      inflight_bank  <= '0;
-      inflight_job   <= '0;
+      head_inflight <= 1'b0;
+      head_inflight_skip <= 1'b0;
+      head_inflight_bank <= '0;
+      head_inflight_job <= '0;
+      drain_inflight <= 1'b0;
+      drain_inflight_bank <= '0;
+      drain_inflight_job <= '0;
+      drain_inflight_row <= '0;
     end else begin
-      inflight_valid <= read_issue;
-      inflight_bank  <= read_bank_index;
-      inflight_job   <= slot_job[head_ptr];
+      head_inflight <= head_read || head_skip;
+      head_inflight_skip <= head_skip;
+      head_inflight_bank <= head_bank;
+      head_inflight_job <= head.job;
+      drain_inflight <= drain_read;
+      drain_inflight_bank <= drain_bank;
+      drain_inflight_job <= drain_job;
+      drain_inflight_row <= drain_row;
     end
   end
 
-  assign out_in.data = bank_rdata[inflight_bank];
-  assign out_in.job  = inflight_job;
+  assign out_in.data = head_inflight_skip ? '0 : bank_rdata[head_inflight_bank];
+  assign out_in.skip = head_inflight_skip;
+  assign out_in.job = head_inflight_job;
 
   cn_fifo #(
       .WIDTH($bits(out_entry_t)),
@@ -253,69 +431,133 @@ module cn_dma_rob
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (inflight_valid),
+      .push     (head_inflight),
       .push_data(out_in),
-      .full     (out_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .pop      (out_pop),
       .pop_data (out_head),
       .empty    (out_empty),
       .count    (out_count)
   );
 
-  // beats of a poisoned job leave the queue on their own
+  // beats of a poisoned job leave the queues on their own
   assign out_pop = !out_empty && (beat_pop || poison[out_head.job]);
   assign beat_valid = !out_empty && !poison[out_head.job];
   assign beat_data = out_head.data;
-  assign beat_job = out_head.job;
+  assign beat_skip = out_head.skip;
+
+  assign direct_in.data = bank_rdata[drain_inflight_bank];
+  assign direct_in.row = drain_inflight_row;
+  assign direct_in.job = drain_inflight_job;
+
+  cn_fifo #(
+      .WIDTH($bits(direct_entry_t)),
+      .DEPTH(DIRECT_DEPTH)
+  ) u_direct_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (drain_inflight),
+      .push_data(direct_in),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pop      (direct_pop || direct_drop),
+      .pop_data (direct_head),
+      .empty    (direct_empty),
+      .count    (direct_count)
+  );
+
+  assign direct_drop = !direct_empty && poison[direct_head.job];
+  assign direct_valid = !direct_empty && !poison[direct_head.job];
+  assign direct_data = direct_head.data;
+  assign direct_row = direct_head.row;
+
+  // JOB BUSY
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      direct_pending <= '0;
+    end else begin
+      for (int j = 0; j < JOBS; j++) begin
+        direct_pending[j] <= direct_pending[j] + PENDING_W'(drain_read && drain_job == JOB_W'(j)) -
+            PENDING_W'(!direct_empty && (direct_pop || direct_drop) && direct_head.job == JOB_W'(j));
+      end
+    end
+  end
+
+  logic [JOBS-1:0][SLOTS-1:0] job_slots;
 
   always_comb begin
-    job_busy = '0;
-    if (head_valid) job_busy[slot_job[head_ptr]] = 1'b1;
-    if (inflight_valid) job_busy[inflight_job] = 1'b1;
-    if (!out_empty) job_busy[out_head.job] = 1'b1;
+    for (int j = 0; j < JOBS; j++) begin
+      for (int s = 0; s < SLOTS; s++) job_slots[j][s] = slot_valid[s] && slot_job[s] == JOB_W'(j);
+      job_busy[j] = job_slots[j] != '0 || direct_pending[j] != '0 ||
+          (!order_empty && head.job == JOB_W'(j)) || (head_inflight && head_inflight_job == JOB_W'(j)) ||
+          (!out_empty && out_head.job == JOB_W'(j));
+    end
   end
 
   // SLOT STATE
+  always_comb begin
+    valid_next = slot_valid;
+    if (alloc) valid_next[slot] = 1'b1;
+    if (head_free) valid_next[head.slot] = 1'b0;
+    if (drain_free) valid_next[drain_slot] = 1'b0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      slot_valid <= '0;
       slot_len <= '0;
       slot_job <= '0;
       slot_ctx <= '0;
       slot_block <= '0;
+      slot_direct <= '0;
+      slot_row <= '0;
+      slot_step <= '0;
       written <= '0;
       received <= '0;
-      alloc_ptr <= '0;
-      head_ptr <= '0;
-      used <= '0;
+      slot <= '0;
+      slot_open <= 1'b0;
       read_beat <= '0;
     end else begin
+      slot_valid <= valid_next;
+      slot <= first_set(~valid_next);
+      slot_open <= valid_next != '1;
+
       if (alloc) begin
-        slot_len[alloc_ptr] <= alloc_len;
-        slot_job[alloc_ptr] <= alloc_job;
-        slot_ctx[alloc_ptr] <= alloc_ctx;
-        slot_block[alloc_ptr] <= alloc_block;
-        alloc_ptr <= alloc_ptr == SLOT_W'(SLOTS - 1) ? '0 : alloc_ptr + 1'b1;
+        slot_len[slot] <= alloc_len;
+        slot_job[slot] <= alloc_job;
+        slot_ctx[slot] <= alloc_ctx;
+        slot_block[slot] <= alloc_block;
+        slot_direct[slot] <= alloc_direct;
+        slot_row[slot] <= alloc_row;
+        slot_step[slot] <= alloc_step;
       end
 
-      if (load_beat) received[r_id[SLOT_W-1:0]] <= in_beat + 1'b1;
+      if (load_beat) received[in_slot] <= in_beat + 1'b1;
       for (int b = 0; b < ROB_BANKS; b++) begin
         if (bank_write[b]) written[write_entry[b].slot][write_entry[b].beat] <= 1'b1;
       end
 
-      if (read_issue) read_beat <= read_last ? '0 : read_beat + 1'b1;
-      if (free_head) begin
-        written[head_ptr] <= '0;
-        received[head_ptr] <= '0;
-        read_beat <= '0;
-        head_ptr <= head_ptr == SLOT_W'(SLOTS - 1) ? '0 : head_ptr + 1'b1;
+      if (order_pop) read_beat <= '0;
+      else if (head_read || head_skip) read_beat <= read_beat + 1'b1;
+
+      if (head_free) begin
+        written[head.slot]  <= '0;
+        received[head.slot] <= '0;
       end
-      used <= used + (SLOT_W + 1)'(alloc) - (SLOT_W + 1)'(free_head);
+      if (drain_free) begin
+        written[drain_slot]  <= '0;
+        received[drain_slot] <= '0;
+      end
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_flags;
-  assign unused_flags = ^{skid_full, out_full, r_resp[0]};  // OKAY and EXOKAY differ only in bit 0
+  assign unused_flags = ^{skid_full, r_resp[0]};  // OKAY and EXOKAY differ only in bit 0
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

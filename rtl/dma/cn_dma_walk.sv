@@ -284,6 +284,16 @@ module cn_dma_walk
   logic span_drop;
   logic chunk_empty;
   logic block_empty;
+  logic [3:0] track_fill;
+  logic [GLB_GROW_W-1:0] track_row;
+  logic [3:0] start_fill;
+  logic [GLB_GROW_W-1:0] start_row;
+  logic [BYTES_W-1:0] total;
+  logic padded_row;
+  logic held_valid;
+  cn_block_t held;
+  logic held_out;
+  logic end_push;
 
   always_comb begin
     this_block = mid_span ? next_block : span.start[AXI_ADDR_W-1:OFFSET_W];
@@ -304,14 +314,27 @@ module cn_dma_walk
     chunk_in.pad_value = span.pad_value;
     chunk_in.job = span.job;
 
+    // same row arithmetic as the realigner
+    start_fill = chunk_in.run_first ? '0 : track_fill;
+    start_row = chunk_in.run_first ? span.row : track_row;
+    total = BYTES_W'(start_fill) + this_bytes;
+    padded_row = chunk_in.run_last && total[3:0] != '0;
+
     block_in.last = span.kind == SPAN_END;
     block_in.block = this_block;
     block_in.job = span.job;
     block_in.ctx = span.ctx;
+    block_in.direct = this_offset == '0 && this_bytes == BYTES_W'(AXI_BEAT_BYTES) && start_fill == '0;
+    block_in.row = start_row;
 
+    // The end marker waits one cycle when a block is held, so the held block goes out first.
     span_drop = !span_empty && span.kind != SPAN_END && poison[span.job];
-    chunk_push = !span_empty && !span_drop && !chunk_fifo_full && !block_full;
-    block_push = chunk_push && (chunk_in.new_block || span.kind == SPAN_END);
+    chunk_push = !span_empty && !span_drop && !chunk_fifo_full && !block_full &&
+        !(span.kind == SPAN_END && held_valid);
+    held_out = !span_empty && !block_full && held_valid &&
+        (span.kind == SPAN_END || (chunk_push && chunk_in.new_block));
+    end_push = chunk_push && span.kind == SPAN_END;
+    block_push = held_out || end_push;
     span_pop = span_drop || (chunk_push && (span_last_chunk || span.kind == SPAN_END));
   end
 
@@ -332,6 +355,29 @@ module cn_dma_walk
         prev_valid <= 1'b0;
       end
     end
+  end
+
+  // HELD BLOCK
+  // Each new block waits for the next data chunk, which clears its direct flag when it reads the same block again.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+      track_fill <= '0;
+      track_row  <= '0;
+    end else begin
+      if (held_out) held_valid <= 1'b0;
+      if (chunk_push && chunk_in.new_block) held_valid <= 1'b1;
+
+      if (chunk_push && span.kind != SPAN_END) begin
+        track_fill <= chunk_in.run_last ? '0 : total[3:0];
+        track_row  <= start_row + GLB_GROW_W'(total[5:4]) + GLB_GROW_W'(padded_row);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_push && chunk_in.new_block) held <= block_in;
+    else if (chunk_push && span.kind == SPAN_DATA) held.direct <= 1'b0;
   end
 
   cn_fifo #(
@@ -363,7 +409,7 @@ module cn_dma_walk
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (block_push),
-      .push_data(block_in),
+      .push_data(held_out ? held : block_in),
       .full     (block_full),
       .pop      (block_pop),
       .pop_data (block),

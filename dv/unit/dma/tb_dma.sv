@@ -802,6 +802,43 @@ module tb_dma;
   endtask
 
   // an error on one context while another context's reads are in flight
+  // Blocks that each fill two whole rows, one node apart, go from the reorder buffer straight to the GLB, so a
+  // slow read holds up only its own slot.
+  task automatic test_rate_direct();
+    stream_t s[3];
+    stream_t st;
+    real r_rate;
+    clear_expected();
+    set_pressure(100);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    s[0].enable = 1;
+    s[0].streaming = 1;
+    s[0].elem = 8;
+    s[0].count1 = 4;
+    s[0].stride1 = 8;
+    s[0].count2 = 8;
+    s[0].stride2 = 32;
+    s[0].gstride2 = 4096;
+    s[0].count3 = 128;
+    s[0].stride3 = 256;
+    s[0].gstride3 = 2;
+    s[0].base = 64'h80_0000;
+    s[0].tile_stride[0] = 32768;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    for (int t = 0; t < 8; t++) model_load_job(s, '{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 0});
+    for (int t = 0; t < 8; t++) push_load('{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 0});
+    wait_loads(8, 200000, "direct rate");
+    wait_idle(5000, "direct rate");
+    r_rate = real'(u_mem.tile_beats) / real'(u_mem.last_tile_beat - u_mem.first_tile_beat + 1);
+    $display("direct rate: %0d R beats at %0.3f per cycle, %0d reads in flight at most", u_mem.tile_beats, r_rate,
+             u_mem.max_outstanding);
+    check(r_rate >= 0.95, "direct rate: R beats per cycle at least 0.95");
+    check_rows("direct rate");
+    check_no_stray_rows("direct rate");
+    check_ars("direct rate");
+  endtask
+
   task automatic test_read_error();
     stream_t s[3];
     stream_t st;
@@ -1176,6 +1213,7 @@ module tb_dma;
     test_random_loads(4, 100);
     test_mixed(6);
     test_rate();
+    test_rate_direct();
     test_read_error();
     test_discard();
     test_fetch();
