@@ -2,7 +2,11 @@
 module cn_dma
   import cn_pkg::*;
   import cn_dma_pkg::*;
-(
+#(
+    parameter int unsigned ROB_SLOTS = AXI_LOAD_SLOTS,  // at most 62
+    parameter int unsigned ROB_ORDER_DEPTH = 64,
+    parameter int unsigned WRITE_BURSTS = AXI_MAX_WRITES  // write bursts awaiting B
+) (
     input logic             clk,
     input logic             rst_n,
           cn_axi_if.master  axi,
@@ -158,7 +162,10 @@ module cn_dma
       .ar_burst       (axi.ar_burst)
   );
 
-  cn_dma_rob u_rob (
+  cn_dma_rob #(
+      .SLOTS      (ROB_SLOTS),
+      .ORDER_DEPTH(ROB_ORDER_DEPTH)
+  ) u_rob (
       .clk            (clk),
       .rst_n          (rst_n),
       .slot_free      (slot_free),
@@ -324,7 +331,9 @@ module cn_dma
       .piece         (piece)
   );
 
-  cn_dma_write u_write (
+  cn_dma_write #(
+      .ACK_DEPTH(WRITE_BURSTS)
+  ) u_write (
       .clk        (clk),
       .rst_n      (rst_n),
       .piece_valid(piece_valid),

@@ -3,9 +3,9 @@ module cn_dma_write
   import cn_pkg::*;
   import cn_dma_pkg::*;
 #(
+    parameter  int unsigned ACK_DEPTH = AXI_MAX_WRITES,
     localparam int unsigned W_DEPTH   = 12,
-    localparam int unsigned AW_DEPTH  = 4,
-    localparam int unsigned ACK_DEPTH = AXI_MAX_WRITES
+    localparam int unsigned AW_DEPTH  = 4
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
