@@ -534,6 +534,10 @@ returns to IDLE if it has no more work. A PREEMPTED ring has work, because
 the preempted LAYER entry is still at TAIL. A WAITING ring has none until
 its semaphore condition holds.
 
+A ring reads RUNNING from the cycle its entry starts to execute. An entry
+that is only fetched ahead, and may still be dropped for a higher ring,
+leaves RING_STATE as it was.
+
 Entry format (little-endian 32-bit words):
 
 .. list-table::

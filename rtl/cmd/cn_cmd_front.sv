@@ -105,8 +105,10 @@ module cn_cmd_front
   // stop being served, or when an earlier entry of its ring faulted,
   // blocked in WAIT or gave way to a higher ring.
   always_comb begin
-    drop = !serve || ring_state[entry_ring] inside {RING_FAULTED, RING_WAITING};
-    if (ring_state[entry_ring] == RING_PREEMPTED && entry_index != ring_tail[entry_ring]) drop = 1'b1;
+    drop = !serve || ring_state[entry_ring] == RING_FAULTED;
+    if (ring_state[entry_ring] inside {RING_WAITING, RING_PREEMPTED} && entry_index != ring_tail[entry_ring]) begin
+      drop = 1'b1;
+    end
     for (int r = 0; r < NUM_RINGS; r++) begin
       if (RING_ID_W'(r) < entry_ring && work[r]) drop = 1'b1;
     end

@@ -76,12 +76,15 @@ module cn_cmd_sched
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     logic completes;
     logic picked;
-    logic resumes;
+    logic starts;
 
     assign completes = complete && exec_ring == RING_ID_W'(r);
     assign picked    = pick_valid && pick_ring == RING_ID_W'(r);
-    // The resume fetch is made ahead like any other, so a preempted ring shows RUNNING only once its layer restarts.
-    assign resumes   = ring_state[r] == RING_PREEMPTED && exec_valid && !complete && exec_ring == RING_ID_W'(r);
+    // A picked entry is only fetched ahead and can still be dropped for a
+    // higher ring, so the ring shows RUNNING once its entry executes. A
+    // ring marked RUNNING at the pick would never read PREEMPTED.
+    assign starts    = exec_valid && !complete && exec_ring == RING_ID_W'(r) &&
+        ring_state[r] inside {RING_IDLE, RING_WAITING, RING_PREEMPTED};
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -98,9 +101,7 @@ module cn_cmd_sched
           ring_state[r] <= RING_PREEMPTED;
         end else if (ring_clear[r] && ring_state[r] == RING_FAULTED) begin
           ring_state[r] <= RING_IDLE;
-        end else if (picked && !(ring_state[r] inside {RING_FAULTED, RING_PREEMPTED})) begin
-          ring_state[r] <= RING_RUNNING;
-        end else if (resumes) begin
+        end else if (starts) begin
           ring_state[r] <= RING_RUNNING;
         end else if (completes) begin
           ring_state[r] <= ((ring_head[r] ^ tail_next[r]) & index_mask[r]) != '0 ? RING_RUNNING : RING_IDLE;

@@ -1589,6 +1589,71 @@ module tb_cmd;
     check(discards == 0, "nothing discarded");
   endtask
 
+  // cycles a ring showed RUNNING while none of its entries executed
+  int running_idle[NUM_RINGS];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (csr.ring_state[r] == RING_RUNNING && !(u_dut.exec_valid && u_dut.exec_ring == 2'(r))) running_idle[r]++;
+      end
+    end
+  end
+
+  task automatic test_prologue_doorbell();
+    desc_t d;
+    int prologues;
+    start_test("doorbell during the prologue of a lower ring");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
+    foreach (running_idle[r]) running_idle[r] = 0;
+    tile_min = 20;
+    tile_max = 30;
+    load_min = 120;
+    load_latency = 160;
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0005);
+    put_desc(DESC_AREA + 40'h4800, d);
+    put_desc(DESC_AREA + 40'h4A00, base_desc(8'h0F, 4'h0, 32'h1));
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4800);
+    ring_doorbell(3);
+    while (load_log.size() == 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    check(load_log[0].prologue && load_log[0].done < 0 && tile_log.size() == 0, "ring 3 in its prologue");
+    check(csr.ring_state[3] == RING_RUNNING, "ring 3 RUNNING in its prologue");
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4A00);
+    ring_doorbell(0);
+    load_min = 2;
+    load_latency = 20;
+    while (tiles_of(0) == 0) @(negedge clk);
+    check(tiles_of(3) == 0, "no ring 3 tile before ring 0");
+    check(preempt_seen[3] > 0, "ring 3 read PREEMPTED");
+    check(csr.ctx_valid[3] && csr.ctx_tile[3] == '0, "record of ring 3 at tile 0");
+    wait_idle(40000, "prologue preemption");
+    check(fault_log.size() == 0 && layers_done == 2, "both layers complete");
+    check(ring_done_log.size() == 2 && ring_done_log[0] == 0 && ring_done_log[1] == 3, "ring 0 done, then ring 3");
+    check_tiles_once(3, 6, "resumed layer");
+    prologues = 0;
+    foreach (load_log[i]) if (load_log[i].ctx == 2'd3 && load_log[i].prologue) prologues++;
+    check(prologues == 2, $sformatf("prologue issued again on the resume (%0d)", prologues));
+
+    // the entry of ring 3 is dropped while it is fetched, so the ring never showed RUNNING for it
+    start_test("doorbell while a lower ring's entry is fetched");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
+    foreach (running_idle[r]) running_idle[r] = 0;
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4800);
+    ring_doorbell(3);
+    while (fetch_log.size() == 0) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4A00);
+    ring_doorbell(0);
+    while (tiles_of(0) == 0) @(negedge clk);
+    check(tiles_of(3) == 0 && csr.ring_state[3] != RING_RUNNING, "ring 3 not RUNNING while ring 0 runs");
+    wait_idle(40000, "dropped fetch");
+    check(fault_log.size() == 0 && layers_done == 2, "both layers complete");
+    check(ring_done_log.size() == 2 && ring_done_log[0] == 0 && ring_done_log[1] == 3, "ring 0 done, then ring 3");
+    check(preempt_seen[3] == 0, "nothing preempted");
+    foreach (running_idle[r]) check(running_idle[r] == 0, $sformatf("ring %0d RUNNING only while it executes", r));
+    check_tiles_once(3, 6, "ring 3 layer");
+  endtask
+
   task automatic test_tile_aborted();
     desc_t d;
     start_test("TILE_ABORTED while a higher ring waits");
@@ -1725,6 +1790,7 @@ module tb_cmd;
     test_psum_boundary();
     test_tile_aborted();
     test_discard_error();
+    test_prologue_doorbell();
     ready_percent = 100;
     test_three_pointer();
     ready_percent = 40;
