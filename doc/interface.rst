@@ -1543,9 +1543,9 @@ new one. From the start of the preemption:
   and its first compute tile wait until the old tile has ended and the old
   stores and save have read every GLB row. This holds between any two
   contexts, of one ring or of different rings.
-* When the save has read every row, the context record is written, TAIL of
-  the old ring stays on the preempted entry and RING_STATE shows PREEMPTED
-  (3). The preempted entry sets no RING_DONE and no interrupt. The new
+* When every write of the save has its B response, the context record is
+  written, TAIL of the old ring stays on the preempted entry and RING_STATE
+  shows PREEMPTED (3). The preempted entry sets no RING_DONE and no interrupt. The new
   ring shows RUNNING.
 
 Save area
@@ -1706,35 +1706,33 @@ save, which the decode check keeps within 2,048 cycles of GLB reads.
 Release status
 ~~~~~~~~~~~~~~
 
-This release builds the scheduling half of preemption and not the psum save.
-Built and covered by ``unit-cmd`` and the instance cases
-``preempt_conv_resume`` and ``preempt_psum_boundary``:
+This release builds preemption with the psum save, the restore and the skip
+rule, and without the early load commit. Built and covered by ``unit-cmd``
+and the instance cases ``preempt_conv_resume`` and ``preempt_psum_boundary``:
 
 * the preemption request at a tile boundary, the stop and discard of the old
   loads, the running tile finishing and no further tile starting;
-* the PREEMPTED state with TAIL on the entry, the CTX_* registers (SAVED
-  always reads 0), and no RING_DONE for the preempted entry;
+* the PREEMPTED state with TAIL on the entry, the CTX_* registers with VALID
+  and SAVED, and no RING_DONE for the preempted entry;
+* the save of the psum writer's rows to the save area and their restore
+  after the rerun prologue, with one store or load job per node of the mask
+  in node order, so a layer with live psums gives way at the next tile
+  boundary;
+* the skip rule for a context preempted again before it finishes a tile;
 * the resume with a fresh entry and descriptor read, the prologue run again
   and the tile loop continued at the recorded tile and half;
 * nesting of three contexts and resume in priority order;
 * TILE_ABORTED, DISCARD_ERROR and the decode check of the save bound and the
   save rows.
 
-Not built:
-
-* the psum save and restore. The save area is never written or read.
-  Instead, a layer whose psum writer is enabled gives way only at a tile
-  that opens a reduction (first tile), and never when descriptor bit 27 is
-  set or its drain destination is the GLB. Such a layer can therefore hold
-  a higher ring for longer than TILE_LIMIT + 2,048 cycles, up to the end of
-  its reduction or of the layer;
-* the skip rule, which has nothing to skip without a save;
-* the early load commit of the new layer. The new layer's entry is taken
-  only after the old context has ended: its tile finished, its stores have
-  their B responses and its discarded reads have returned. The first weight
-  read of the new job then follows the old tile, the old stores and the load
-  commit, so the latency target holds only while the old stores and their B
-  responses end within about 2,000 cycles of the old tile.
+Not built is the early load commit of the new layer. The new layer's entry
+is taken only after the old context has ended: its tile finished, its
+stores and save have their B responses and its discarded reads have
+returned. The first weight read of the new job then follows the old tile,
+the old stores, the save and the load commit, so the latency target holds
+only while these end within about 2,000 cycles of the old tile. The context
+record is written and the ring reads PREEMPTED once every write of the save
+has its B response.
 
 Ordering and concurrent requests
 --------------------------------
