@@ -264,6 +264,12 @@ module cn_cmd
       .ctx_index          (csr.ctx_index)
   );
 
+  // no save or restore jobs
+  assign load.job_restore   = 1'b0;
+  assign load.restore_cfg   = '0;
+  assign store.job_save     = 1'b0;
+  assign store.save_cfg     = '0;
+  assign csr.ctx_saved      = '0;
   assign cfg.commit_compute = commit_compute;
   assign csr.commit         = commit_compute;
   assign csr.fault_ring     = exec_ring;

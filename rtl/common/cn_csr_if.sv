@@ -45,6 +45,7 @@ interface cn_csr_if;
   logic [3:0]                            sem_take_index;
   logic [7:0]                            sem_take_count;
   logic [NUM_RINGS-1:0]                  ctx_valid;  // context record of a preempted layer
+  logic [NUM_RINGS-1:0]                  ctx_saved;  // its save area holds the psum rows
   logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0]  ctx_desc;
   logic [NUM_RINGS-1:0][31:0]            ctx_tile;
   logic [NUM_RINGS-1:0][RING_IDX_W-1:0]  ctx_index;
@@ -56,7 +57,7 @@ interface cn_csr_if;
       tile_limit, watchdog_limit, sem_count, sem_faulted, sem_signal_ready, sem_take_done,
       input ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
       ring_done, tile_overrun, layer_done, tile_done, cluster_busy, sem_signal_valid, sem_signal_dest,
-      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_desc, ctx_tile, ctx_index,
+      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_saved, ctx_desc, ctx_tile, ctx_index,
       stall_load, stall_store
   );
   modport cmd(
@@ -64,7 +65,7 @@ interface cn_csr_if;
       tile_limit, watchdog_limit, sem_count, sem_faulted, sem_signal_ready, sem_take_done,
       output ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
       ring_done, tile_overrun, layer_done, tile_done, cluster_busy, sem_signal_valid, sem_signal_dest,
-      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_desc, ctx_tile, ctx_index,
+      sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_saved, ctx_desc, ctx_tile, ctx_index,
       stall_load, stall_store
   );
 endinterface

@@ -8,6 +8,8 @@ interface cn_load_if;
   logic [TILE_LEVELS-1:0][         7:0] job_tile;  // tile index per level
   logic                                 job_half;
   logic [RING_ID_W-1:0]                 job_ctx;
+  logic                                 job_restore;  // walk restore_cfg instead of the layer streams
+  cn_stream_cfg_t                       restore_cfg;  // held from accept until the job is done
   logic                                 done;  // pulse, oldest job's rows are all in the GLB
   logic                                 done_error;  // that job lost data to a read error
   logic [RING_ID_W-1:0]                 done_ctx;
@@ -18,8 +20,8 @@ interface cn_load_if;
   logic [RING_ID_W-1:0]                 discard_ctx;
   logic                                 idle;  // nothing queued or in flight
 
-  modport cmd(output job_valid, job_prologue, job_tile, job_half, job_ctx, discard, discard_ctx,
+  modport cmd(output job_valid, job_prologue, job_tile, job_half, job_ctx, job_restore, restore_cfg, discard, discard_ctx,
               input job_ready, done, done_error, done_ctx, error, error_ctx, error_addr, idle);
-  modport dma(input job_valid, job_prologue, job_tile, job_half, job_ctx, discard, discard_ctx,
+  modport dma(input job_valid, job_prologue, job_tile, job_half, job_ctx, job_restore, restore_cfg, discard, discard_ctx,
               output job_ready, done, done_error, done_ctx, error, error_ctx, error_addr, idle);
 endinterface

@@ -7,6 +7,8 @@ interface cn_store_if;
   logic [TILE_LEVELS-1:0][         7:0] job_tile;
   logic                                 job_half;
   logic [RING_ID_W-1:0]                 job_ctx;
+  logic                                 job_save;  // store save_cfg instead of the layer stream
+  cn_stream_cfg_t                       save_cfg;  // held from accept until read_done of the job
   logic                                 read_done;  // pulse, oldest job has read its last GLB row
   logic                                 ack_done;  // pulse, oldest job has every B response
   logic                                 ack_error;  // that job saw SLVERR or DECERR
@@ -14,6 +16,6 @@ interface cn_store_if;
   cn_fault_e                            error_code;  // FAULT_STORE_ERROR or FAULT_ECC
   logic                                 idle;  // nothing queued, no B outstanding
 
-  modport cmd(output job_valid, job_tile, job_half, job_ctx, input job_ready, read_done, ack_done, ack_error, error_addr, error_code, idle);
-  modport dma(input job_valid, job_tile, job_half, job_ctx, output job_ready, read_done, ack_done, ack_error, error_addr, error_code, idle);
+  modport cmd(output job_valid, job_tile, job_half, job_ctx, job_save, save_cfg, input job_ready, read_done, ack_done, ack_error, error_addr, error_code, idle);
+  modport dma(input job_valid, job_tile, job_half, job_ctx, job_save, save_cfg, output job_ready, read_done, ack_done, ack_error, error_addr, error_code, idle);
 endinterface

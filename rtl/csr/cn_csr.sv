@@ -705,7 +705,10 @@ module cn_csr
             2'd0: read_value = ctl.ctx_desc[read_ctx_ring][31:0];
             2'd1: read_value = {24'b0, ctl.ctx_desc[read_ctx_ring][AXI_ADDR_W-1:32]};
             2'd2: read_value = ctl.ctx_tile[read_ctx_ring];
-            default: read_value = {15'b0, ctl.ctx_valid[read_ctx_ring], 4'b0, ctl.ctx_index[read_ctx_ring]};
+            default: begin
+              read_value = {14'b0, ctl.ctx_saved[read_ctx_ring], ctl.ctx_valid[read_ctx_ring], 4'b0,
+                            ctl.ctx_index[read_ctx_ring]};
+            end
           endcase
         end else if (read_perf) begin
           read_value = ar_index[0] ? perf_high : perf_low;

@@ -238,6 +238,8 @@ module cn_dma
       .job_tile  (store.job_tile),
       .job_half  (store.job_half),
       .job_ctx   (store.job_ctx),
+      .job_save  (store.job_save),
+      .save_cfg  (store.save_cfg),
       .walk_valid(store_walk_valid),
       .walk_ready(store_walk_ready),
       .walk      (store_walk),

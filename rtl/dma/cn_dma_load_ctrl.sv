@@ -30,6 +30,7 @@ module cn_dma_load_ctrl
   logic [JOBS-1:0] entry_error;
   logic [JOBS-1:0] entry_kill;
   logic [JOBS-1:0] entry_prologue;
+  logic [JOBS-1:0] entry_restore;
   logic [JOBS-1:0] entry_half;
   logic [JOBS-1:0][RING_ID_W-1:0] entry_ctx;
   logic [JOBS-1:0][TILE_LEVELS-1:0][7:0] entry_tile;
@@ -52,6 +53,7 @@ module cn_dma_load_ctrl
       entry_error <= '0;
       entry_kill <= '0;
       entry_prologue <= '0;
+      entry_restore <= '0;
       entry_half <= '0;
       entry_ctx <= '0;
       entry_tile <= '0;
@@ -65,6 +67,7 @@ module cn_dma_load_ctrl
         entry_error[alloc_ptr] <= 1'b0;
         entry_kill[alloc_ptr] <= 1'b0;
         entry_prologue[alloc_ptr] <= load.job_prologue;
+        entry_restore[alloc_ptr] <= load.job_restore;
         entry_half[alloc_ptr] <= load.job_half;
         entry_ctx[alloc_ptr] <= load.job_ctx;
         entry_tile[alloc_ptr] <= load.job_tile;
@@ -123,6 +126,8 @@ module cn_dma_load_ctrl
         .stream_cfg    (stream_cfg),
         .accept        (accept),
         .entry_prologue(entry_prologue),
+        .entry_restore (entry_restore),
+        .restore_cfg   (load.restore_cfg),
         .entry_half    (entry_half),
         .entry_ctx     (entry_ctx),
         .entry_tile    (entry_tile),

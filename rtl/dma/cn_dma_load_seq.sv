@@ -10,6 +10,8 @@ module cn_dma_load_seq
     input  cn_stream_cfg_t [LOAD_STREAMS-1:0]                       stream_cfg,
     input  logic                                                    accept,          // a job entered the table
     input  logic           [        JOBS-1:0]                       entry_prologue,
+    input  logic           [        JOBS-1:0]                       entry_restore,
+    input  cn_stream_cfg_t                                          restore_cfg,
     input  logic           [        JOBS-1:0]                       entry_half,
     input  logic           [        JOBS-1:0][  RING_ID_W-1:0]      entry_ctx,
     input  logic           [        JOBS-1:0][TILE_LEVELS-1:0][7:0] entry_tile,
@@ -38,8 +40,13 @@ module cn_dma_load_seq
   cn_walk_t setup_walk;
   cn_stream_cfg_t current_cfg;
 
-  assign current_cfg = stream_cfg[stream];
-  assign stream_runs = current_cfg.enable && current_cfg.static_region == entry_prologue[job];
+  logic last_stream;
+
+  // A restore job walks its own stream once, in place of the layer streams.
+  assign current_cfg = entry_restore[job] ? restore_cfg : stream_cfg[stream];
+  assign stream_runs = entry_restore[job] ? stream == '0 :
+      current_cfg.enable && current_cfg.static_region == entry_prologue[job];
+  assign last_stream = entry_restore[job] || stream == 2'(LOAD_STREAMS - 1);
   assign finish = state == SETUP_END && walk_ready;
   assign setup_start = state == SETUP_CHECK && !poison[job] && stream_runs;
 
@@ -59,7 +66,7 @@ module cn_dma_load_seq
         SETUP_CHECK: begin
           if (poison[job]) state <= SETUP_END;
           else if (stream_runs) state <= SETUP_WAIT;
-          else if (stream == 2'(LOAD_STREAMS - 1)) state <= SETUP_END;
+          else if (last_stream) state <= SETUP_END;
           else stream <= stream + 1'b1;
         end
         SETUP_WAIT: begin
@@ -67,7 +74,7 @@ module cn_dma_load_seq
         end
         SETUP_PUSH: begin
           if (walk_ready) begin
-            if (stream == 2'(LOAD_STREAMS - 1)) begin
+            if (last_stream) begin
               state <= SETUP_END;
             end else begin
               stream <= stream + 1'b1;

@@ -13,6 +13,8 @@ module cn_dma_store_ctrl
     input  logic           [TILE_LEVELS-1:0][7:0] job_tile,
     input  logic                                  job_half,
     input  logic           [  RING_ID_W-1:0]      job_ctx,
+    input  logic                                  job_save,
+    input  cn_stream_cfg_t                        save_cfg,
     output logic                                  walk_valid,
     input  logic                                  walk_ready,
     output cn_walk_t                              walk,
@@ -25,6 +27,7 @@ module cn_dma_store_ctrl
     logic [TILE_LEVELS-1:0][7:0] tile;
     logic half;
     logic [RING_ID_W-1:0] ctx;
+    logic save;
   } job_t;
 
   typedef enum logic [1:0] {
@@ -45,6 +48,7 @@ module cn_dma_store_ctrl
   cn_walk_t setup_walk;
   logic both_ready;
   logic running;  // low in reset, so no job is taken then
+  cn_stream_cfg_t job_cfg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) running <= 1'b0;
@@ -54,6 +58,7 @@ module cn_dma_store_ctrl
   assign job_in.tile = job_tile;
   assign job_in.half = job_half;
   assign job_in.ctx  = job_ctx;
+  assign job_in.save = job_save;
   assign job_ready   = running && !job_full;
 
   cn_fifo #(
@@ -75,8 +80,9 @@ module cn_dma_store_ctrl
   );
 
   // SEQUENCE
+  assign job_cfg = job.save ? save_cfg : stream_cfg;
   assign both_ready  = walk_ready && read_ready;
-  assign setup_start = state == STORE_IDLE && !job_empty && stream_cfg.enable;
+  assign setup_start = state == STORE_IDLE && !job_empty && job_cfg.enable;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -90,20 +96,20 @@ module cn_dma_store_ctrl
         STORE_WAIT: if (setup_done) state <= STORE_PUSH;
         STORE_PUSH: if (both_ready) state <= STORE_END;
         STORE_END: begin
-          if (stream_cfg.enable ? walk_ready : both_ready) state <= STORE_IDLE;
+          if (job_cfg.enable ? walk_ready : both_ready) state <= STORE_IDLE;
         end
         default: state <= STORE_IDLE;
       endcase
     end
   end
 
-  assign job_pop = state == STORE_END && (stream_cfg.enable ? walk_ready : both_ready);
+  assign job_pop = state == STORE_END && (job_cfg.enable ? walk_ready : both_ready);
 
   cn_dma_stream_setup u_setup (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (setup_start),
-      .cfg       (stream_cfg),
+      .cfg       (job_cfg),
       .tile      (job.tile),
       .half      (job.half),
       .pad_enable(1'b0),
@@ -128,8 +134,8 @@ module cn_dma_store_ctrl
       walk.last = 1'b1;
       walk.ctx = job.ctx;
       read_walk = walk;
-      walk_valid = stream_cfg.enable ? walk_ready : both_ready;
-      read_valid = !stream_cfg.enable && both_ready;
+      walk_valid = job_cfg.enable ? walk_ready : both_ready;
+      read_valid = !job_cfg.enable && both_ready;
     end
   end
 

@@ -185,6 +185,7 @@ module tb_csr;
     ctl.sem_take_index             = '0;
     ctl.sem_take_count             = '0;
     ctl.ctx_valid                  = '0;
+    ctl.ctx_saved                  = '0;
     ctl.ctx_desc                   = '0;
     ctl.ctx_tile                   = '0;
     ctl.ctx_index                  = '0;
@@ -717,6 +718,7 @@ module tb_csr;
   task automatic test_ctx_records();
     for (int r = 0; r < NUM_RINGS; r++) begin
       ctl.ctx_valid[r] = r[0];
+      ctl.ctx_saved[r] = r[1];
       ctl.ctx_desc[r]  = {8'(8'hA0 + r), 32'h1234_5600 + 32'(r) * 32'h200};
       ctl.ctx_tile[r]  = 32'h0102_0300 + 32'(r);
       ctl.ctx_index[r] = 12'(12'h7F0 + r);
@@ -725,11 +727,13 @@ module tb_csr;
       expect_reg($sformatf("CTX%0d_DESC_LO", r), 32'h1234_5600 + 32'(r) * 32'h200);
       expect_reg($sformatf("CTX%0d_DESC_HI", r), 32'(8'hA0 + r));
       expect_reg($sformatf("CTX%0d_TILE", r), 32'h0102_0300 + 32'(r));
-      expect_reg($sformatf("CTX%0d_STATE", r), (r[0] ? 32'h0001_0000 : 32'h0) | 32'(12'h7F0 + r));
+      expect_reg($sformatf("CTX%0d_STATE", r), (r[0] ? 32'h0001_0000 : 32'h0) | (r[1] ? 32'h0002_0000 : 32'h0) |
+                 32'(12'h7F0 + r));
     end
     write(reg_at("CTX1_STATE"), 32'hFFFF_FFFF);
     expect_reg("CTX1_STATE", 32'h0001_07F1);
     ctl.ctx_valid = '0;
+    ctl.ctx_saved = '0;
     ctl.ctx_desc  = '0;
     ctl.ctx_tile  = '0;
     ctl.ctx_index = '0;

@@ -750,6 +750,75 @@ module tb_dma;
     end
   endtask
 
+  // A save and a restore walk the stream given with the job, whatever the
+  // committed streams of the layer. Both banks of a node's rows go to one
+  // 32-byte block per row, as the save area does.
+  task automatic test_save_restore(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      stream_t area;
+      job_t j;
+      string name;
+      int words;
+      name = $sformatf("save and restore %0d", round);
+      clear_expected();
+      set_pressure(50);
+      for (int i = 0; i < 3; i++) s[i] = random_load(i);
+      st = random_store();
+      configure(s, st, 1, 1);
+      words = range(1, 40);
+      area = idle_stream();
+      area.enable = 1;
+      area.elem = 16;
+      area.count2 = 2;
+      area.count3 = words;
+      area.stride1 = 16;
+      area.stride2 = 16;
+      area.stride3 = 32;
+      area.gstride2 = 2048;
+      area.gstride3 = 1;
+      area.base = 64'h90_0000 + 32 * longint'($urandom_range(1023));
+      area.glb_base = range(0, 7) * 4096 + range(0, 2047 - words);
+      fill_glb(area.glb_base, words);
+      fill_glb(area.glb_base + 2048, words);
+      j = random_job(0, 3);
+      j.tile = '{0, 0, 0, 0};
+      j.half = 1'b0;
+
+      // save
+      model_store_job(area, j);
+      @(negedge clk);
+      store.job_save = 1'b1;
+      store.save_cfg = decode_stream(encode(area));
+      push_store(j);
+      wait_acks(1, 100000, name);
+      store.job_save = 1'b0;
+      check(read_done_count == 1 && ack_log.size() == 1 && !ack_log[0].error, $sformatf("%s: one save job", name));
+      wait_idle(5000, name);
+      check_dram(name);
+
+      // restore into cleared rows
+      for (int w = 0; w < words; w++) begin
+        u_glb.rows[(area.glb_base+w)&32'h7fff] = '0;
+        u_glb.rows[(area.glb_base+2048+w)&32'h7fff] = '0;
+      end
+      u_glb.touched.delete();
+      model_load_stream(area, j.tile, 1'b0);
+      close_job_blocks();
+      @(negedge clk);
+      load.job_restore = 1'b1;
+      load.restore_cfg = decode_stream(encode(area));
+      push_load(j);
+      wait_loads(1, 100000, name);
+      load.job_restore = 1'b0;
+      check(done_log.size() == 1 && done_log[0].ctx == 3 && !done_log[0].error, $sformatf("%s: one restore", name));
+      wait_idle(5000, name);
+      check_rows(name);
+      check_no_stray_rows(name);
+    end
+  endtask
+
   // loads and stores together at full rate
   task automatic test_rate();
     stream_t s[3];
@@ -1156,12 +1225,16 @@ module tb_dma;
     load.job_tile = '0;
     load.job_half = 1'b0;
     load.job_ctx = '0;
+    load.job_restore = 1'b0;
+    load.restore_cfg = '0;
     load.discard = 1'b0;
     load.discard_ctx = '0;
     store.job_valid = 1'b0;
     store.job_tile = '0;
     store.job_half = 1'b0;
     store.job_ctx = '0;
+    store.job_save = 1'b0;
+    store.save_cfg = '0;
     fetch.req_valid = 1'b0;
     fetch.req_addr = '0;
     fetch.req_beats = '0;
@@ -1182,6 +1255,7 @@ module tb_dma;
     test_write_error();
     test_store_ecc(12, 70);
     test_store_ecc(4, 100);
+    test_save_restore(8);
     test_reset();
 
     check(u_mem.fails == 0, $sformatf("memory model saw %0d protocol faults", u_mem.fails));
