@@ -33,6 +33,7 @@ rtl/cmd/cn_cmd.sv
 rtl/cmd/cn_cmd_front.sv
 rtl/cmd/cn_cmd_layer.sv
 rtl/cmd/cn_cmd_route.sv
+rtl/cmd/cn_cmd_save.sv
 rtl/cmd/cn_cmd_sched.sv
 rtl/dma/cn_dma.sv
 rtl/dma/cn_dma_cfg.sv

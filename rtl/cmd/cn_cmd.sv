@@ -88,7 +88,8 @@ module cn_cmd
   logic                                  entry_store;
   logic           [ RING_IDX_W-1:0]      entry_index;
   logic                                  entry_psum_writer;
-  logic                                  entry_psum_carry;
+  logic           [  GLB_ROW_W-1:0]      entry_psum_base;
+  logic           [    GLB_ROW_W:0]      entry_psum_words;
 
   cn_cmd_front #(
       .NODES    (NODES),
@@ -131,7 +132,8 @@ module cn_cmd
       .entry_store        (entry_store),
       .entry_ring_index   (entry_index),
       .entry_psum_writer  (entry_psum_writer),
-      .entry_psum_carry   (entry_psum_carry),
+      .entry_psum_base    (entry_psum_base),
+      .entry_psum_words   (entry_psum_words),
       .idle               (front_idle)
   );
 
@@ -211,7 +213,9 @@ module cn_cmd
       .entry_store        (entry_store),
       .entry_index        (entry_index),
       .entry_psum_writer  (entry_psum_writer),
-      .entry_psum_carry   (entry_psum_carry),
+      .entry_psum_base    (entry_psum_base),
+      .entry_psum_words   (entry_psum_words),
+      .ring_save          (csr.ring_save),
       .preempt_request    (preempt_request),
       .exec_valid         (exec_valid),
       .exec_ring          (exec_ring),
@@ -259,17 +263,12 @@ module cn_cmd
       .stall_store        (csr.stall_store),
       .idle               (layer_idle),
       .ctx_valid          (csr.ctx_valid),
+      .ctx_saved          (csr.ctx_saved),
       .ctx_desc           (csr.ctx_desc),
       .ctx_tile           (csr.ctx_tile),
       .ctx_index          (csr.ctx_index)
   );
 
-  // no save or restore jobs
-  assign load.job_restore   = 1'b0;
-  assign load.restore_cfg   = '0;
-  assign store.job_save     = 1'b0;
-  assign store.save_cfg     = '0;
-  assign csr.ctx_saved      = '0;
   assign cfg.commit_compute = commit_compute;
   assign csr.commit         = commit_compute;
   assign csr.fault_ring     = exec_ring;

@@ -46,7 +46,8 @@ module cn_cmd_front
     output logic entry_store,
     output logic [RING_IDX_W-1:0] entry_ring_index,
     output logic entry_psum_writer,
-    output logic entry_psum_carry,
+    output logic [GLB_ROW_W-1:0] entry_psum_base,  // save rows of every node
+    output logic [GLB_ROW_W:0] entry_psum_words,
     output logic idle
 );
 
@@ -336,7 +337,8 @@ module cn_cmd_front
       entry_plain_load    <= 1'b0;
       entry_store         <= 1'b0;
       entry_psum_writer   <= 1'b0;
-      entry_psum_carry    <= 1'b0;
+      entry_psum_base     <= '0;
+      entry_psum_words    <= '0;
       beat                <= '0;
       desc_request        <= 1'b0;
       fetch_error         <= 1'b0;
@@ -440,7 +442,8 @@ module cn_cmd_front
                 (desc[DW_LOAD_P][2:0] == 3'b001);
             entry_store <= desc[DW_STORE][0];
             entry_psum_writer <= desc[DW_PSUM_WR][15];
-            entry_psum_carry <= desc[DW_PSUM_WR][15] && (flags.psum_in_glb || flags.drain_dest == DRAIN_GLB);
+            entry_psum_base <= desc[DW_PSUM_WR][GLB_ROW_W-1:0];
+            entry_psum_words <= psum_words[GLB_ROW_W:0];
             if (desc_invalid) begin
               entry_fault      <= 1'b1;
               entry_fault_code <= FAULT_DESC_INVALID;

@@ -32,7 +32,9 @@ module cn_cmd_layer
     input logic entry_store,
     input logic [RING_IDX_W-1:0] entry_index,
     input logic entry_psum_writer,
-    input logic entry_psum_carry,  // psums stay in the GLB after the layer
+    input logic [GLB_ROW_W-1:0] entry_psum_base,
+    input logic [GLB_ROW_W:0] entry_psum_words,
+    input logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_save,
     input logic preempt_request,  // a higher ring has work
     // ring scheduler
     output logic exec_valid,
@@ -87,6 +89,7 @@ module cn_cmd_layer
     output logic idle,
     // context records
     output logic [NUM_RINGS-1:0] ctx_valid,
+    output logic [NUM_RINGS-1:0] ctx_saved,
     output logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ctx_desc,
     output logic [NUM_RINGS-1:0][TILE_LEVELS-1:0][7:0] ctx_tile,
     output logic [NUM_RINGS-1:0][RING_IDX_W-1:0] ctx_index
@@ -130,7 +133,10 @@ module cn_cmd_layer
   logic                             parked;
   logic           [ RING_IDX_W-1:0] entry_position;  // ring entry index of the layer
   logic                             psum_writer;
-  logic                             psum_carry;
+  logic           [  GLB_ROW_W-1:0] psum_base;
+  logic           [    GLB_ROW_W:0] psum_words;
+  logic                             resumed;  // started from the record of its ring
+  logic                             save_skip;  // the save area already holds this context
   tile_index_t                      start_index;  // first tile, nonzero on a resume
   logic                             start_half;
   logic                             preempt_now;
@@ -181,26 +187,43 @@ module cn_cmd_layer
     return index == last;
   endfunction
 
+  // save and restore jobs
+  logic                 move_start;
+  logic                 move_clear;
+  logic                 move_restore;  // the jobs are a restore, else a save
+  logic                 move_offer;
+  logic                 move_finished;
+  logic                 move_pending;
+  logic                 restore_done;
+  logic                 save_offer;
+  logic                 save_fire;
+  cn_stream_cfg_t       move_cfg;
+
   // ==========================================================================
   // LOAD POINTER
   // ==========================================================================
-  tile_index_t       load_index;
-  logic              load_half;
-  logic              loads_issued_all;
-  logic              prologue_issued;
-  logic              prologue_done;
-  logic        [1:0] load_lead;  // tile loads issued whose compute has not ended
-  logic        [1:0] loads_ready;  // tile loads done whose compute has not started
-  logic              load_issue;
-  logic              load_fire;
-  logic              load_done_here;
-  logic              compute_start;
-  logic              compute_end;
+  tile_index_t          load_index;
+  logic                 load_half;
+  logic                 loads_issued_all;
+  logic                 prologue_issued;
+  logic                 prologue_done;
+  logic           [1:0] load_lead;  // tile loads issued whose compute has not ended
+  logic           [1:0] loads_ready;  // tile loads done whose compute has not started
+  logic                 load_issue;
+  logic                 load_fire;
+  logic                 load_done_here;
+  logic                 compute_start;
+  logic                 compute_end;
+  logic                 restore_issue;
+  logic                 restoring;  // restore jobs left or in flight
 
   assign load_fire = load.job_valid && load.job_ready;
   assign load_done_here = load.done && load.done_ctx == ring && state != B_IDLE;
   assign load_issue     = state == B_RUN && !faulted && !new_fault && !load.job_valid &&
-      (!has_static || prologue_issued) && has_tile_load && !loads_issued_all && load_lead != (has_plain_load ? 2'd1 : 2'd2);
+      (!has_static || prologue_issued) && !restoring && has_tile_load && !loads_issued_all &&
+      load_lead != (has_plain_load ? 2'd1 : 2'd2);
+  assign restore_issue = state == B_RUN && !faulted && !new_fault && !load.job_valid &&
+      (!has_static || prologue_issued) && move_restore && move_offer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -209,6 +232,7 @@ module cn_cmd_layer
       load.job_tile     <= '0;
       load.job_half     <= 1'b0;
       load.job_ctx      <= '0;
+      load.job_restore  <= 1'b0;
       load_index        <= '0;
       load_half         <= 1'b0;
       loads_issued_all  <= 1'b0;
@@ -227,10 +251,19 @@ module cn_cmd_layer
         load.job_tile     <= '0;
         load.job_half     <= 1'b0;
         load.job_ctx      <= ring;
+        load.job_restore  <= 1'b0;
         prologue_issued   <= 1'b1;
+      end else if (restore_issue) begin
+        load.job_valid    <= 1'b1;
+        load.job_prologue <= 1'b0;
+        load.job_tile     <= '0;
+        load.job_half     <= 1'b0;
+        load.job_ctx      <= ring;
+        load.job_restore  <= 1'b1;
       end else if (load_issue) begin
         load.job_valid    <= 1'b1;
         load.job_prologue <= 1'b0;
+        load.job_restore  <= 1'b0;
         load.job_tile     <= load_index;
         load.job_half     <= load_half;
         load.job_ctx      <= ring;
@@ -253,8 +286,8 @@ module cn_cmd_layer
       loads_ready   <= '0;
     end else begin
       load_lead <= load_lead + 2'(load_issue) - 2'(compute_end && has_tile_load);
-      if (load_done_here && has_static && !prologue_done) begin
-        prologue_done <= 1'b1;
+      if ((load_done_here && has_static && !prologue_done) || restore_done) begin
+        prologue_done <= prologue_done || !restore_done;
         loads_ready   <= loads_ready - 2'(compute_start && has_tile_load);
       end else begin
         loads_ready <= loads_ready + 2'(load_done_here) - 2'(compute_start && has_tile_load);
@@ -290,16 +323,20 @@ module cn_cmd_layer
       .push     (store_push),
       .push_data(store_push_data),
       .full     (store_queue_full),
-      .pop      (store_fire),
+      .pop      (store_fire && !store_queue_empty),
       .pop_data (store_head),
       .empty    (store_queue_empty),
       .count    (store_queue_count)
   );
 
-  assign store.job_valid = !store_queue_empty;
-  assign store.job_tile  = store_head[STORE_JOB_W-1:1];
-  assign store.job_half  = store_head[0];
+  // a save is offered only once the queue is empty
+  assign store.job_valid = !store_queue_empty || save_offer;
+  assign store.job_tile  = store_queue_empty ? '0 : store_head[STORE_JOB_W-1:1];
+  assign store.job_half  = !store_queue_empty && store_head[0];
   assign store.job_ctx   = ring;
+  assign store.job_save  = store_queue_empty;
+  assign store.save_cfg  = move_cfg;
+  assign save_fire       = save_offer && store.job_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -309,8 +346,8 @@ module cn_cmd_layer
       stores_unread  <= '0;
       stores_unacked <= '0;
     end else begin
-      stores_unread  <= stores_unread + 2'(store_push) - 2'(store.read_done);
-      stores_unacked <= stores_unacked + ACK_W'(store_push) - ACK_W'(store.ack_done);
+      stores_unread  <= stores_unread + 2'(store_push || save_fire) - 2'(store.read_done);
+      stores_unacked <= stores_unacked + ACK_W'(store_push || save_fire) - ACK_W'(store.ack_done);
     end
   end
 
@@ -336,7 +373,7 @@ module cn_cmd_layer
   logic                        tile_first_next;
   logic                        tile_last_next;
 
-  assign inputs_ready = (!has_static || prologue_done) && (!has_tile_load || loads_ready != '0);
+  assign inputs_ready = (!has_static || prologue_done) && !restoring && (!has_tile_load || loads_ready != '0);
   assign store_clear = stores_unread <= 2'(previous_last);
   assign compute_start = state == B_RUN && !faulted && !new_fault && !tile_running && !computes_started_all &&
       inputs_ready && store_clear;
@@ -399,10 +436,10 @@ module cn_cmd_layer
     end
   end
 
-  assign store_push      = compute_end && tile_last && has_store;
+  assign store_push = compute_end && tile_last && has_store;
   assign store_push_data = {run_index, tile_half};
-  assign cluster_busy    = busy;
-  assign stall_load      = compute_blocked_by_load;
+  assign cluster_busy = busy;
+  assign stall_load = compute_blocked_by_load;
   assign stall_store     = state == B_RUN && !faulted && !tile_running && !computes_started_all && !store_clear;
 
   // tile length against the active limit
@@ -511,7 +548,6 @@ module cn_cmd_layer
   logic [  GUARD_W-1:0] flush_guard;
   logic                 yielded;  // the layer gave way to a higher ring
   logic                 discard_sent;
-  logic                 boundary_free;  // no psum of the layer is live in the GLB
 
   assign layer_complete = computes_started_all && !tile_running && store_queue_empty && stores_unacked == '0 &&
       !load.job_valid;
@@ -536,12 +572,50 @@ module cn_cmd_layer
     end
   end
 
+  // PSUM SAVE AND RESTORE
+  // A resumed layer that was saved restores when it is taken. Its restore
+  // jobs follow the prologue, and no tile load or tile starts before they
+  // are done.
+  logic restore_needed;
+  logic save_needed;
+
+  assign restore_needed = entry_layer && !entry_fault && entry_psum_writer && ctx_valid[entry_ring] &&
+      ctx_saved[entry_ring] && ctx_index[entry_ring] == entry_index && ctx_desc[entry_ring] == entry_desc_addr;
+  assign save_needed = psum_writer && !(resumed && ctx_saved[ring] && compute_index == start_index);
+  assign move_start = (entry_accept && restore_needed) || (state == B_RUN && !faulted && !new_fault &&
+      !layer_complete && preempt_now && save_needed);
+  assign move_clear = entry_accept && !restore_needed;
+  assign restoring = move_restore && move_pending;
+  assign restore_done = restoring && load_done_here && !(has_static && !prologue_done);
+  assign save_offer = state == B_YIELD && !move_restore && move_offer && !faulted && !new_fault &&
+      !tile_running && store_queue_empty && stores_unread == '0;
+  assign move_finished = move_restore ? restore_done : store.read_done && !move_restore && move_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) move_restore <= 1'b0;
+    else if (move_start) move_restore <= state == B_IDLE;
+  end
+
+  cn_cmd_save u_save (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (move_start),
+      .clear    (move_clear),
+      .node_mask(state == B_IDLE ? entry_node_mask & NODE_PRESENT : node_mask),
+      .area     (state == B_IDLE ? ring_save[entry_ring] : ring_save[ring]),
+      .base     (state == B_IDLE ? entry_psum_base : psum_base),
+      .words    (state == B_IDLE ? entry_psum_words : psum_words),
+      .offer    (move_offer),
+      .issued   (restore_issue || save_fire),
+      .finished (move_finished),
+      .job_cfg  (move_cfg),
+      .pending  (move_pending)
+  );
+
+  assign load.restore_cfg = move_cfg;
+
   // PREEMPTION
-  // Without a psum save, a layer gives way only where no partial sum of it is
-  // live in the GLB: its psum writer is off, or the next tile opens a
-  // reduction and the region is not an input or output of the layer.
-  assign boundary_free = !psum_writer || (!psum_carry && tile_first_next);
-  assign preempt_now = preempt_request && !computes_started_all && boundary_free;
+  assign preempt_now = preempt_request && !computes_started_all;
   // A request that arrives after the tile passed the limit aborts it at once.
   assign tile_aborted = preempt_request && tile_running && busy_next != '0 &&
       (tile_over || (tile_limit != '0 && tile_cycles == tile_limit));
@@ -549,12 +623,14 @@ module cn_cmd_layer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctx_valid <= '0;
+      ctx_saved <= '0;
       ctx_desc  <= '0;
       ctx_tile  <= '0;
       ctx_half  <= '0;
       ctx_index <= '0;
-    end else if (state == B_END) begin
+    end else if (state == B_END && !(yielded && !faulted && save_skip)) begin
       ctx_valid[ring] <= yielded && !faulted;
+      ctx_saved[ring] <= yielded && !faulted && psum_writer;
       if (yielded && !faulted) begin
         ctx_desc[ring]  <= desc_addr;
         ctx_tile[ring]  <= compute_index;
@@ -585,7 +661,10 @@ module cn_cmd_layer
       parked            <= 1'b0;
       entry_position    <= '0;
       psum_writer       <= 1'b0;
-      psum_carry        <= 1'b0;
+      psum_base         <= '0;
+      psum_words        <= '0;
+      resumed           <= 1'b0;
+      save_skip         <= 1'b0;
       start_index       <= '0;
       start_half        <= 1'b0;
       yielded           <= 1'b0;
@@ -656,7 +735,10 @@ module cn_cmd_layer
             parked         <= 1'b0;
             entry_position <= entry_index;
             psum_writer    <= entry_psum_writer;
-            psum_carry     <= entry_psum_carry;
+            psum_base      <= entry_psum_base;
+            psum_words     <= entry_psum_words;
+            resumed        <= 1'b0;
+            save_skip      <= 1'b0;
             yielded        <= 1'b0;
             discard_sent   <= 1'b0;
             start_index    <= '0;
@@ -665,6 +747,7 @@ module cn_cmd_layer
                 ctx_desc[entry_ring] == entry_desc_addr) begin
               start_index <= ctx_tile[entry_ring];
               start_half  <= ctx_half[entry_ring];
+              resumed     <= 1'b1;
             end
             faulted           <= entry_fault;
             fault_code_q      <= entry_fault_code;
@@ -719,10 +802,14 @@ module cn_cmd_layer
         B_RUN: begin
           if (faulted || new_fault) state <= B_FLUSH;
           else if (layer_complete) state <= B_END;
-          else if (preempt_now) state <= B_YIELD;
+          else if (preempt_now) begin
+            save_skip <= psum_writer && !save_needed;
+            state     <= B_YIELD;
+          end
         end
 
-        // No new load or tile; the running tile and its stores finish and the loads in flight are discarded.
+        // No new load or tile. The running tile, its stores and the save
+        // finish, and the loads in flight are discarded.
         B_YIELD: begin
           if (!discard_sent && !load.job_valid) begin
             load.discard     <= 1'b1;
@@ -732,7 +819,7 @@ module cn_cmd_layer
           if (faulted || new_fault) begin
             state <= B_FLUSH;
           end else if (discard_sent && !load.discard && load.idle && !tile_running && store_queue_empty &&
-                       stores_unacked == '0) begin
+                       stores_unacked == '0 && !(move_pending && !move_restore)) begin
             yielded <= 1'b1;
             state   <= B_END;
           end

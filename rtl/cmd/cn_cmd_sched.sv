@@ -79,7 +79,7 @@ module cn_cmd_sched
     logic starts;
 
     assign completes = complete && exec_ring == RING_ID_W'(r);
-    assign picked    = pick_valid && pick_ring == RING_ID_W'(r);
+    assign picked = pick_valid && pick_ring == RING_ID_W'(r);
     // A picked entry is only fetched ahead and can still be dropped for a
     // higher ring, so the ring shows RUNNING once its entry executes. A
     // ring marked RUNNING at the pick would never read PREEMPTED.

@@ -101,6 +101,8 @@ module tb_cmd;
     bit error;
     bit error_sent;
     bit discarded;
+    bit restore;
+    cn_stream_cfg_t cfg;
   } load_job_t;
 
   typedef struct {
@@ -113,6 +115,8 @@ module tb_cmd;
     int read;
     int acked;
     bit error;
+    bit save;
+    cn_stream_cfg_t cfg;
   } store_job_t;
 
   load_job_t load_log[$];
@@ -315,6 +319,8 @@ module tb_cmd;
       job.done       = -1;
       job.error      = load_log.size() == load_error_job;
       job.discarded  = 1'b0;
+      job.restore    = load.job_restore;
+      job.cfg        = load.restore_cfg;
       load_pending.push_back(load_log.size());
       load_log.push_back(job);
     end
@@ -355,6 +361,8 @@ module tb_cmd;
       job.read     = -1;
       job.acked    = -1;
       job.error    = store_log.size() == store_error_job;
+      job.save     = store.job_save;
+      job.cfg      = store.save_cfg;
       store_unread.push_back(store_log.size());
       store_unacked.push_back(store_log.size());
       store_log.push_back(job);
@@ -1433,7 +1441,7 @@ module tb_cmd;
     int seen[int];
     int n;
     foreach (store_log[i]) begin
-      if (store_log[i].ctx == 2'(ring)) begin
+      if (store_log[i].ctx == 2'(ring) && !store_log[i].save) begin
         n = int'(store_log[i].tile[7:0]);
         seen[n] = seen.exists(n) ? seen[n] + 1 : 1;
         check(store_log[i].half == n[0], $sformatf("%s: tile %0d keeps half %0d", what, n, n % 2));
@@ -1553,15 +1561,59 @@ module tb_cmd;
     check(csr.ctx_valid == '0, "no record left");
   endtask
 
-  task automatic test_psum_boundary();
+  localparam logic [AXI_ADDR_W-1:0] SAVE_AREA = 40'h55_0000_0000;
+  localparam int unsigned SAVE_BASE = 16;
+  localparam int unsigned SAVE_WORDS = 6;  // psum writer counts 3 x 2
+
+  function automatic int saves_of(input int ring);
+    int n;
+    n = 0;
+    foreach (store_log[i]) if (store_log[i].save && store_log[i].ctx == 2'(ring)) n++;
+    return n;
+  endfunction
+
+  // one job per node of the mask in node order, with the layout of the save area
+  task automatic check_move_cfg(input cn_stream_cfg_t cfg, input int k, input int node, input string what);
+    check(cfg.enable && !cfg.static_region && !cfg.streaming && cfg.elem_bytes == 16,
+          $sformatf("%s %0d: plain stream of 16-byte elements", what, k));
+    check(cfg.dram_base == SAVE_AREA + AXI_ADDR_W'(32 * SAVE_WORDS * k),
+          $sformatf("%s %0d: area offset %0h", what, k, cfg.dram_base - SAVE_AREA));
+    check(cfg.glb_base == 15'(node * 4096 + SAVE_BASE), $sformatf("%s %0d: rows of node %0d", what, k, node));
+    check(cfg.count1 == 1 && cfg.count2 == 2 && cfg.count3 == SAVE_WORDS && cfg.glb_stride2 == 2048 &&
+          cfg.glb_stride3 == 1 && cfg.stride2 == 16 && cfg.stride3 == 32 && cfg.extent1 == 0 && cfg.extent2 == 0,
+          $sformatf("%s %0d: two banks per row, W rows", what, k));
+  endtask
+
+  // a 4 x 2 tile loop reducing over level 0 stores tiles (3, 0) and (3, 1) once each
+  task automatic check_reduce_stores(input int ring, input string what);
+    int stored[logic [31:0]];
+    foreach (store_log[i]) begin
+      if (store_log[i].ctx == 2'(ring) && !store_log[i].save) begin
+        stored[store_log[i].tile] = stored.exists(store_log[i].tile) ? stored[store_log[i].tile] + 1 : 1;
+      end
+    end
+    check(stored.size() == 2 && stored.exists(32'h0000_0003) && stored.exists(32'h0000_0103) &&
+          stored[32'h0000_0003] == 1 && stored[32'h0000_0103] == 1, $sformatf("%s: each reduction stored once", what));
+    check(tiles_of(ring) == 8, $sformatf("%s: %0d compute tiles, no repeat", what, tiles_of(ring)));
+  endtask
+
+  task automatic test_psum_save();
     desc_t d;
-    int first_ring0;
-    start_test("live psums delay the preemption to a reduction boundary");
+    int last3;
+    int k;
+    int restores;
+    int first_restore;
+    int last_restore_done;
+    int resumed_tile;
+    start_test("live psums saved at the next tile boundary and restored");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
     tile_min = 30;
     tile_max = 40;
-    // level 0 of four tiles is a reduction carried through the GLB psum region
-    d = base_desc(8'hFF, 4'h1, 32'h0000_0103);
-    d[DW_PSUM_WR] = 32'h0000_8000;
+    csr.ring_save[3] = SAVE_AREA;
+    // level 0 of four tiles is a reduction carried through the GLB psum region of nodes 1, 2, 5 and 6
+    d = base_desc(8'h66, 4'h1, 32'h0000_0103);
+    d[DW_PSUM_WR]   = 32'h0000_8000 | SAVE_BASE;
+    d[DW_PSUM_WR+1] = 32'h0000_0102;
     put_desc(DESC_AREA + 40'h3C00, d);
     put_desc(DESC_AREA + 40'h3E00, base_desc(8'h0F, 4'h0, 32'h0));
     push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
@@ -1570,13 +1622,55 @@ module tb_cmd;
     push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
     ring_doorbell(0);
     while (tiles_of(0) == 0) @(negedge clk);
-    check(tiles_of(3) == 4, $sformatf("ring 3 gives way after its reduction ends (%0d tiles)", tiles_of(3)));
-    check(csr.ctx_tile[3] == 32'h0000_0100, "next tile opens the second reduction");
+    check(tiles_of(3) <= 3, $sformatf("ring 3 gives way inside its reduction (%0d tiles)", tiles_of(3)));
+    check(csr.ctx_valid[3] && csr.ctx_saved[3] && csr.ctx_tile[3] == 32'(tiles_of(3)), "record VALID and SAVED");
+    check(saves_of(3) == 4, $sformatf("one save job per node (%0d)", saves_of(3)));
+    last3 = 0;
+    foreach (tile_log[i]) if (tile_log[i].ring == 2'd3 && tile_log[i].ended > last3) last3 = tile_log[i].ended;
+    k = 0;
+    foreach (store_log[i]) begin
+      if (store_log[i].save) begin
+        check(store_log[i].accepted >= last3, $sformatf("save %0d after the last tile ended", k));
+        check_move_cfg(store_log[i].cfg, k, k < 2 ? k + 1 : k + 3, "save");
+        check(store_log[i].acked > 0 && store_log[i].acked <= tile_log[tile_log.size()-1].started,
+              $sformatf("save %0d acknowledged before ring 0 starts", k));
+        k++;
+      end
+    end
     wait_idle(40000, "psum layer");
     check(fault_log.size() == 0 && layers_done == 2, "both layers complete");
-    check(tiles_of(3) == 8 && store_log.size() == 3, "eight ring 3 tiles, two reduction stores and one of ring 0");
+    check_reduce_stores(3, "resumed psum layer");
+    check(!csr.ctx_valid[3] && !csr.ctx_saved[3], "record cleared");
 
-    start_test("psums kept in the GLB after the layer are never preempted");
+    // restore after the prologue and before any tile load or tile of the resume
+    restores = 0;
+    first_restore = -1;
+    last_restore_done = 0;
+    foreach (load_log[i]) begin
+      if (load_log[i].restore) begin
+        check(load_log[i].ctx == 2'd3 && i > 0 && load_log[i-restores-1].prologue,
+              $sformatf("restore %0d follows the prologue", restores));
+        check_move_cfg(load_log[i].cfg, restores, restores < 2 ? restores + 1 : restores + 3, "restore");
+        if (first_restore < 0) first_restore = i;
+        if (load_log[i].done > last_restore_done) last_restore_done = load_log[i].done;
+        restores++;
+      end
+    end
+    check(restores == 4, $sformatf("one restore job per node (%0d)", restores));
+    if (first_restore > 0) begin
+      foreach (load_log[i]) begin
+        if (i > first_restore && !load_log[i].restore) begin
+          check(load_log[i].accepted > last_restore_done, $sformatf("load %0d after the restore", i));
+        end
+      end
+    end
+    resumed_tile = -1;
+    foreach (tile_log[i]) if (tile_log[i].ring == 2'd3 && tile_log[i].started > last_restore_done && resumed_tile < 0)
+      resumed_tile = i;
+    check(resumed_tile >= 0, "the resumed layer computes after its restore");
+
+    start_test("psums kept in the GLB after the layer are saved too");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
     d[DW_FLAGS][27] = 1'b1;
     put_desc(DESC_AREA + 40'h3C00, d);
     push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
@@ -1585,8 +1679,59 @@ module tb_cmd;
     push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
     ring_doorbell(0);
     wait_idle(40000, "carried psum layer");
-    check(ring_done_log.size() == 2 && ring_done_log[0] == 3 && ring_done_log[1] == 0, "ring 3 completes first");
-    check(discards == 0, "nothing discarded");
+    check(ring_done_log.size() == 2 && ring_done_log[0] == 0 && ring_done_log[1] == 3, "ring 0 completes first");
+    check(saves_of(3) == 4 && preempt_seen[3] > 0, "saved and resumed");
+    check_reduce_stores(3, "carried psum layer");
+  endtask
+
+  // a second preemption before the resumed layer finishes a tile leaves the save area alone
+  task automatic test_save_skip();
+    desc_t d;
+    logic [31:0] tile_before;
+    int saves_before;
+    start_test("preempted again during the restore");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
+    tile_min = 30;
+    tile_max = 40;
+    csr.ring_save[3] = SAVE_AREA;
+    d = base_desc(8'h66, 4'h1, 32'h0000_0103);
+    d[DW_PSUM_WR]   = 32'h0000_8000 | SAVE_BASE;
+    d[DW_PSUM_WR+1] = 32'h0000_0102;
+    put_desc(DESC_AREA + 40'h3C00, d);
+    put_desc(DESC_AREA + 40'h3E00, base_desc(8'h0F, 4'h0, 32'h0));
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 3) @(negedge clk);
+    load_min = 100;
+    load_latency = 120;
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    while (csr.ring_state[3] != RING_PREEMPTED) @(negedge clk);
+    tile_before = csr.ctx_tile[3];
+    saves_before = saves_of(3);
+    check(saves_before == 4 && csr.ctx_saved[3], "first preemption saved");
+    // ring 0 gets a second layer the moment ring 3 issues its first restore
+    wait_for(40000, "ring 0 layer", layers_done, 1);
+    begin
+      int seen;
+      seen = 0;
+      while (seen == 0) begin
+        @(negedge clk);
+        foreach (load_log[i]) if (load_log[i].restore) seen++;
+      end
+    end
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    load_min = 2;
+    load_latency = 20;
+    wait_for(40000, "second ring 0 layer", layers_done, 2);
+    check(csr.ring_state[3] != RING_IDLE && tiles_of(3) == int'(tile_before), "ring 3 gave way during its restore");
+    check(saves_of(3) == saves_before, "no second save");
+    check(csr.ctx_valid[3] && csr.ctx_saved[3] && csr.ctx_tile[3] == tile_before, "record left as it was");
+    wait_idle(40000, "skip rule");
+    check(fault_log.size() == 0 && layers_done == 3, "three layers complete");
+    check(ring_done_log.size() == 3 && ring_done_log[2] == 3, "ring 3 completes last");
+    check_reduce_stores(3, "layer preempted twice");
   endtask
 
   // cycles a ring showed RUNNING while none of its entries executed
@@ -1787,7 +1932,8 @@ module tb_cmd;
     test_preempt_boundary();
     test_waiting_ring_no_preempt();
     test_nesting();
-    test_psum_boundary();
+    test_psum_save();
+    test_save_skip();
     test_tile_aborted();
     test_discard_error();
     test_prologue_doorbell();

@@ -1,0 +1,96 @@
+// Psum save and restore jobs, one node of the mask at a time.
+module cn_cmd_save
+  import cn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic start,  // pulse, begin a save or restore of every node in node_mask
+    input logic clear,  // pulse, drop what is left
+    input logic [MAX_NODES-1:0] node_mask,
+    input logic [AXI_ADDR_W-1:0] area,  // save area of the ring
+    input logic [GLB_ROW_W-1:0] base,  // first save row of each bank
+    input logic [GLB_ROW_W:0] words,  // psum writer word count W
+    output logic offer,  // a job is ready for the DMA
+    input logic issued,  // pulse, the DMA took it
+    input logic finished,  // pulse, the DMA no longer needs its configuration
+    output cn_stream_cfg_t job_cfg,
+    output logic pending  // a node is left or a job is out
+);
+
+  localparam logic [15:0] ROW_BYTES = 16'(GLB_ROW_BYTES);
+  localparam logic [15:0] BANK_STEP = 16'(1 << GLB_BANK_BIT);
+
+  logic [ MAX_NODES-1:0] nodes_left;
+  logic [AXI_ADDR_W-1:0] node_area;
+  logic [AXI_ADDR_W-1:0] node_bytes;  // 32 W, one node's share of the area
+  logic [ NODE_ID_W-1:0] next_node;
+  logic                  prepared;
+  logic                  busy;
+
+  always_comb begin
+    next_node = '0;
+    for (int n = MAX_NODES - 1; n >= 0; n--) begin
+      if (nodes_left[n]) next_node = NODE_ID_W'(n);
+    end
+  end
+
+  assign offer   = prepared && !busy;
+  assign pending = nodes_left != '0 || prepared || busy;
+
+  // JOB SEQUENCE
+  // The configuration of a job is built one cycle ahead and held until the
+  // DMA is done with it, because the DMA reads it again after taking the job.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      nodes_left <= '0;
+      node_area  <= '0;
+      node_bytes <= '0;
+      prepared   <= 1'b0;
+      busy       <= 1'b0;
+    end else if (start) begin
+      nodes_left <= node_mask;
+      node_area  <= area;
+      node_bytes <= AXI_ADDR_W'({words, 5'b0});
+      prepared   <= 1'b0;
+      busy       <= 1'b0;
+    end else begin
+      if (!prepared && !busy && nodes_left != '0) begin
+        nodes_left[next_node] <= 1'b0;
+        node_area             <= node_area + node_bytes;
+        prepared              <= 1'b1;
+      end
+      if (issued) begin
+        prepared <= 1'b0;
+        busy     <= 1'b1;
+      end
+      if (finished) busy <= 1'b0;
+    end
+  end
+
+  // JOB CONFIGURATION
+  // Row j of bank 0 goes to bytes 32 j to 32 j + 15 of the node's share and
+  // row j of bank 1 to the 16 bytes after it.
+  cn_stream_cfg_t next_cfg;
+
+  always_comb begin
+    next_cfg             = '0;
+    next_cfg.enable      = 1'b1;
+    next_cfg.elem_bytes  = ROW_BYTES;
+    next_cfg.dram_base   = node_area;
+    next_cfg.glb_base    = {next_node, 1'b0, base};
+    next_cfg.count1      = 16'd1;
+    next_cfg.count2      = 16'd2;
+    next_cfg.count3      = 16'(words);
+    next_cfg.glb_stride2 = BANK_STEP;
+    next_cfg.glb_stride3 = 16'd1;
+    next_cfg.stride1     = 32'(ROW_BYTES);
+    next_cfg.stride2     = 32'(ROW_BYTES);
+    next_cfg.stride3     = 32'(2 * ROW_BYTES);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) job_cfg <= '0;
+    else if (!start && !clear && !prepared && !busy && nodes_left != '0) job_cfg <= next_cfg;
+  end
+
+endmodule
