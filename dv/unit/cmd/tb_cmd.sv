@@ -1684,6 +1684,34 @@ module tb_cmd;
     check_reduce_stores(3, "carried psum layer");
   endtask
 
+  task automatic test_save_error();
+    desc_t d;
+    start_test("error on a save write faults the preempted context");
+    tile_min = 30;
+    tile_max = 40;
+    csr.ring_save[3] = SAVE_AREA;
+    d = base_desc(8'h66, 4'h1, 32'h0000_0103);
+    d[DW_PSUM_WR]   = 32'h0000_8000 | SAVE_BASE;
+    d[DW_PSUM_WR+1] = 32'h0000_0102;
+    put_desc(DESC_AREA + 40'h3C00, d);
+    put_desc(DESC_AREA + 40'h3E00, base_desc(8'h0F, 4'h0, 32'h0));
+    store_error_job = 1;  // the second save job, no tile store comes before it
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    wait_idle(40000, "save error");
+    check(store_log.size() > 1 && store_log[1].save, "the failing store is a save");
+    check(fault_log.size() == 1 && fault_log[0].code == FAULT_STORE_ERROR && fault_log[0].ring == 2'd3 &&
+          fault_log[0].addr == STORE_ERROR_ADDR && fault_log[0].desc == DESC_AREA + 40'h3C00,
+          "STORE_ERROR record of ring 3");
+    check(csr.ring_state[3] == RING_FAULTED && csr.ring_tail[3] == head[3] && !csr.ctx_valid[3] &&
+          !csr.ctx_saved[3], "ring 3 FAULTED past its layer, no record");
+    check(layers_done == 1 && ring_done_log.size() == 1 && ring_done_log[0] == 0, "ring 0 completes");
+    clear_ring(3);
+  endtask
+
   // a second preemption before the resumed layer finishes a tile leaves the save area alone
   task automatic test_save_skip();
     desc_t d;
@@ -1934,6 +1962,7 @@ module tb_cmd;
     test_nesting();
     test_psum_save();
     test_save_skip();
+    test_save_error();
     test_tile_aborted();
     test_discard_error();
     test_prologue_doorbell();
