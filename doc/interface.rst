@@ -1545,8 +1545,9 @@ new one. From the start of the preemption:
   contexts, of one ring or of different rings.
 * When every write of the save has its B response, the context record is
   written, TAIL of the old ring stays on the preempted entry and RING_STATE
-  shows PREEMPTED (3). The preempted entry sets no RING_DONE and no interrupt. The new
-  ring shows RUNNING.
+  shows PREEMPTED (3). The preempted entry sets no RING_DONE and no
+  interrupt. The new ring shows RUNNING once its entry starts, which can be
+  later than this while its entry or descriptor is still being read.
 
 Save area
 ~~~~~~~~~
