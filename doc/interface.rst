@@ -1710,8 +1710,9 @@ Release status
 This release builds preemption with the psum save, the restore and the skip
 rule, and without the early load commit. Built and covered by ``unit-cmd``,
 ``unit-dma`` and the instance cases ``preempt_resume_static``,
-``preempt_nest``, ``preempt_during_restore``, ``preempt_restore_error``,
-``preempt_restore_watchdog``, ``reset_mid_save`` and ``reset_mid_restore``:
+``preempt_nest``, ``preempt_resume_psum``, ``preempt_during_restore``,
+``preempt_restore_error``, ``preempt_restore_watchdog``, ``reset_mid_save``
+and ``reset_mid_restore``:
 
 * the preemption request at a tile boundary, the stop and discard of the old
   loads, the running tile finishing and no further tile starting;
