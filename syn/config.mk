@@ -30,6 +30,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
+
+# The router has 1,468 ports and about 6,500 cells. At 40% its die edge would
+# need a pin on four of every five tracks, and the detailed route did not
+# converge, so the die is sized for the pins instead.
+ifeq ($(DESIGN_NAME),cn_noc_router)
+export CORE_UTILIZATION = 10
+endif
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
