@@ -7,6 +7,7 @@ rtl/common/cn_drain_if.sv
 rtl/common/cn_fifo.sv
 rtl/common/cn_fp32_add.sv
 rtl/common/cn_loop_nest.sv
+rtl/common/cn_ram_1r1w.sv
 rtl/mac/cn_fp8_mul.sv
 rtl/mac/cn_mac.sv
 rtl/cluster/cn_pe_rf.sv
