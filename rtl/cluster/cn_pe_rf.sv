@@ -28,20 +28,22 @@ module cn_pe_rf
     output logic [NOC_ENTRY_W-1:0] word
 );
 
-  logic        [NOC_ENTRY_W-1:0] storage     [DEPTH];
-  logic        [     ADDR_W-1:0] head;
-  logic        [     ADDR_W-1:0] tail;
+  // Entries alternate between an even and an odd bank, so the two appends of
+  // a cycle always land in different banks and each bank is a 1R1W file.
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned ROW_W = ADDR_W - 1;
+
+  logic        [   ADDR_W-1:0] head;
+  logic        [   ADDR_W-1:0] tail;
   // A release can pass entries that have not arrived yet, so the count is
   // signed and the late entries are skipped as they land behind the head.
-  logic signed [    COUNT_W-1:0] count;
-  logic        [     ADDR_W-1:0] read_addr;
-  logic        [     ADDR_W-1:0] tail_next;
-  logic        [            1:0] write_count;
-  logic        [  RELEASE_W-1:0] released;
+  logic signed [  COUNT_W-1:0] count;
+  logic        [   ADDR_W-1:0] read_addr;
+  logic        [          1:0] write_count;
+  logic        [RELEASE_W-1:0] released;
 
   assign write_count = {1'b0, write[0]} + {1'b0, write[1]};
   assign released    = issue ? release_count : '0;
-  assign tail_next   = tail + 1'b1;
 
   // OCCUPANCY
   assign room[0]     = count <= $signed(COUNT_W'(DEPTH - 1));
@@ -61,23 +63,57 @@ module cn_pe_rf
   end
 
   // APPEND
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < DEPTH; k++) begin
-      if (write != 2'b00 && ADDR_W'(k) == tail) begin
-        storage[k] <= write[0] ? entry[0] : entry[1];
-      end else if (write == 2'b11 && ADDR_W'(k) == tail_next) begin
-        storage[k] <= entry[1];
+  logic [BANKS-1:0]                  bank_write;
+  logic [BANKS-1:0][      ROW_W-1:0] bank_row;
+  logic [BANKS-1:0][NOC_ENTRY_W-1:0] bank_entry;
+  logic [ROW_W-1:0]                  next_row;  // row of the entry after the tail
+
+  assign next_row = tail[ADDR_W-1:1] + ROW_W'(tail[0]);
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (tail[0] == 1'(b)) begin
+        bank_write[b] = write != 2'b00;
+        bank_row[b]   = tail[ADDR_W-1:1];
+        bank_entry[b] = write[0] ? entry[0] : entry[1];
+      end else begin
+        bank_write[b] = write == 2'b11;
+        bank_row[b]   = next_row;
+        bank_entry[b] = entry[1];
       end
     end
   end
 
   // READ
+  logic                              read_bank;
+  logic [BANKS-1:0]                  bank_read;
+  logic [BANKS-1:0][NOC_ENTRY_W-1:0] bank_word;
+
   always_ff @(posedge clk) begin
     if (issue) read_addr <= head + offset[ADDR_W-1:0];
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid) word <= storage[read_addr];
+    if (read_valid) read_bank <= read_addr[0];
   end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    assign bank_read[b] = read_valid && read_addr[0] == 1'(b);
+
+    cn_ram_1r1w #(
+        .WIDTH(NOC_ENTRY_W),
+        .DEPTH(DEPTH / BANKS)
+    ) u_bank (
+        .clk    (clk),
+        .rd_en  (bank_read[b]),
+        .rd_addr(read_addr[ADDR_W-1:1]),
+        .rd_data(bank_word[b]),
+        .wr_en  (bank_write[b]),
+        .wr_addr(bank_row[b]),
+        .wr_data(bank_entry[b])
+    );
+  end
+
+  assign word = bank_word[read_bank];
 
 endmodule

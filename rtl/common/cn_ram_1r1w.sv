@@ -1,7 +1,7 @@
 // Register-file wrapper with one write port and one registered read port.
 module cn_ram_1r1w #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 64,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
@@ -36,6 +36,20 @@ module cn_ram_1r1w #(
         .rdata_out(rd_data),
         .wen_in   (wr_en),
         .waddr_in (wr_addr),
+        .wdata_in (wr_data),
+        .wmask_in ({WIDTH{1'b1}})
+    );
+  end else if (WIDTH == 64 && DEPTH >= 16 && DEPTH < 64) begin : g_64x64_part
+    // A 64-bit file of 16 entries or more is smaller as a 64 x 64 macro with
+    // its upper rows unused than as flops and their hold multiplexers.
+    fakeregfile_64x64 u_macro (
+        .rclk     (clk),
+        .wclk     (clk),
+        .ren_in   (rd_en),
+        .raddr_in (6'(rd_addr)),
+        .rdata_out(rd_data),
+        .wen_in   (wr_en),
+        .waddr_in (6'(wr_addr)),
         .wdata_in (wr_data),
         .wmask_in ({WIDTH{1'b1}})
     );
