@@ -361,7 +361,8 @@ Implementation
 The flow is the OpenROAD reference flow on ASAP7 at 2.08 ns with the
 fakeram macros behind the RAM wrappers (``CN_ASAP7_MACROS``). The wrappers
 map an array of more than 4,096 bits to a macro and keep a smaller one in
-flops. The figures below are synthesized cells and area before placement,
+flops, except a 64-bit register file of 16 entries or more (see Storage and
+macros). The figures below are synthesized cells and area before placement,
 each from the make target named with it.
 
 Where the cells go
@@ -396,6 +397,11 @@ address compare on every entry.
      - eight 8 x 8 multipliers and 32-bit accumulators
      - 7,189
      - 878
+
+The table is of the INT8 PE. With the INT4 and FP8 lanes the PE is 80,118
+cells (10,380 um2, ``make synth-cn_pe``) with its iact and weight register
+files in flops, and 56,349 cells (8,013 um2) with those files banked into
+four ``fakeregfile_64x64`` macros.
 
 A mesh node is 1,342,027 cells (``make synth-cn_node``, with its 16 PEs
 counted at 54,593 cells each). The PEs take two thirds of it, and the
@@ -458,18 +464,21 @@ register file. We list each large storage with the macro question below.
      - 2 x 32 x 64 per PE
      - two appends (tail and tail + 1) and one read per cycle, read
        address registered a cycle ahead
-     - Fits if each file is split into even and odd entries, because two
-       consecutive appends always land in different halves. Each half is a
+     - Used. Each file is split into an even and an odd bank, because two
+       consecutive appends always land in different banks. Each bank is a
+       ``cn_ram_1r1w`` of 16 x 64, which the wrapper maps to a
        ``fakeregfile_64x64`` with 16 of its 64 rows in use. The synchronous
-       read matches the registered read word.
+       read replaces the registered read word.
    * - PE psum file (``cn_pe``)
      - 16 x 256 per PE
      - one read in the multiply stage into a register, one write in
        write-back
-     - Fits as four ``fakeregfile_64x64`` (16 of 64 rows in use) or six
-       ``fakeregfile_32x46`` (276 bits, 16 of 32 rows). The macro does not
-       define a read of the entry written in the same cycle, so the
-       scoreboard must stall that case.
+     - Flops are kept. An INT4 step reads and writes an even and an odd
+       word together, so the file would split into two banks of 8 x 256,
+       each four ``fakeregfile_64x64`` with 8 of 64 rows in use. The macro
+       does not define a read of the entry written in the same cycle, and
+       the multiply stage reads an odd word it does not use in INT8 steps,
+       so the split needs its own hazard proof.
    * - cluster drain queues (``cn_cluster_drain``)
      - 16 x 4 x 256 per cluster (16 Kbit)
      - all 16 queues pushed in one step, all heads read together into the
@@ -502,7 +511,15 @@ register file. We list each large storage with the macro question below.
      - one access per bank and cycle
      - ``fakeram7_2048x39``, one per bank and lane.
 
-The register files of the PE are where macros would pay. The wrappers keep
-every array of 4,096 bits or fewer in flops, so ``cn_ram_1r1w`` would need
-a mapping of these small arrays onto ``fakeregfile_64x64`` before
-``cn_pe_rf`` and ``cn_pe`` could use it.
+The PE register files are where macros pay. The wrapper maps a 64-bit
+``cn_ram_1r1w`` of 16 to 63 entries to a ``fakeregfile_64x64`` with its
+upper rows unused, because the macro (229 um2) takes about a quarter of the
+area of the flops and hold multiplexers of a 16-entry bank. Smaller files
+stay in flops, so the register files of the 1 x 2 layout build (banks of
+four entries) have no macros.
+
+A bank of ``cn_pe_rf`` is never read and written at the same row in one
+cycle, which the PE register-file checker asserts. The read of a step comes
+in the cycle after its issue, and a release frees an entry only at the end
+of that cycle, so an append can reach the row of a read entry at the
+earliest one cycle after the read.
