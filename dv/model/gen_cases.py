@@ -28,43 +28,8 @@ def choose_scale(acc, rng, target=40.0):
     return bias, multiplier, shift
 
 
-def quant_fields(layer):
-    quant = layer.get("quant", {})
-    zero_point = quant.get("zero_point", 0)
-    clamp = quant.get("clamp", [zero_point if quant.get("relu") else -128, 127])
-    return quant.get("pad_value", 0), zero_point, clamp
-
-
 def make_tensors(layer, rng, x=None):
-    if layer.get("format", "int8") != "int8" or "pool" in layer:
-        return cn_model.make_format_tensors(layer, rng, choose_scale, x)
-    pad_value, zero_point, clamp = quant_fields(layer)
-    shape = layer["shape"]
-    t = {"pad_value": pad_value, "zero_point": zero_point, "clamp": clamp}
-    if layer["kind"] == "conv":
-        if x is None:
-            x = rng.integers(-128, 128, (1, shape["H"], shape["W"], shape["C"]), dtype=np.int8)
-        x = x.reshape(1, shape["H"], shape["W"], shape["C"])
-        w = rng.integers(-128, 128, (shape["M"], shape["C"], shape["R"], shape["S"]), dtype=np.int8)
-        stride = (shape.get("stride", 1),) * 2
-        dilation = (shape.get("dilation", 1),) * 2
-        acc = cn_model.conv2d_acc(x, w, stride, dilation, tuple(shape["pads"]), 1, pad_value)
-    elif layer["kind"] == "depthwise":
-        if x is None:
-            x = rng.integers(-128, 128, (1, shape["H"], shape["W"], shape["C"]), dtype=np.int8)
-        x = x.reshape(1, shape["H"], shape["W"], shape["C"])
-        w = rng.integers(-128, 128, (shape["C"], 1, shape["R"], shape["S"]), dtype=np.int8)
-        acc = cn_model.depthwise_acc(x, w, pads=tuple(shape["pads"]), pad_value=pad_value)
-    else:
-        if x is None:
-            x = rng.integers(-128, 128, (shape["B"], shape["K"]), dtype=np.int8)
-        x = x.reshape(shape["B"], shape["K"])
-        w = rng.integers(-128, 128, (shape["N"], shape["K"]), dtype=np.int8)
-        acc = cn_model.matmul_acc(x, w)
-    bias, multiplier, shift = choose_scale(acc, rng)
-    y = cn_model.requantize(acc, bias, multiplier, shift, zero_point, clamp[0], clamp[1])
-    t.update(x=x, w=w, bias=bias, multiplier=multiplier, shift=shift, acc=acc, y=y)
-    return t
+    return cn_model.make_format_tensors(layer, rng, choose_scale, x)
 
 
 # DRAM IMAGES
