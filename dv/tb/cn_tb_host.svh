@@ -5,6 +5,7 @@ class cn_tb_host;
   int unsigned max_delay;  // cycles between AW and W, and before BREADY or RREADY
   int unsigned timeout;  // cycles an access may take
   longint unsigned write_accepted;  // cycle of the later of AW and W of the last write
+  longint unsigned read_accepted;  // cycle of the AR handshake of the last read
 
   function new(virtual cn_tb_axil_if vif);
     this.vif  = vif;
@@ -91,7 +92,10 @@ class cn_tb_host;
       vif.ar_addr  = addr;
       vif.r_ready  = r_wait == 0;
       @(negedge vif.clk);
-      if (vif.ar_valid && vif.ar_ready) ar_done = 1'b1;
+      if (vif.ar_valid && vif.ar_ready) begin
+        ar_done = 1'b1;
+        read_accepted = cycle;
+      end
       if (vif.r_valid && vif.r_ready) begin
         r_done = 1'b1;
         data   = vif.r_data;

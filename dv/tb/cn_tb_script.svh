@@ -16,6 +16,7 @@ class cn_tb_script;
   localparam bit [11:0] REG_FAULT_DESC_HI = 12'h048;
   localparam bit [11:0] REG_FAULT_ADDR_LO = 12'h04C;
   localparam bit [11:0] REG_FAULT_ADDR_HI = 12'h050;
+  localparam bit [11:0] REG_TILES_DONE = 12'h08C;
   localparam bit [11:0] REG_RING = 12'h100;
   localparam bit [11:0] RING_STRIDE = 12'h020;
   localparam bit [11:0] RING_BASE_LO = 12'h000;
@@ -898,6 +899,30 @@ class cn_tb_script;
       "mark": begin
         if (words.size() < 2) syntax_ok = 1'b0;
         else marks[words[1]] = cycle;
+      end
+
+      // The tile ended between the AR handshakes of the last two reads, NAME.before and NAME.
+      "wait_tile": begin
+        longint unsigned timeout;
+        longint unsigned start;
+        longint unsigned previous;
+        bit [31:0] tiles;
+        timeout = dec_arg(2);
+        if (words.size() < 3) syntax_ok = 1'b0;
+        if (syntax_ok) begin
+          start = cycle;
+          reg_read(REG_TILES_DONE, tiles);
+          data = tiles;
+          previous = host.read_accepted;
+          while (data == tiles) begin
+            if (cycle - start > timeout) abort_run($sformatf("%s: TILES_DONE stayed %0d", where, tiles));
+            previous = host.read_accepted;
+            reg_read(REG_TILES_DONE, data);
+          end
+          marks[{words[1], ".before"}] = previous;
+          marks[words[1]] = host.read_accepted;
+          check(data == tiles + 1, $sformatf("%s: TILES_DONE went from %0d to %0d", where, tiles, data));
+        end
       end
 
       // a register value kept as a mark, for windows counted by the design
