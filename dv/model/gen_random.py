@@ -12,6 +12,8 @@ LAYERS_PER_CASE = 3
 DRAW_ATTEMPTS = 200
 MAX_CYCLES = 4000                   # mapper's ideal cycles, so that a case runs in minutes
 MAX_TILES = 16
+PREEMPT_MIN_TILES = 5
+PREEMPT_MAX_TILES = 24
 
 
 # SHAPES
@@ -95,14 +97,18 @@ def draw_fc(rng):
 DRAWS = {"conv": draw_conv, "depthwise": draw_depthwise, "fc": draw_fc}
 
 
-def accepted(layer, rng):
-    """Maps the layer on scratch tensors and DRAM; the mapper's refusal means redraw."""
+def trial_mapping(layer, rng):
+    """Maps the layer on scratch tensors and DRAM, or None when the mapper refuses it."""
     try:
         tensors = gen_cases.make_tensors(layer, rng)
-        mapping = cn_mapper.map_layer("draw", layer, tensors, cn_mapper.DramAllocator(0x100000))
+        return cn_mapper.map_layer("draw", layer, tensors, cn_mapper.DramAllocator(0x100000))
     except (cn_mapper.MappingError, cn_hw.ModelError):
-        return False
-    return mapping.ideal_cycles <= MAX_CYCLES and mapping.tiles <= MAX_TILES
+        return None
+
+
+def accepted(layer, rng):
+    mapping = trial_mapping(layer, rng)
+    return mapping is not None and mapping.ideal_cycles <= MAX_CYCLES and mapping.tiles <= MAX_TILES
 
 
 def draw_layer(rng):
@@ -112,6 +118,19 @@ def draw_layer(rng):
         if layer is not None and accepted(layer, np.random.default_rng(int(rng.integers(1 << 31)))):
             return layer
     raise RuntimeError(f"no legal layer in {DRAW_ATTEMPTS} draws")
+
+
+def draw_preempted(rng):
+    """A conv without psums or a fully connected layer with enough tiles to be preempted a few times."""
+    for _ in range(DRAW_ATTEMPTS):
+        kind = str(rng.choice(["conv", "fc"]))
+        layer = DRAWS[kind](rng)
+        if layer is None or "c_split" in layer["mapping"]:
+            continue
+        mapping = trial_mapping(layer, np.random.default_rng(int(rng.integers(1 << 31))))
+        if mapping is not None and PREEMPT_MIN_TILES <= mapping.tiles <= PREEMPT_MAX_TILES:
+            return layer, mapping
+    raise RuntimeError(f"no preemptible layer in {DRAW_ATTEMPTS} draws")
 
 
 # CASES
@@ -139,10 +158,55 @@ def draw_case(rng, seed, index):
     return {"seed": int(rng.integers(1, 1 << 31)), "layers": layers, "completes": list(layers), "script": script}
 
 
+# A doorbell of ring 0 lands a random number of cycles after a tile of the ring-3 layer ended, so
+# inside the next tile. The ring-3 layer needs a tile after that one, or it completes instead of
+# giving way, and a doorbell during its prologue is avoided because that layer may never give way.
+def draw_preempt_case(rng):
+    low, mapping = draw_preempted(rng)
+    urgent = draw_layer(rng)
+    tile_cycles = max(mapping.steps_per_tile, mapping.fill_per_tile)
+    points = min(3, (mapping.tiles - 2) // 3)
+    latency_min = int(rng.choice([1, 20, 100]))
+    script = [
+        "# not modelled: cn_hw has no preemption, context registers or wait_tile",
+        f"latency {latency_min} {latency_min + int(rng.choice([0, 50, 300]))}",
+        f"backpressure {int(rng.choice([0, 10, 30]))}",
+        "reg_write 008 1",
+        "reg_write 178 {save3}",
+        "reg_write 17C 0",
+        "ring 0 {ring0} 4",
+        "ring 3 {ring3} 4",
+        "entry 3 layer {low.desc} 0 1",
+        "doorbell 3",
+    ]
+    for k in range(points):
+        offset = int(rng.integers(0, tile_cycles))
+        script += [
+            "wait_ring_state 3 1 400000",
+            f"wait_tile end{k} 400000",
+            f"wait_until end{k} {offset}",
+            "entry 0 layer {urgent.desc} 0 1",
+            f"doorbell 0 db{k}",
+            "wait_ring_state 3 3 400000",
+            "wait_ring 0 4000000",
+        ]
+    script += [
+        "wait_ring 3 4000000",
+        "expect_ring_state 3 0",
+        "expect_ring_state 0 0",
+        "reg_expect 1BC 0 10000",
+        f"reg_expect 088 {points + 1:x} ffffffff",
+        "check_dram",
+    ]
+    return {"seed": int(rng.integers(1, 1 << 31)), "buffers": {"save3": 32},
+            "layers": {"low": low, "urgent": urgent}, "completes": ["low", "urgent"], "script": script}
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cases", type=int, default=4)
+    parser.add_argument("--preempt-cases", type=int, default=2)
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -162,7 +226,29 @@ def main():
             print(f"{name}: {layer_name} {layer['kind']} {layer['shape']} {layer['mapping']} {layer['quant']}")
         for report in reports:
             print(f"{name}: {report}")
-    print(f"{args.cases - failed} passed, {failed} failed")
+
+    # Preemption cases draw from their own stream, so the layer cases of a seed stay the same.
+    preempt_rng = np.random.default_rng([args.seed, 1])
+    for index in range(args.preempt_cases):
+        name = f"random_preempt_{args.seed}_{index}"
+        try:
+            spec = draw_preempt_case(preempt_rng)
+            _, reports = gen_cases.build_spec(name, spec, args.out,
+                                              f"generated by dv/model/gen_random.py --seed {args.seed}, "
+                                              f"preemption case {index}")
+        except (RuntimeError, cn_mapper.MappingError) as error:
+            print(f"{name}: {error}")
+            failed += 1
+            continue
+        for layer_name, layer in spec["layers"].items():
+            print(f"{name}: {layer_name} {layer['kind']} {layer['shape']} {layer['mapping']} {layer['quant']}")
+        for line in spec["script"]:
+            if line.startswith("wait_until"):
+                print(f"{name}: doorbell {line.split()[2]} cycles after a tile of the low layer ended")
+        for report in reports:
+            print(f"{name}: {report}")
+    total = args.cases + args.preempt_cases
+    print(f"{total - failed} passed, {failed} failed")
     return 1 if failed else 0
 
 
