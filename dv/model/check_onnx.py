@@ -172,7 +172,7 @@ def check_layer(tally, label, t, layer):
     acc = t["acc"]
     y = t["y_block"] if "y_block" in t else t["y"]
     if layer["kind"] in ("conv", "depthwise"):
-        groups = shape["C"] if layer["kind"] == "depthwise" else 1
+        groups = cn_model.layer_groups(layer)
         stride = (shape.get("stride", 1),) * 2
         dilation = (shape.get("dilation", 1),) * 2
         x_padded = cn_model.pad_nhwc(t["x"], shape["pads"], int(t["pad_value"])).astype(np.int8)
@@ -202,12 +202,57 @@ def check_layer(tally, label, t, layer):
             tally.check(np.array_equal(max_pool(y, pool), t["y"]), f"{label} MaxPool exact")
 
 
+# LAYER SHAPES
+# Shapes the mapper may refuse, checked on the layer model alone so that its
+# grouped, strided and odd-sized arithmetic is covered before any case maps.
+
+SWEEP_LAYERS = [
+    ("conv", {"H": 6, "W": 7, "C": 32, "M": 16, "R": 3, "S": 3, "groups": 2, "pads": [1, 1, 1, 1]}, "int8"),
+    ("conv", {"H": 6, "W": 6, "C": 64, "M": 32, "R": 3, "S": 3, "groups": 4, "pads": [1, 1, 1, 1]}, "int8"),
+    ("conv", {"H": 9, "W": 8, "C": 128, "M": 64, "R": 3, "S": 3, "groups": 8, "stride": 2, "pads": [1, 0, 1, 0]},
+     "int8"),
+    ("conv", {"H": 7, "W": 7, "C": 12, "M": 6, "R": 3, "S": 2, "groups": 3, "dilation": 2, "pads": [2, 2, 1, 1]},
+     "int8"),
+    ("conv", {"H": 6, "W": 6, "C": 32, "M": 32, "R": 3, "S": 3, "groups": 4, "pads": [1, 1, 1, 1]}, "int4"),
+    ("depthwise", {"H": 9, "W": 9, "C": 32, "R": 3, "S": 3, "stride": 2, "pads": [1, 1, 1, 1]}, "int8"),
+    ("depthwise", {"H": 10, "W": 12, "C": 16, "R": 3, "S": 3, "stride": 2, "pads": [0, 1, 0, 1]}, "int8"),
+    ("depthwise", {"H": 11, "W": 11, "C": 48, "R": 5, "S": 5, "stride": 3, "dilation": 2, "pads": [2, 2, 2, 2]},
+     "int8"),
+    ("depthwise", {"H": 8, "W": 8, "C": 16, "R": 3, "S": 3, "stride": 2, "pads": [1, 1, 1, 1]}, "int4"),
+    ("fc", {"B": 1, "K": 100, "N": 24}, "int8"),
+    ("fc", {"B": 5, "K": 37, "N": 40}, "int8"),
+    ("fc", {"B": 16, "K": 200, "N": 10}, "int8"),
+    ("fc", {"B": 5, "K": 77, "N": 12}, "int4"),
+]
+
+
+def sweep_scale(acc, rng):
+    """Multiplier and shift that spread the outputs over the int8 range, with a bias of up to half a sigma."""
+    sigma = np.maximum(acc.reshape(-1, acc.shape[-1]).std(axis=0), 1.0)
+    shift = np.clip(np.floor(np.log2(32768.0 * sigma / 40.0)), 0, 47).astype(np.int64)
+    multiplier = np.clip(np.round(40.0 / sigma * 2.0 ** shift), 1, 65535).astype(np.int64)
+    bias = rng.integers(-sigma // 2, sigma // 2 + 1).astype(np.int64)
+    return bias, multiplier, shift
+
+
+def layer_sweep(tally):
+    rng = np.random.default_rng(7)
+    for kind, shape, number_format in SWEEP_LAYERS:
+        layer = {"kind": kind, "shape": shape, "format": number_format,
+                 "quant": {"pad_value": int(rng.integers(-4, 5)), "zero_point": int(rng.integers(-3, 4))}}
+        t = cn_model.make_format_tensors(layer, rng, sweep_scale)
+        label = "sweep " + kind + " " + " ".join(f"{k}={v}" for k, v in shape.items() if k != "pads") \
+                + f" {number_format}"
+        check_layer(tally, label, t, layer)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--cases", required=True, type=Path)
     args = parser.parse_args()
     tally = Tally()
     conversion_sweep(tally)
+    layer_sweep(tally)
     for path in sorted(args.cases.glob("*/tensors.npz")):
         data = np.load(path)
         names = sorted({key.split(".")[0] for key in data.files})

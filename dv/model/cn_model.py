@@ -342,13 +342,26 @@ def random_fp8(rng, shape, kind, spread, specials=(), share=0.1):
     return bits
 
 
+def layer_groups(layer):
+    """Convolution groups of a case layer. A depthwise layer has one group per channel."""
+    shape = layer["shape"]
+    if layer["kind"] == "depthwise":
+        return shape["C"]
+    if layer["kind"] != "conv":
+        return 1
+    groups = shape.get("groups", 1)
+    if shape["C"] % groups or shape["M"] % groups:
+        raise ValueError("channel counts do not divide into the groups")
+    return groups
+
+
 def format_accumulators(layer, x, w, pad_value):
     kind, shape = layer.get("format", "int8"), layer["shape"]
     stride = (shape.get("stride", 1),) * 2
     dilation = (shape.get("dilation", 1),) * 2
     fp8 = kind in FP8_TYPES
     if layer["kind"] in ("conv", "depthwise"):
-        groups = shape["C"] if layer["kind"] == "depthwise" else 1
+        groups = layer_groups(layer)
         if fp8:
             return fp8_conv_acc(x, w, kind, stride, dilation, tuple(shape["pads"]), groups, pad_value)
         return conv2d_acc(x, w, stride, dilation, tuple(shape["pads"]), groups, pad_value)
@@ -363,8 +376,8 @@ def make_format_tensors(layer, rng, choose_scale, x=None):
         x_shape, w_shape = (shape["B"], shape["K"]), (shape["N"], shape["K"])
     else:
         x_shape = (1, shape["H"], shape["W"], shape["C"])
-        w_shape = ((shape["C"], 1) if layer["kind"] == "depthwise" else (shape["M"], shape["C"])) + (shape["R"],
-                                                                                                 shape["S"])
+        m = shape["C"] if layer["kind"] == "depthwise" else shape["M"]
+        w_shape = (m, shape["C"] // layer_groups(layer), shape["R"], shape["S"])
     t = {"format": kind, "pad_value": quant.get("pad_value", 0)}
 
     if fp8:
