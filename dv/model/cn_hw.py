@@ -114,6 +114,37 @@ def route_conflict(table):
     return False
 
 
+# NETWORK MODES
+
+def network_mode(table):
+    """Mode of a weight or iact routing table, by the mode table of the Networks section."""
+    pairs = [(d, s) for d, s in enumerate(table) if s is not None]
+    if not pairs:
+        return None
+    if all(d == s for d, s in pairs):
+        return "high bandwidth"
+    groups = {}
+    for d, s in pairs:
+        groups.setdefault(s, []).append(d)
+    if len(groups) == 1:
+        return "broadcast" if len(pairs) > 1 else "unicast"
+    lines = []
+    for source, members in groups.items():
+        row, col = node_position(source)
+        lines.append(all(node_position(d)[0] == row for d in members) or
+                     all(node_position(d)[1] == col for d in members))
+    return "grouped multicast" if all(lines) else "interleaved multicast"
+
+
+def psum_mode(table):
+    """Own psums, or the number of chains the psum table links."""
+    pairs = [(d, s) for d, s in enumerate(table) if s is not None]
+    if not pairs:
+        return "own"
+    ends = {d for d, _ in pairs} - {s for _, s in pairs}
+    return "one chain" if len(ends) == 1 else f"{len(ends)} chains"
+
+
 # DECODE CHECKS
 
 def check_descriptor(d):
