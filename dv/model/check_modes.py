@@ -1,0 +1,90 @@
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+import cn_desc
+import cn_hw
+
+REPO_DIR = Path(__file__).resolve().parent.parent.parent
+MODES = ("high bandwidth", "broadcast", "grouped multicast", "interleaved multicast")
+
+
+def known_issues(path):
+    names = set()
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            names.add(line.split()[0])
+    return names
+
+
+def case_layers(source, case_dir):
+    """(layer name, descriptor) of every LAYER entry of a generated case, in script order."""
+    spec = json.loads(source.read_text())
+    dram = cn_hw.Dram()
+    dram.load_hex(case_dir / "dram.hex")
+    lines = (case_dir / "script.txt").read_text().splitlines()[1:]
+    if len(lines) != len(spec["script"]):
+        raise ValueError(f"{case_dir / 'script.txt'} does not follow {source}")
+    for template, line in zip(spec["script"], lines):
+        match = re.match(r"entry \d+ layer \{(\w+)\.desc\}", template)
+        if match:
+            words = cn_desc.bytes_to_words(dram.read(int(line.split()[3], 16), cn_desc.DESC_WORDS * 4))
+            yield spec, match.group(1), cn_desc.unpack(words)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cases", required=True, type=Path)
+    parser.add_argument("--source", type=Path, default=REPO_DIR / "dv" / "tests" / "cases")
+    parser.add_argument("--known", type=Path, default=REPO_DIR / "dv" / "tests" / "known_issues.txt")
+    args = parser.parse_args()
+    known = known_issues(args.known)
+    used = {"weight": {}, "iact": {}, "psum": {}}
+    passed = failed = 0
+
+    # MODES OF EVERY LAYER
+    for source in sorted(args.source.glob("*.json")):
+        case_dir = args.cases / source.stem
+        if not (case_dir / "script.txt").exists():
+            print(f"FAIL {source.stem}: not generated in {args.cases}")
+            failed += 1
+            continue
+        seen = set()
+        for spec, name, d in case_layers(source, case_dir):
+            if name in seen:
+                continue
+            seen.add(name)
+            weight = {cn_hw.network_mode(d.routes[p]) for p in (cn_desc.PLANE_WEIGHT0, cn_desc.PLANE_WEIGHT1)}
+            iact = {cn_hw.network_mode(d.routes[p]) for p in (cn_desc.PLANE_IACT0, cn_desc.PLANE_IACT1)}
+            weight.discard(None)
+            iact.discard(None)
+            psum = cn_hw.psum_mode(d.routes[cn_desc.PLANE_PSUM])
+            nodes = bin(d.node_mask).count("1")
+            checked = name in spec.get("completes", []) and not spec["layers"][name].get("corrupt")
+            counted = checked and nodes > 1 and source.stem not in known
+            print(f"{source.stem}/{name}: {nodes} nodes, weight {', '.join(sorted(weight))}, "
+                  f"iact {', '.join(sorted(iact))}, psum {psum}" + ("" if counted else ", not counted"))
+            if counted:
+                chains = "own" if psum == "own" else "chains"
+                for plane, modes in (("weight", weight), ("iact", iact), ("psum", {chains})):
+                    for mode in modes:
+                        used[plane].setdefault(mode, []).append(source.stem)
+
+    # COVERAGE OF THE MODES
+    for mode in MODES:
+        cases = sorted(set(used["weight"].get(mode, []) + used["iact"].get(mode, [])))
+        ok = bool(cases)
+        passed, failed = passed + ok, failed + (not ok)
+        print(f"{'PASS' if ok else 'FAIL'} {mode} used by a checked layer: {', '.join(cases[:4]) or 'none'}")
+    for plane in ("weight", "iact", "psum"):
+        ok = len(used[plane]) > 1
+        passed, failed = passed + ok, failed + (not ok)
+        print(f"{'PASS' if ok else 'FAIL'} {plane} planes use more than one mode: {', '.join(sorted(used[plane]))}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
