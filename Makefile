@@ -43,7 +43,7 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint elab test unit cases model-check onnx-check top coverage mutants formal formal-sim clean FORCE
+.PHONY: all lint elab test unit cases model-check onnx-check modes-check top coverage mutants formal formal-sim clean FORCE
 
 all: lint test elab
 
@@ -92,10 +92,14 @@ onnx-check: cases
 	$(PYTHON) dv/model/check_onnx.py --cases $(BUILD)/cases > $(BUILD)/onnx_check.log 2>&1 || true
 	@scripts/check_result.sh $(BUILD)/onnx_check.log
 
+modes-check: cases
+	$(PYTHON) dv/model/check_modes.py --cases $(BUILD)/cases > $(BUILD)/modes_check.log 2>&1 || true
+	@scripts/check_result.sh $(BUILD)/modes_check.log
+
 # INSTANCE TESTS
 # script-only cases live in dv/tests/cases/NAME/, layer cases are generated from dv/tests/cases/NAME.json
 TB := $(BUILD)/tb/Vtb
-# dv/tests/cases/unbuilt/ holds preemption cases this release cannot run (dv/README.rst)
+# dv/tests/cases/unbuilt/ holds cases of features not yet built (dv/README.rst)
 TOP_CASES = $(filter-out dv/tests/cases/unbuilt/,$(sort $(wildcard dv/tests/cases/*/))) \
 	$(addprefix $(BUILD)/cases/,$(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 
@@ -105,7 +109,7 @@ $(TB): FORCE
 top: cases $(TB)
 	CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
 
-test: top random unit model-check onnx-check
+test: top random unit model-check onnx-check modes-check
 
 # RANDOM LAYERS
 # fresh layers for each SEED, checked by the second model and then on the instance
