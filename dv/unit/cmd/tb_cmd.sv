@@ -1596,8 +1596,22 @@ module tb_cmd;
     check(tiles_of(ring) == 8, $sformatf("%s: %0d compute tiles, no repeat", what, tiles_of(ring)));
   endtask
 
-  task automatic test_psum_save();
+  // ring 3 carries a reduction through the GLB psum region of nodes 1, 2, 5 and 6
+  // over four tiles, and ring 0 has a short layer that preempts it
+  task automatic put_psum_layers(input bit keep_psums = 1'b0);
     desc_t d;
+    tile_min = 30;
+    tile_max = 40;
+    csr.ring_save[3] = SAVE_AREA;
+    d = base_desc(8'h66, 4'h1, 32'h0000_0103);
+    d[DW_PSUM_WR]   = 32'h0000_8000 | SAVE_BASE;
+    d[DW_PSUM_WR+1] = 32'h0000_0102;
+    d[DW_FLAGS][27] = keep_psums;
+    put_desc(DESC_AREA + 40'h3C00, d);
+    put_desc(DESC_AREA + 40'h3E00, base_desc(8'h0F, 4'h0, 32'h0));
+  endtask
+
+  task automatic test_psum_save();
     int last3;
     int k;
     int restores;
@@ -1606,15 +1620,7 @@ module tb_cmd;
     int resumed_tile;
     start_test("live psums saved at the next tile boundary and restored");
     foreach (preempt_seen[r]) preempt_seen[r] = 0;
-    tile_min = 30;
-    tile_max = 40;
-    csr.ring_save[3] = SAVE_AREA;
-    // level 0 of four tiles is a reduction carried through the GLB psum region of nodes 1, 2, 5 and 6
-    d = base_desc(8'h66, 4'h1, 32'h0000_0103);
-    d[DW_PSUM_WR]   = 32'h0000_8000 | SAVE_BASE;
-    d[DW_PSUM_WR+1] = 32'h0000_0102;
-    put_desc(DESC_AREA + 40'h3C00, d);
-    put_desc(DESC_AREA + 40'h3E00, base_desc(8'h0F, 4'h0, 32'h0));
+    put_psum_layers();
     push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
     ring_doorbell(3);
     while (tiles_of(3) < 2) @(negedge clk);
@@ -1670,8 +1676,7 @@ module tb_cmd;
 
     start_test("psums kept in the GLB after the layer are saved too");
     foreach (preempt_seen[r]) preempt_seen[r] = 0;
-    d[DW_FLAGS][27] = 1'b1;
-    put_desc(DESC_AREA + 40'h3C00, d);
+    put_psum_layers(1'b1);
     push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
     ring_doorbell(3);
     while (tiles_of(3) < 2) @(negedge clk);
@@ -1684,16 +1689,8 @@ module tb_cmd;
   endtask
 
   task automatic test_save_error();
-    desc_t d;
     start_test("error on a save write faults the preempted context");
-    tile_min = 30;
-    tile_max = 40;
-    csr.ring_save[3] = SAVE_AREA;
-    d = base_desc(8'h66, 4'h1, 32'h0000_0103);
-    d[DW_PSUM_WR]   = 32'h0000_8000 | SAVE_BASE;
-    d[DW_PSUM_WR+1] = 32'h0000_0102;
-    put_desc(DESC_AREA + 40'h3C00, d);
-    put_desc(DESC_AREA + 40'h3E00, base_desc(8'h0F, 4'h0, 32'h0));
+    put_psum_layers();
     store_error_job = 1;  // the second save job, no tile store comes before it
     push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
     ring_doorbell(3);
@@ -1713,19 +1710,11 @@ module tb_cmd;
 
   // a second preemption before the resumed layer finishes a tile leaves the save area alone
   task automatic test_save_skip();
-    desc_t d;
     logic [31:0] tile_before;
     int saves_before;
     start_test("preempted again during the restore");
     foreach (preempt_seen[r]) preempt_seen[r] = 0;
-    tile_min = 30;
-    tile_max = 40;
-    csr.ring_save[3] = SAVE_AREA;
-    d = base_desc(8'h66, 4'h1, 32'h0000_0103);
-    d[DW_PSUM_WR]   = 32'h0000_8000 | SAVE_BASE;
-    d[DW_PSUM_WR+1] = 32'h0000_0102;
-    put_desc(DESC_AREA + 40'h3C00, d);
-    put_desc(DESC_AREA + 40'h3E00, base_desc(8'h0F, 4'h0, 32'h0));
+    put_psum_layers();
     push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
     ring_doorbell(3);
     while (tiles_of(3) < 3) @(negedge clk);
