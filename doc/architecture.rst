@@ -295,9 +295,10 @@ running tile and its stores finish and then ends the entry as preempted:
 TAIL stays, the ring shows PREEMPTED and its context record (descriptor,
 entry index, next tile and half) is kept in the command processor. The
 resume is an ordinary pick of that ring; the record turns the refetched
-layer into a start at the recorded tile, after its prologue. The psum save
-is not built, so a layer with live partial sums in the GLB gives way only
-where a reduction begins. The flush of a faulting layer goes to every node
+layer into a start at the recorded tile, after its prologue. A layer with
+live partial sums in the GLB saves them to its ring's save area, one DMA
+store job per node of its mask, and the resume loads them back after the
+prologue and before the first tile (``cn_cmd_save``). The flush of a faulting layer goes to every node
 and waits for each to report done, because words of the layer can sit in
 routers outside its node mask.
 

@@ -38,10 +38,11 @@ exist yet, the row says so.
        DMA has separate load and store engines.
      - The three commit groups are built; ``unit-cmd`` checks them on every
        layer (``three-pointer tile loop``). The early load commit of a
-       preempting layer is not built. ``preempt_latency_static`` measures
-       one doorbell instant (1,880 cycles) and then fails, a known issue.
-       The latency case with a large live psum region (``preempt_latency``)
-       waits for the psum save.
+       preempting layer is not built, so the new layer loads only after
+       the old context has ended. ``preempt_latency_tile`` (21 doorbells
+       across a tile, worst 5,321 cycles) and ``preempt_latency`` (20
+       doorbells with live psums, during saves and restores too, worst
+       5,372 cycles) measure the bound of 6,144 cycles.
    * - R3
      - Held reorder-buffer data of a new layer drains into a region that
        overlaps an output half still being stored, and the old layer's
@@ -60,9 +61,10 @@ exist yet, the row says so.
      - serious
      - A context preempted before it finishes a tile since its resume is not
        saved again, subject to S2.
-     - Not applicable yet: the psum save and restore are not built, so a
-       resumed layer has no restore in flight. ``preempt_during_restore``
-       is written and kept in ``dv/tests/cases/unbuilt``.
+     - Instance case ``preempt_during_restore`` preempts the resumed layer
+       during its restore and checks the output bit for bit. ``unit-cmd``
+       (``preempted again during the restore``) checks that the save area
+       is left alone.
    * - R5
      - An error on an old read dropped the new layer's reads too, and its
        first tile waited for ever.
@@ -96,8 +98,7 @@ exist yet, the row says so.
        sit in different banks and the fabric writes two rows per cycle.
      - ``unit-glb`` measures two rows per cycle. The DMA walks one run per
        cycle, so the fully connected mapping uses 32-byte runs that change
-       node every run. ``perf_fc_bandwidth`` reaches 80.3% of the bound, a
-       known issue.
+       node every run. ``perf_fc_bandwidth`` reaches 90.7% of the bound.
    * - R8
      - Full-size register files make a two-cluster layout about a million
        cells.
@@ -130,9 +131,8 @@ exist yet, the row says so.
      - minor
      - Measured over the compute window with data resident; the end-to-end
        figure is reported beside it.
-     - ``perf_depthwise3x3_28`` reports both figures: 33.3% over the
-       compute window (below the 60% target, a known issue) and 0.8% end to
-       end.
+     - ``perf_depthwise3x3_28`` reports both figures: 63.0% over the
+       compute window and 1.3% end to end.
    * - R13
      - Two one-port reorder-buffer banks cannot take a write and a read
        every cycle with interleaved IDs.
@@ -187,16 +187,20 @@ exist yet, the row says so.
        descriptor whose psum save plus pending stores exceed 2,048 cycles is
        rejected at decode.
      - Both rules are built. ``unit-cmd`` checks TILE_ABORTED and the save
-       bound at decode. The save bound also rejects ``perf_depthwise3x3_28``,
-       whose single tile stores 100,352 bytes (a known issue). The doorbell
-       to first GLB write test waits for the psum save.
+       bound at decode. ``perf_depthwise3x3_28`` splits its store over two
+       tiles to stay under it. The first GLB write of the new job is not
+       visible at the ports, and ``preempt_latency`` reports its first
+       weight data instead (worst 5,372 cycles for the read).
    * - S2
      - Skipping the second save after a resume loses a whole layer when the
        ring has moved to the next entry.
      - serious
      - The save is skipped only when the ring's current entry and next tile
        index equal the stored record.
-     - Not built yet.
+     - Built with the save. ``unit-cmd`` (``preempted again during the
+       restore``) and the instance cases ``preempt_during_restore`` and
+       ``preempt_latency`` (its save doorbells come after a finished tile,
+       so the save cannot be skipped).
    * - S3
      - After a watchdog fault the tile never ends and the networks never
        empty, so no other ring can run.
