@@ -189,8 +189,8 @@ exist yet, the row says so.
      - Both rules are built. ``unit-cmd`` checks TILE_ABORTED and the save
        bound at decode. ``perf_depthwise3x3_28`` splits its store over two
        tiles to stay under it. The first GLB write of the new job is not
-       visible at the ports, and ``preempt_latency`` reports its first
-       weight data instead (worst 5,372 cycles for the read).
+       visible at the ports, and ``preempt_latency_tile`` reports the new
+       job's first weight data instead (worst 5,440 cycles).
    * - S2
      - Skipping the second save after a resume loses a whole layer when the
        ring has moved to the next entry.
