@@ -216,14 +216,16 @@ module cn_cmd_layer
   logic                 compute_end;
   logic                 restore_issue;
   logic                 restoring;  // restore jobs left or in flight
+  logic                 running;  // in B_RUN with no fault
+  logic                 load_open;  // a job may go to the load port after the prologue
 
   assign load_fire = load.job_valid && load.job_ready;
   assign load_done_here = load.done && load.done_ctx == ring && state != B_IDLE;
-  assign load_issue     = state == B_RUN && !faulted && !new_fault && !load.job_valid &&
-      (!has_static || prologue_issued) && !restoring && has_tile_load && !loads_issued_all &&
+  assign running = state == B_RUN && !faulted && !new_fault;
+  assign load_open = running && !load.job_valid && (!has_static || prologue_issued);
+  assign load_issue = load_open && !restoring && has_tile_load && !loads_issued_all &&
       load_lead != (has_plain_load ? 2'd1 : 2'd2);
-  assign restore_issue = state == B_RUN && !faulted && !new_fault && !load.job_valid &&
-      (!has_static || prologue_issued) && move_restore && move_offer;
+  assign restore_issue = load_open && move_restore && move_offer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -245,7 +247,7 @@ module cn_cmd_layer
         load_half        <= start_half;
         loads_issued_all <= 1'b0;
         prologue_issued  <= 1'b0;
-      end else if (state == B_RUN && !faulted && !new_fault && !load.job_valid && has_static && !prologue_issued) begin
+      end else if (running && !load.job_valid && has_static && !prologue_issued) begin
         load.job_valid    <= 1'b1;
         load.job_prologue <= 1'b1;
         load.job_tile     <= '0;
@@ -375,8 +377,7 @@ module cn_cmd_layer
 
   assign inputs_ready = (!has_static || prologue_done) && !restoring && (!has_tile_load || loads_ready != '0);
   assign store_clear = stores_unread <= 2'(previous_last);
-  assign compute_start = state == B_RUN && !faulted && !new_fault && !tile_running && !computes_started_all &&
-      inputs_ready && store_clear;
+  assign compute_start = running && !tile_running && !computes_started_all && inputs_ready && store_clear;
   assign compute_blocked_by_load = state == B_RUN && !faulted && !tile_running && !computes_started_all &&
       store_clear && !inputs_ready;
   assign busy_next = abort_issue ? '0 : busy & ~tile_done;
@@ -582,8 +583,8 @@ module cn_cmd_layer
   assign restore_needed = entry_layer && !entry_fault && entry_psum_writer && ctx_valid[entry_ring] &&
       ctx_saved[entry_ring] && ctx_index[entry_ring] == entry_index && ctx_desc[entry_ring] == entry_desc_addr;
   assign save_needed = psum_writer && !(resumed && ctx_saved[ring] && compute_index == start_index);
-  assign move_start = (entry_accept && restore_needed) || (state == B_RUN && !faulted && !new_fault &&
-      !layer_complete && preempt_now && save_needed);
+  assign move_start = (entry_accept && restore_needed) ||
+      (running && !layer_complete && preempt_now && save_needed);
   assign move_clear = entry_accept && !restore_needed;
   assign restoring = move_restore && move_pending;
   assign restore_done = restoring && load_done_here && !(has_static && !prologue_done);

@@ -26,6 +26,7 @@ module cn_cmd_save
   logic [ NODE_ID_W-1:0] next_node;
   logic                  prepared;
   logic                  busy;
+  logic                  prepare;  // build the next node's job
 
   always_comb begin
     next_node = '0;
@@ -36,6 +37,7 @@ module cn_cmd_save
 
   assign offer   = prepared && !busy;
   assign pending = nodes_left != '0 || prepared || busy;
+  assign prepare = !start && !clear && !prepared && !busy && nodes_left != '0;
 
   // JOB SEQUENCE
   // The configuration of a job is built one cycle ahead and held until the
@@ -54,7 +56,7 @@ module cn_cmd_save
       prepared   <= 1'b0;
       busy       <= 1'b0;
     end else begin
-      if (!prepared && !busy && nodes_left != '0) begin
+      if (prepare) begin
         nodes_left[next_node] <= 1'b0;
         node_area             <= node_area + node_bytes;
         prepared              <= 1'b1;
@@ -90,7 +92,7 @@ module cn_cmd_save
 
   always_ff @(posedge clk) begin
     if (!rst_n) job_cfg <= '0;
-    else if (!start && !clear && !prepared && !busy && nodes_left != '0) job_cfg <= next_cfg;
+    else if (prepare) job_cfg <= next_cfg;
   end
 
 endmodule
