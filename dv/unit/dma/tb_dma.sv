@@ -818,6 +818,11 @@ module tb_dma;
     end
   endtask
 
+  // R beats of tile loads per cycle from the first to the last
+  function automatic real tile_read_rate();
+    return real'(u_mem.tile_beats) / real'(u_mem.last_tile_beat - u_mem.first_tile_beat + 1);
+  endfunction
+
   // loads and stores together at full rate
   task automatic test_rate();
     stream_t s[3];
@@ -856,7 +861,7 @@ module tb_dma;
     wait_loads(8, 200000, "rate");
     wait_acks(8, 200000, "rate");
     wait_idle(5000, "rate");
-    r_rate = real'(u_mem.tile_beats) / real'(u_mem.last_tile_beat - u_mem.first_tile_beat + 1);
+    r_rate = tile_read_rate();
     w_rate = real'(u_mem.w_beats) / real'(u_mem.last_w_beat - u_mem.first_w_beat + 1);
     $display("rate: %0d R beats at %0.3f per cycle, %0d W beats at %0.3f per cycle, %0d reads in flight at most",
              u_mem.tile_beats, r_rate, u_mem.w_beats, w_rate, u_mem.max_outstanding);
@@ -869,7 +874,6 @@ module tb_dma;
     check_ars("rate");
   endtask
 
-  // an error on one context while another context's reads are in flight
   // Blocks that each fill two whole rows, one node apart, go from the reorder buffer straight to the GLB, so a
   // slow read holds up only its own slot.
   task automatic test_rate_direct();
@@ -898,7 +902,7 @@ module tb_dma;
     for (int t = 0; t < 8; t++) push_load('{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 0});
     wait_loads(8, 200000, "direct rate");
     wait_idle(5000, "direct rate");
-    r_rate = real'(u_mem.tile_beats) / real'(u_mem.last_tile_beat - u_mem.first_tile_beat + 1);
+    r_rate = tile_read_rate();
     $display("direct rate: %0d R beats at %0.3f per cycle, %0d reads in flight at most", u_mem.tile_beats, r_rate,
              u_mem.max_outstanding);
     check(r_rate >= 0.95, "direct rate: R beats per cycle at least 0.95");
@@ -907,6 +911,7 @@ module tb_dma;
     check_ars("direct rate");
   endtask
 
+  // an error on one context while another context's reads are in flight
   task automatic test_read_error();
     stream_t s[3];
     stream_t st;
