@@ -207,6 +207,14 @@ class Mapping:
                 + ", modes " + ", ".join(f"{plane} {mode}" for plane, mode in plane_modes(self.descriptor).items()))
 
 
+def new_mapping(name, tensors, regions, images):
+    """A mapping with its DRAM regions and images, the input image added unless the input is placed already."""
+    mp = Mapping(name, Descriptor(), regions=regions, images=list(images))
+    if "x_addr" not in tensors:
+        mp.images.append((regions["input"][0], tensors["x"].tobytes()))
+    return mp
+
+
 # LEGALITY
 
 def check_multicast(d):
@@ -556,12 +564,10 @@ def map_conv(name, shape, mapping, tensors, dram):
                        for mt in range(m_tiles) for n in sorted(place.nodes))
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * m_total)
-    mp = Mapping(name, Descriptor())
-    mp.regions = {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
-                  "params": (p_addr, len(p_bytes)), "output": (y_addr, out_rows * out_cols * m_total)}
-    mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
-    if "x_addr" not in tensors:
-        mp.images.append((x_addr, tensors["x"].tobytes()))
+    mp = new_mapping(name, tensors,
+                     {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
+                      "params": (p_addr, len(p_bytes)), "output": (y_addr, out_rows * out_cols * m_total)},
+                     [(w_addr, w_bytes), (p_addr, p_bytes)])
 
     # GLB
     glb = GlbAllocator()
@@ -785,12 +791,10 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     p_bytes = layer_params(tensors, lanes * nodes)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
-    mp = Mapping(name, Descriptor())
-    mp.regions = {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
-                  "params": (p_addr, len(p_bytes)), "output": (y_addr, p_out * q_out * m_total)}
-    mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
-    if "x_addr" not in tensors:
-        mp.images.append((x_addr, tensors["x"].tobytes()))
+    mp = new_mapping(name, tensors,
+                     {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
+                      "params": (p_addr, len(p_bytes)), "output": (y_addr, p_out * q_out * m_total)},
+                     [(w_addr, w_bytes), (p_addr, p_bytes)])
 
     # GLB
     glb = GlbAllocator()
@@ -946,12 +950,10 @@ def map_fc(name, shape, mapping, tensors, dram):
     p_bytes = pack_fc_params(records.tobytes(), tiles, nodes)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch_in * n_out)
-    mp = Mapping(name, Descriptor())
-    mp.regions = {"input": (x_addr, batch_in * k_true), "weights": (w_addr, len(w_bytes)),
-                  "params": (p_addr, len(p_bytes)), "output": (y_addr, batch_in * n_out)}
-    mp.images = [(w_addr, w_bytes), (p_addr, p_bytes)]
-    if "x_addr" not in tensors:
-        mp.images.append((x_addr, tensors["x"].tobytes()))
+    mp = new_mapping(name, tensors,
+                     {"input": (x_addr, batch_in * k_true), "weights": (w_addr, len(w_bytes)),
+                      "params": (p_addr, len(p_bytes)), "output": (y_addr, batch_in * n_out)},
+                     [(w_addr, w_bytes), (p_addr, p_bytes)])
 
     # GLB
     glb = GlbAllocator()
@@ -1168,12 +1170,10 @@ def map_depthwise(name, shape, mapping, tensors, dram):
         records += params[128 * n:128 * n + 128]
     w_addr = dram.take(len(records))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * c)
-    mp = Mapping(name, Descriptor())
-    mp.regions = {"input": (x_addr, h_in * w_in * c), "weights": (w_addr, len(records)),
-                  "output": (y_addr, out_rows * out_cols * c)}
-    mp.images = [(w_addr, bytes(records))]
-    if "x_addr" not in tensors:
-        mp.images.append((x_addr, tensors["x"].tobytes()))
+    mp = new_mapping(name, tensors,
+                     {"input": (x_addr, h_in * w_in * c), "weights": (w_addr, len(records)),
+                      "output": (y_addr, out_rows * out_cols * c)},
+                     [(w_addr, bytes(records))])
 
     # GLB
     glb = GlbAllocator()
