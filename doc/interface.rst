@@ -1508,6 +1508,39 @@ the pair fail) and FAULT_ADDR_HI holds 0. Only the first failing pair of a
 store is reported. When the same store also receives a write error, the
 fault is ECC.
 
+DMA jobs
+--------
+
+The command processor hands the DMA load jobs (one tile, the prologue or a
+restore) and store jobs (one tile or one node's save). Load jobs report
+``done`` in the order they were accepted, once their rows are in the GLB,
+and store jobs report ``ack_done`` in their own order, once every write has
+its B response.
+
+A restore job walks ``restore_cfg`` and a save job walks ``save_cfg`` in
+place of the layer's streams. The DRAM base and the GLB base row of that
+configuration are taken when the job is accepted, so the command processor
+can change them for the next node's job at once. It holds every other field
+until the last job of the save or restore is done.
+
+The early load commit of the Preemption section relies on ``write_hold``, a
+level of 4 bits from the command processor, one per context (ring). While
+bit r is set, no load job of context r writes a GLB row and none reports
+``done``. Its reads are issued as usual and their beats wait in the reorder
+buffer. When the bit is cleared, its rows are written and its ``done``
+follows. The rules that go with the hold:
+
+* The bit must be set no later than the cycle in which the first job of the
+  context is accepted.
+* Loads leave the reorder buffer in job order, so a job accepted after a
+  held job waits as well, whatever its context.
+* A discarded job drains without writing, held or not, and a read error of a
+  held job is reported at once.
+* A held job keeps its reorder-buffer slots, and reads stop when all 62 are
+  taken. The old context never waits on them, because its loads are
+  discarded, its stores and save use the write channels and command fetches
+  use ARID 62 and 63.
+
 Tensor layouts
 --------------
 

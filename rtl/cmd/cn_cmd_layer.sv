@@ -861,4 +861,7 @@ module cn_cmd_layer
 
   assign idle = state == B_IDLE && !complete;
 
+  // The load group commits only after the old context has ended, so no context's GLB writes are held.
+  assign load.write_hold = '0;
+
 endmodule

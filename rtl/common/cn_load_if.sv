@@ -9,7 +9,7 @@ interface cn_load_if;
   logic                                 job_half;
   logic [RING_ID_W-1:0]                 job_ctx;
   logic                                 job_restore;  // walk restore_cfg instead of the layer streams
-  cn_stream_cfg_t                       restore_cfg;  // held from accept until the job is done
+  cn_stream_cfg_t                       restore_cfg;  // bases taken at accept, the rest held until done
   logic                                 done;  // pulse, oldest job's rows are all in the GLB
   logic                                 done_error;  // that job lost data to a read error
   logic [RING_ID_W-1:0]                 done_ctx;
@@ -18,10 +18,11 @@ interface cn_load_if;
   logic [AXI_ADDR_W-1:0]                error_addr;
   logic                                 discard;  // pulse, drop every load of discard_ctx
   logic [RING_ID_W-1:0]                 discard_ctx;
+  logic [NUM_RINGS-1:0]                 write_hold;  // level, no GLB write or done of these contexts' jobs
   logic                                 idle;  // nothing queued or in flight
 
   modport cmd(output job_valid, job_prologue, job_tile, job_half, job_ctx, job_restore, restore_cfg, discard, discard_ctx,
-              input job_ready, done, done_error, done_ctx, error, error_ctx, error_addr, idle);
+              write_hold, input job_ready, done, done_error, done_ctx, error, error_ctx, error_addr, idle);
   modport dma(input job_valid, job_prologue, job_tile, job_half, job_ctx, job_restore, restore_cfg, discard, discard_ctx,
-              output job_ready, done, done_error, done_ctx, error, error_ctx, error_addr, idle);
+              write_hold, output job_ready, done, done_error, done_ctx, error, error_ctx, error_addr, idle);
 endinterface

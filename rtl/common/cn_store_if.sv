@@ -8,7 +8,7 @@ interface cn_store_if;
   logic                                 job_half;
   logic [RING_ID_W-1:0]                 job_ctx;
   logic                                 job_save;  // store save_cfg instead of the layer stream
-  cn_stream_cfg_t                       save_cfg;  // held from accept until read_done of the job
+  cn_stream_cfg_t                       save_cfg;  // bases taken at accept, the rest held until read_done
   logic                                 read_done;  // pulse, oldest job has read its last GLB row
   logic                                 ack_done;  // pulse, oldest job has every B response
   logic                                 ack_error;  // that job saw SLVERR or DECERR

@@ -34,6 +34,7 @@ module cn_dma
   logic [1:0] load_walk_ready;
   cn_walk_t [1:0] load_walk;
   logic [JOBS-1:0] poison;
+  logic [JOBS-1:0] hold;
   logic [JOB_W-1:0] oldest_job;
   logic read_error;
   logic [JOB_W-1:0] read_error_job;
@@ -89,7 +90,8 @@ module cn_dma
       .end_allowed    (end_allowed),
       .job_end        (job_end),
       .oldest_job     (oldest_job),
-      .poison         (poison)
+      .poison         (poison),
+      .hold           (hold)
   );
 
   // The request walker issues blocks and the data walker, behind it, feeds the realigner the same walk as chunks.
@@ -179,6 +181,7 @@ module cn_dma
       .alloc_row      (alloc_row),
       .alloc_step     (alloc_step),
       .poison         (poison),
+      .hold           (hold),
       .oldest_job     (oldest_job),
       .r_valid        (axi.r_valid),
       .r_ready        (axi.r_ready),
@@ -222,6 +225,7 @@ module cn_dma
       .direct_row    (direct_row),
       .direct_pop    (direct_pop),
       .poison        (poison),
+      .hold          (hold),
       .job_busy      (job_busy),
       .end_allowed   (end_allowed),
       .job_end       (job_end),

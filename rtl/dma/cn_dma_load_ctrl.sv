@@ -23,7 +23,8 @@ module cn_dma_load_ctrl
     output logic                              end_allowed,
     input  logic                              job_end,          // oldest job has all rows in the banks
     output logic           [       JOB_W-1:0] oldest_job,
-    output logic           [        JOBS-1:0] poison
+    output logic           [        JOBS-1:0] poison,
+    output logic           [        JOBS-1:0] hold              // job of a context whose GLB writes wait
 );
 
   // JOB TABLE
@@ -35,6 +36,8 @@ module cn_dma_load_ctrl
   logic [JOBS-1:0] entry_half;
   logic [JOBS-1:0][RING_ID_W-1:0] entry_ctx;
   logic [JOBS-1:0][TILE_LEVELS-1:0][7:0] entry_tile;
+  logic [JOBS-1:0][AXI_ADDR_W-1:0] entry_restore_dram;  // restore_cfg bases taken at accept
+  logic [JOBS-1:0][GLB_GROW_W-1:0] entry_restore_row;
   logic [JOB_W-1:0] alloc_ptr;
   logic [JOB_W-1:0] done_ptr;
   logic [JOB_W:0] job_count;
@@ -46,6 +49,10 @@ module cn_dma_load_ctrl
   assign load.job_ready = running && job_count != (JOB_W + 1)'(JOBS);
   assign load.idle = job_count == '0;
   assign poison = entry_error | entry_kill;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) hold[j] = entry_valid[j] && load.write_hold[entry_ctx[j]];
+  end
   assign end_allowed = pending_ends != '0;
   assign oldest_job = done_ptr;
 
@@ -98,6 +105,14 @@ module cn_dma_load_ctrl
     else running <= 1'b1;
   end
 
+  // read only for restore jobs, which set them at accept
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      entry_restore_dram[alloc_ptr] <= load.restore_cfg.dram_base;
+      entry_restore_row[alloc_ptr]  <= load.restore_cfg.glb_base;
+    end
+  end
+
   // COMPLETION AND ERROR PULSES
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,6 +145,8 @@ module cn_dma_load_ctrl
         .entry_prologue(entry_prologue),
         .entry_restore (entry_restore),
         .restore_cfg   (load.restore_cfg),
+        .restore_dram  (entry_restore_dram),
+        .restore_row   (entry_restore_row),
         .entry_half    (entry_half),
         .entry_ctx     (entry_ctx),
         .entry_tile    (entry_tile),

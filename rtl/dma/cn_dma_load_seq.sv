@@ -12,6 +12,8 @@ module cn_dma_load_seq
     input  logic           [        JOBS-1:0]                       entry_prologue,
     input  logic           [        JOBS-1:0]                       entry_restore,
     input  cn_stream_cfg_t                                          restore_cfg,
+    input  logic           [        JOBS-1:0][ AXI_ADDR_W-1:0]      restore_dram,
+    input  logic           [        JOBS-1:0][ GLB_GROW_W-1:0]      restore_row,
     input  logic           [        JOBS-1:0]                       entry_half,
     input  logic           [        JOBS-1:0][  RING_ID_W-1:0]      entry_ctx,
     input  logic           [        JOBS-1:0][TILE_LEVELS-1:0][7:0] entry_tile,
@@ -42,8 +44,15 @@ module cn_dma_load_seq
 
   logic last_stream;
 
-  // A restore job walks its own stream once, in place of the layer streams.
-  assign current_cfg = entry_restore[job] ? restore_cfg : stream_cfg[stream];
+  // A restore job walks its own stream once, in place of the layer streams, from the bases it was accepted with.
+  always_comb begin
+    current_cfg = stream_cfg[stream];
+    if (entry_restore[job]) begin
+      current_cfg = restore_cfg;
+      current_cfg.dram_base = restore_dram[job];
+      current_cfg.glb_base = restore_row[job];
+    end
+  end
   assign stream_runs = entry_restore[job] ? stream == '0 :
       current_cfg.enable && current_cfg.static_region == entry_prologue[job];
   assign last_stream = entry_restore[job] || stream == 2'(LOAD_STREAMS - 1);

@@ -19,6 +19,7 @@ module cn_dma_realign
     input  logic      [  GLB_GROW_W-1:0]                 direct_row,
     output logic                                         direct_pop,
     input  logic      [      JOBS-1:0]                   poison,
+    input  logic      [      JOBS-1:0]                   hold,
     input  logic      [      JOBS-1:0]                   job_busy,
     input  logic                                         end_allowed,
     output logic                                         job_end,
@@ -70,7 +71,7 @@ module cn_dma_realign
     for (int i = 0; i < AXI_STRB_W; i++) if (!keep[i]) aligned[8*i+:8] = '0;
 
     drop_chunk = chunk_valid && chunk.kind != SPAN_END && poison[chunk.job];
-    take_chunk = chunk_valid && chunk.kind != SPAN_END && !poison[chunk.job] && stage_ready &&
+    take_chunk = chunk_valid && chunk.kind != SPAN_END && !poison[chunk.job] && !hold[chunk.job] && stage_ready &&
         (!need_beat || beat_valid);
     beat_pop = take_chunk && need_beat;
     chunk_pop = drop_chunk || take_chunk || (end_state == END_IDLE && glb_wr_idle);
@@ -250,7 +251,7 @@ module cn_dma_realign
   logic end_ready;
 
   assign end_ready = chunk_valid && chunk.kind == SPAN_END && !stage_valid && !flush_pending && !queue_valid[0] &&
-      !queue_valid[1] && !job_busy[chunk.job] && end_allowed;
+      !queue_valid[1] && !job_busy[chunk.job] && !hold[chunk.job] && end_allowed;
   assign job_end = end_state == END_IDLE && glb_wr_idle;
 
   always_ff @(posedge clk) begin

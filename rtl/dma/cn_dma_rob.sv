@@ -24,6 +24,7 @@ module cn_dma_rob
     input  logic [GLB_GROW_W-1:0] alloc_row,
     input  logic [GLB_GROW_W-1:0] alloc_step,
     input  logic [      JOBS-1:0] poison,
+    input  logic [      JOBS-1:0] hold,
     input  logic [     JOB_W-1:0] oldest_job,
     // R channel
     input  logic                  r_valid,
@@ -239,7 +240,7 @@ module cn_dma_rob
 
   // DRAIN
   // Complete direct slots of the oldest job go to the GLB in any order, so a later job never overtakes an earlier
-  // one's rows. Complete slots of a poisoned job are freed here unread.
+  // one's rows. Complete slots of a poisoned job are freed here unread, held or not.
   logic [SLOTS-1:0] candidate;
   logic [SLOTS-1:0] choice;
   logic [SLOT_W-1:0] pick;
@@ -268,7 +269,7 @@ module cn_dma_rob
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         candidate[s] <= slot_valid[s] && complete[s] &&
-            ((slot_direct[s] && slot_job[s] == oldest_job) || poison[slot_job[s]]);
+            ((slot_direct[s] && slot_job[s] == oldest_job && !hold[oldest_job]) || poison[slot_job[s]]);
       end
     end
   end

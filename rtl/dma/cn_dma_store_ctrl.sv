@@ -28,6 +28,8 @@ module cn_dma_store_ctrl
     logic half;
     logic [RING_ID_W-1:0] ctx;
     logic save;
+    logic [AXI_ADDR_W-1:0] save_dram;  // save_cfg bases taken at accept
+    logic [GLB_GROW_W-1:0] save_row;
   } job_t;
 
   typedef enum logic [1:0] {
@@ -59,6 +61,8 @@ module cn_dma_store_ctrl
   assign job_in.half = job_half;
   assign job_in.ctx  = job_ctx;
   assign job_in.save = job_save;
+  assign job_in.save_dram = save_cfg.dram_base;
+  assign job_in.save_row = save_cfg.glb_base;
   assign job_ready   = running && !job_full;
 
   cn_fifo #(
@@ -80,7 +84,14 @@ module cn_dma_store_ctrl
   );
 
   // SEQUENCE
-  assign job_cfg = job.save ? save_cfg : stream_cfg;
+  always_comb begin
+    job_cfg = stream_cfg;
+    if (job.save) begin
+      job_cfg = save_cfg;
+      job_cfg.dram_base = job.save_dram;
+      job_cfg.glb_base = job.save_row;
+    end
+  end
   assign both_ready  = walk_ready && read_ready;
   assign setup_start = state == STORE_IDLE && !job_empty && job_cfg.enable;
 

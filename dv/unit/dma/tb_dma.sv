@@ -110,6 +110,7 @@ module tb_dma;
   ack_t ack_log[$];
   int read_done_count;
   int fetch_taken;
+  int glb_writes;
   longint cycle;
 
   always @(posedge clk) begin
@@ -125,6 +126,7 @@ module tb_dma;
       if (store.read_done) read_done_count++;
       if (fetch.req_valid && fetch.req_ready) fetch_taken++;
       if (store.ack_done) ack_log.push_back('{store.ack_error, longint'(store.error_addr), store.error_code});
+      for (int p = 0; p < 2; p++) if (glb.wr_valid[p] && glb.wr_ready[p]) glb_writes++;
     end
   end
 
@@ -751,15 +753,20 @@ module tb_dma;
 
   // A save and a restore walk the stream given with the job, whatever the
   // committed streams of the layer. Both banks of a node's rows go to one
-  // 32-byte block per row, as the save area does.
+  // 32-byte block per row, as the save area does. The jobs of several nodes
+  // go back to back, and the bases of the given stream change right after
+  // each accept.
   task automatic test_save_restore(int rounds);
     for (int round = 0; round < rounds; round++) begin
       stream_t s[3];
       stream_t st;
-      stream_t area;
+      stream_t area[$];
+      stream_t other;
       job_t j;
       string name;
       int words;
+      int nodes;
+      longint base;
       name = $sformatf("save and restore %0d", round);
       clear_expected();
       set_pressure(50);
@@ -767,54 +774,76 @@ module tb_dma;
       st = random_store();
       configure(s, st, 1, 1);
       words = range(1, 40);
-      area = idle_stream();
-      area.enable = 1;
-      area.elem = 16;
-      area.count2 = 2;
-      area.count3 = words;
-      area.stride1 = 16;
-      area.stride2 = 16;
-      area.stride3 = 32;
-      area.gstride2 = 2048;
-      area.gstride3 = 1;
-      area.base = 64'h90_0000 + 32 * longint'($urandom_range(1023));
-      area.glb_base = range(0, 7) * 4096 + range(0, 2047 - words);
-      fill_glb(area.glb_base, words);
-      fill_glb(area.glb_base + 2048, words);
+      nodes = range(1, 3);
+      base = 64'h90_0000 + 32 * longint'($urandom_range(1023));
+      for (int n = 0; n < nodes; n++) begin
+        stream_t a;
+        a = idle_stream();
+        a.enable = 1;
+        a.elem = 16;
+        a.count2 = 2;
+        a.count3 = words;
+        a.stride1 = 16;
+        a.stride2 = 16;
+        a.stride3 = 32;
+        a.gstride2 = 2048;
+        a.gstride3 = 1;
+        a.base = base + longint'(32 * words * n);
+        a.glb_base = (2 * n + round % 2) * 4096 + range(0, 2047 - words);
+        fill_glb(a.glb_base, words);
+        fill_glb(a.glb_base + 2048, words);
+        area.push_back(a);
+      end
+      other = area[0];
+      other.base = 64'hF0_0000;
+      other.glb_base = 7 * 4096;
       j = random_job(0, 3);
       j.tile = '{0, 0, 0, 0};
       j.half = 1'b0;
 
       // save
-      model_store_job(area, j);
+      foreach (area[n]) model_store_job(area[n], j);
       @(negedge clk);
       store.job_save = 1'b1;
-      store.save_cfg = decode_stream(encode(area));
-      push_store(j);
-      wait_acks(1, 100000, name);
+      foreach (area[n]) begin
+        store.save_cfg = decode_stream(encode(area[n]));
+        push_store(j);
+      end
+      store.save_cfg = decode_stream(encode(other));
+      wait_acks(nodes, 100000, name);
       store.job_save = 1'b0;
-      check(read_done_count == 1 && ack_log.size() == 1 && !ack_log[0].error, $sformatf("%s: one save job", name));
+      check(read_done_count == nodes && ack_log.size() == nodes, $sformatf("%s: one save job per node", name));
+      foreach (ack_log[i]) check(!ack_log[i].error, $sformatf("%s: save without error", name));
       wait_idle(5000, name);
       check_dram(name);
 
       // restore into cleared rows
-      for (int w = 0; w < words; w++) begin
-        u_glb.rows[(area.glb_base+w)&32'h7fff] = '0;
-        u_glb.rows[(area.glb_base+2048+w)&32'h7fff] = '0;
+      foreach (area[n]) begin
+        for (int w = 0; w < words; w++) begin
+          u_glb.rows[(area[n].glb_base+w)&32'h7fff] = '0;
+          u_glb.rows[(area[n].glb_base+2048+w)&32'h7fff] = '0;
+        end
       end
       u_glb.touched.delete();
-      model_load_stream(area, j.tile, 1'b0);
-      close_job_blocks();
+      foreach (area[n]) begin
+        model_load_stream(area[n], j.tile, 1'b0);
+        close_job_blocks();
+      end
       @(negedge clk);
       load.job_restore = 1'b1;
-      load.restore_cfg = decode_stream(encode(area));
-      push_load(j);
-      wait_loads(1, 100000, name);
+      foreach (area[n]) begin
+        load.restore_cfg = decode_stream(encode(area[n]));
+        push_load(j);
+      end
+      load.restore_cfg = decode_stream(encode(other));
+      wait_loads(nodes, 100000, name);
       load.job_restore = 1'b0;
-      check(done_log.size() == 1 && done_log[0].ctx == 3 && !done_log[0].error, $sformatf("%s: one restore", name));
+      check(done_log.size() == nodes, $sformatf("%s: one restore per node", name));
+      foreach (done_log[i]) check(done_log[i].ctx == 3 && !done_log[i].error, $sformatf("%s: restore done", name));
       wait_idle(5000, name);
       check_rows(name);
       check_no_stray_rows(name);
+      check_ars(name);
     end
   endtask
 
@@ -1029,6 +1058,89 @@ module tb_dma;
     check_rows("discard, new job");
     u_mem.error_lo.delete();
     u_mem.error_hi.delete();
+  endtask
+
+  // A held context's reads go out and return while a discarded context drains ahead of it, but none of its rows
+  // reach the GLB and it does not complete until the hold is cleared. A context that is not held goes first.
+  task automatic test_hold();
+    stream_t s[3];
+    stream_t st;
+    job_t first;
+    job_t victim;
+    job_t held;
+    int first_bursts;
+    int waited;
+    int quiet;
+    int writes;
+    bit issued;
+    clear_expected();
+    set_pressure(80);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    s[0].enable = 1;
+    s[0].streaming = 1;
+    s[0].elem = 8;
+    s[0].count1 = 4;
+    s[0].stride1 = 8;
+    s[0].count2 = 8;
+    s[0].stride2 = 32;
+    s[0].gstride2 = 4096;
+    s[0].count3 = 4;
+    s[0].stride3 = 256;
+    s[0].gstride3 = 2;
+    s[0].base = 64'hC0_0000;
+    s[0].tile_stride[0] = 4096;
+    s[1] = random_load(1);
+    s[1].is_static = 0;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    first  = '{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 0};
+    victim = '{prologue: 0, tile: '{1, 1, 0, 0}, half: 1, ctx: 3};
+    held   = '{prologue: 0, tile: '{2, 2, 0, 0}, half: 1, ctx: 2};
+    model_load_job(s, first);
+    first_bursts = expected_ars.size();
+    model_load_job(s, held);
+
+    @(negedge clk);
+    load.write_hold = 4'b0100;
+    push_load(first);
+    push_load(victim);
+    @(negedge clk);
+    load.discard = 1'b1;
+    load.discard_ctx = 2'd3;
+    @(negedge clk);
+    load.discard = 1'b0;
+    push_load(held);
+    wait_loads(1, 50000, "hold");
+    writes = glb_writes;
+
+    // every issued read returns and the GLB stays untouched
+    waited = 0;
+    quiet = 0;
+    while (quiet < 300 && waited < 50000) begin
+      @(posedge clk);
+      waited++;
+      quiet = u_mem.outstanding == 0 ? quiet + 1 : 0;
+    end
+    repeat (500) @(posedge clk);
+    issued = 0;
+    foreach (u_mem.tile_ars[i]) begin
+      if (u_mem.tile_ars[i].addr * 8 + u_mem.tile_ars[i].len == expected_ars[first_bursts]) issued = 1;
+    end
+    check(issued, "hold: the held job's first burst was issued");
+    check(quiet >= 300, "hold: every read returned while held");
+    check(glb_writes == writes, $sformatf("hold: %0d GLB writes while held", glb_writes - writes));
+    check(done_log.size() == 1 && done_log[0].ctx == 0 && !done_log[0].error, $sformatf(
+          "hold: %0d done pulses while held, expected only context 0", done_log.size()));
+    check(!load.idle, "hold: the held job keeps the engine busy");
+
+    // release
+    @(negedge clk);
+    load.write_hold = '0;
+    wait_loads(2, 50000, "hold release");
+    if (done_log.size() == 2) check(done_log[1].ctx == 2 && !done_log[1].error, "hold: held job done on release");
+    wait_idle(5000, "hold");
+    check_rows("hold");
+    check_no_stray_rows("hold");
   endtask
 
   // command fetches overtake a full reorder buffer
@@ -1270,6 +1382,7 @@ module tb_dma;
     load.restore_cfg = '0;
     load.discard = 1'b0;
     load.discard_ctx = '0;
+    load.write_hold = '0;
     store.job_valid = 1'b0;
     store.job_tile = '0;
     store.job_half = 1'b0;
@@ -1293,6 +1406,7 @@ module tb_dma;
     test_rate_direct();
     test_read_error();
     test_discard();
+    test_hold();
     test_fetch();
     test_write_error();
     test_store_ecc(12, 70);
