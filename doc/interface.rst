@@ -688,8 +688,8 @@ stream is 16 words:
      - bits
      - field
    * - 0
-     - [0], [1], [2]
-     - enable, static, streaming
+     - [0], [1], [2], [3]
+     - enable, static, streaming, slice (load streams only)
    * - 0
      - [15:8]
      - pad value
@@ -755,6 +755,26 @@ A load of a stream for tile indices (t0, t1, t2, t3) and half h walks:
        run = the count1 elements in order, count1*E bytes
        GLB bytes from byte 0 of row onwards = run, then pad value up to the
        end of its last row; row + k is the row after row + k - 1 (15-bit)
+
+A load stream with slice = 1 walks level 3 innermost and starts every
+element on a row of its own:
+
+.. code-block:: text
+
+   for i2 in 0 .. count2-1:
+     for i1 in 0 .. count1-1:
+       for i3 in 0 .. count3-1:                     # one element, one run
+         row = glb_base + i2*gstride2 + i3*gstride3 + i1*ceil(E/16)
+         element (i1, i2, i3) as above, the same pad rule and address a
+         GLB bytes from byte 0 of row = element, then pad value up to the
+         end of its last row
+
+The row wraps and changes bank for half 1 as above. When E is a multiple of
+16 the GLB receives the same rows as with slice = 0, and only the order of
+the DRAM reads changes. We use this for a tensor loaded in channel slices,
+one slice per node (E the slice bytes, stride3 the slice offset, count3 the
+slices), so that every pixel is read once and the reads form full bursts.
+The store stream ignores the bit.
 
 A padded element is never read from DRAM. A store of the same stream
 format walks the same loops with padding off (``pad`` is always false) and
