@@ -232,6 +232,7 @@ package cn_pkg;
     logic enable;
     logic static_region;
     logic streaming;
+    logic slice;  // level 3 innermost, one run per element
     logic [7:0] pad_value;
     logic [15:0] elem_bytes;
     logic [AXI_ADDR_W-1:0] dram_base;
@@ -260,6 +261,7 @@ package cn_pkg;
     s.enable = w[0][0];
     s.static_region = w[0][1];
     s.streaming = w[0][2];
+    s.slice = w[0][3];
     s.pad_value = w[0][15:8];
     s.elem_bytes = w[0][31:16];
     s.dram_base = {w[2][7:0], w[1]};

@@ -40,6 +40,10 @@ package cn_dma_pkg;
     logic signed [15:0] glb_stride2;
     logic signed [15:0] glb_stride3;
     logic [15:0] data_elems;
+    logic slice;  // counts, strides and rows of the nest are those of levels 2 and 1
+    logic [15:0] lead_elems;
+    logic [15:0] slices;
+    logic signed [15:0] slice_row_step;
     logic contiguous;
     logic has_lead;
     logic has_tail;

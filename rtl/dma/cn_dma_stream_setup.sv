@@ -56,8 +56,10 @@ module cn_dma_stream_setup
   logic [AXI_ADDR_W-1:0] stop_addr;
   logic contiguous;
   logic padding;
+  logic slice;
 
-  assign contiguous = cfg.stride1 == 32'($unsigned(cfg.elem_bytes));
+  assign slice = pad_enable && cfg.slice;
+  assign contiguous = !slice && cfg.stride1 == 32'($unsigned(cfg.elem_bytes));
   assign padding = pad_enable && cfg.extent1 != '0;
 
   // VALID PIPE
@@ -120,9 +122,9 @@ module cn_dma_stream_setup
     data_offset <= (AXI_ADDR_W'(offset_high) << 16) + AXI_ADDR_W'(offset_low);
     lead_m1 <= lead_bytes - 1'b1;
     tail_m1 <= tail_bytes - 1'b1;
-    run_m1 <= run_bytes - 1'b1;
+    run_m1 <= (slice ? 32'(cfg.elem_bytes) : run_bytes) - 1'b1;
     span_m1 <= (contiguous ? data_bytes : 32'(cfg.elem_bytes)) - 1'b1;
-    start_addr <= base_addr + data_offset;
+    start_addr <= base_addr + (slice ? '0 : data_offset);
     stop_addr <= start_addr + AXI_ADDR_W'(span_m1);
   end
 
@@ -147,7 +149,22 @@ module cn_dma_stream_setup
     walk.glb_stride2 = cfg.glb_stride2;
     walk.glb_stride3 = cfg.glb_stride3;
     walk.data_elems = data_elems;
+    walk.slice = slice;
+    walk.lead_elems = lead_elems;
+    walk.slices = cfg.count3;
+    walk.slice_row_step = cfg.glb_stride3;
     walk.contiguous = contiguous;
+
+    // slice mode: the nest walks (i2, i1) and the walker steps through the slices of each element
+    if (slice) begin
+      walk.count3 = cfg.count2;
+      walk.count2 = cfg.count1;
+      walk.stride3 = cfg.stride2;
+      walk.stride2 = cfg.stride1;
+      walk.stride1 = cfg.stride3;
+      walk.glb_stride3 = cfg.glb_stride2;
+      walk.glb_stride2 = 16'((17'(cfg.elem_bytes) + 17'd15) >> 4);
+    end
     walk.has_lead = lead_elems != '0;
     walk.has_tail = tail_elems != '0;
     walk.lead_m1 = lead_m1;

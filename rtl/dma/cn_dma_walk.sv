@@ -88,8 +88,8 @@ module cn_dma_walk
     desc_stride[1][1] = WALK_W'(desc.stride2);
     desc_stride[2][0] = WALK_W'(desc.glb_stride3);
     desc_stride[2][1] = WALK_W'(desc.glb_stride2);
-    desc_stride[3][0] = '0;
-    desc_stride[3][1] = WALK_W'(1);
+    desc_stride[3][0] = WALK_W'(desc.slice);
+    desc_stride[3][1] = WALK_W'(!desc.slice);
   end
 
   // Strides and counts are registered at the start of a walk, so the
@@ -137,6 +137,13 @@ module cn_dma_walk
   logic [15:0] elem_index;
   logic [AXI_ADDR_W-1:0] elem_start;
   logic [AXI_ADDR_W-1:0] elem_stop;
+  logic [GLB_GROW_W-1:0] elem_row;
+  logic [AXI_ADDR_W-1:0] cur_start;
+  logic [AXI_ADDR_W-1:0] cur_stop;
+  logic [GLB_GROW_W-1:0] cur_row;
+  logic [15:0] pixel;  // element index i1 within the run, slice mode
+  logic pixel_pad;
+  logic slice_last;
   logic run_pad;
   logic last_elem;
   logic run_done;
@@ -158,6 +165,11 @@ module cn_dma_walk
     else if (desc.data_elems != '0) active_phase = PHASE_DATA;
     else active_phase = PHASE_TAIL;
     last_elem = desc.contiguous || elem_index == desc.data_elems - 1'b1;
+    cur_start = elem_index == '0 ? nest_value[0] : elem_start;
+    cur_stop = elem_index == '0 ? nest_value[1] : elem_stop;
+    cur_row = elem_index == '0 ? nest_value[2][GLB_GROW_W-1:0] : elem_row;
+    pixel_pad = pixel - desc.lead_elems >= desc.data_elems;
+    slice_last = elem_index == desc.slices - 1'b1;
 
     span_in = '0;
     span_in.row = nest_value[2][GLB_GROW_W-1:0] ^ (GLB_GROW_W'(desc.row_flip) << GLB_BANK_BIT);
@@ -184,8 +196,8 @@ module cn_dma_walk
       end
       PHASE_DATA: begin
         span_in.kind = SPAN_DATA;
-        span_in.start = elem_index == '0 ? nest_value[0] : elem_start;
-        span_in.stop = elem_index == '0 ? nest_value[1] : elem_stop;
+        span_in.start = cur_start;
+        span_in.stop = cur_stop;
         span_in.run_first = elem_index == '0 && !desc.has_lead;
         span_in.run_last = last_elem && !desc.has_tail;
         run_done = span_in.run_last;
@@ -200,6 +212,18 @@ module cn_dma_walk
       end
       default: ;
     endcase
+
+    // every slice of an element is a run of its own, padded when its element or run is
+    if (desc.slice) begin
+      span_in.kind = run_pad || pixel_pad ? SPAN_PAD : SPAN_DATA;
+      span_in.start = run_pad || pixel_pad ? '0 : cur_start;
+      span_in.stop = run_pad || pixel_pad ? AXI_ADDR_W'(desc.run_m1) : cur_stop;
+      span_in.row = cur_row ^ (GLB_GROW_W'(desc.row_flip) << GLB_BANK_BIT);
+      span_in.run_first = 1'b1;
+      span_in.run_last = 1'b1;
+      run_done = slice_last;
+      next_phase = PHASE_START;
+    end
 
     // descriptors without a walk become job end markers
     span_push = 1'b0;
@@ -230,6 +254,8 @@ module cn_dma_walk
       elem_index <= '0;
       elem_start <= '0;
       elem_stop <= '0;
+      elem_row <= '0;
+      pixel <= '0;
     end else begin
       if (nest_start) walking <= 1'b1;
       else if (abort || (nest_advance && nest_final)) walking <= 1'b0;
@@ -237,9 +263,16 @@ module cn_dma_walk
       if (abort || nest_start) begin
         phase <= PHASE_START;
         elem_index <= '0;
+        pixel <= '0;
       end else if (span_push && walking) begin
         phase <= run_done ? PHASE_START : next_phase;
-        if (active_phase == PHASE_DATA) begin
+        if (desc.slice) begin
+          elem_index <= slice_last ? '0 : elem_index + 1'b1;
+          elem_start <= cur_start + AXI_ADDR_W'(desc.stride1);
+          elem_stop  <= cur_stop + AXI_ADDR_W'(desc.stride1);
+          elem_row   <= cur_row + GLB_GROW_W'(desc.slice_row_step);
+          if (slice_last) pixel <= pixel == nest_count_m1[1] ? '0 : pixel + 1'b1;
+        end else if (active_phase == PHASE_DATA) begin
           elem_index <= last_elem ? '0 : elem_index + 1'b1;
           elem_start <= span_in.start + AXI_ADDR_W'(desc.stride1);
           elem_stop  <= span_in.stop + AXI_ADDR_W'(desc.stride1);

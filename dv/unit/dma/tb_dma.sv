@@ -7,6 +7,7 @@ module tb_dma;
     bit enable;
     bit is_static;
     bit streaming;
+    bit slice;
     int pad;
     int elem;
     longint base;
@@ -222,9 +223,50 @@ module tb_dma;
     end
   endfunction
 
+  // level 3 innermost, every element a run of its own
+  function automatic void model_slice_stream(stream_t s, int tile[4], bit half);
+    longint toff;
+    int tc1;
+    int tc2;
+    int elem_rows;
+    toff = tile_offset(s, tile);
+    tc1 = tile_coord(s.coord1, tile);
+    tc2 = tile_coord(s.coord2, tile);
+    elem_rows = (s.elem + GLB_ROW_BYTES - 1) / GLB_ROW_BYTES;
+    for (int i2 = 0; i2 < s.count2; i2++) begin
+      for (int i1 = 0; i1 < s.count1; i1++) begin
+        for (int i3 = 0; i3 < s.count3; i3++) begin
+          byte unsigned run[$];
+          int row;
+          int c1;
+          int c2;
+          bit pad;
+          longint a;
+          row = run_row(s, i2, i3, half) + i1 * elem_rows;
+          c1 = s.origin1 + i1 + tc1;
+          c2 = s.origin2 + i2 + tc2;
+          pad = (s.extent1 != 0 && !(c1 >= 0 && c1 < s.extent1)) || (s.extent2 != 0 && !(c2 >= 0 && c2 < s.extent2));
+          a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) &
+              ADDR_MASK;
+          for (int k = 0; k < s.elem; k++) run.push_back(pad ? byte'(s.pad) : u_mem.read_byte(a + k));
+          if (!pad) for (longint b = a >> 5; b <= (a + s.elem - 1) >> 5; b++) note_block(b);
+          while (run.size() % GLB_ROW_BYTES != 0) run.push_back(byte'(s.pad));
+          for (int r = 0; r < run.size() / GLB_ROW_BYTES; r++) begin
+            logic [GLB_ROW_BITS-1:0] data;
+            for (int i = 0; i < GLB_ROW_BYTES; i++) data[8*i+:8] = run[GLB_ROW_BYTES*r+i];
+            expected_rows[(row+r)&32'h7fff] = data;
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic void model_load_job(stream_t s[3], job_t j);
     for (int i = 0; i < 3; i++) begin
-      if (s[i].enable && s[i].is_static == j.prologue) model_load_stream(s[i], j.tile, j.half);
+      if (s[i].enable && s[i].is_static == j.prologue) begin
+        if (s[i].slice) model_slice_stream(s[i], j.tile, j.half);
+        else model_load_stream(s[i], j.tile, j.half);
+      end
     end
     close_job_blocks();
   endfunction
@@ -310,7 +352,7 @@ module tb_dma;
   function automatic logic [15:0][31:0] encode(stream_t s);
     logic [15:0][31:0] w;
     w = '0;
-    w[0] = {16'(s.elem), 8'(s.pad), 5'b0, s.streaming, s.is_static, s.enable};
+    w[0] = {16'(s.elem), 8'(s.pad), 4'b0, s.slice, s.streaming, s.is_static, s.enable};
     w[1] = s.base[31:0];
     w[2] = {9'b0, 15'(s.glb_base), s.base[39:32]};
     w[3] = {16'(s.count2), 16'(s.count1)};
@@ -1060,6 +1102,90 @@ module tb_dma;
     u_mem.error_hi.delete();
   endtask
 
+  task automatic test_random_slice_loads(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t jobs[$];
+      string name;
+      name = $sformatf("random slice load %0d", round);
+      clear_expected();
+      set_pressure(pressure);
+      for (int i = 0; i < 3; i++) begin
+        int rows;
+        s[i] = random_load(i);
+        s[i].slice = $urandom_range(3) != 0;
+        if (s[i].slice) begin
+          rows = s[i].count1 * ((s[i].elem + 15) / 16);
+          s[i].gstride2 = rows + range(0, 2);
+          s[i].gstride3 = $urandom_range(1) ? s[i].count2 * (rows + 3) + range(0, 4) : 4096;
+        end
+      end
+      st = idle_stream();
+      configure(s, st, 1, 0);
+      jobs.push_back(random_job(1, 1));
+      for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 1));
+      foreach (jobs[i]) model_load_job(s, jobs[i]);
+      foreach (jobs[i]) push_load(jobs[i]);
+      wait_loads(jobs.size(), 100000, name);
+      foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
+      wait_idle(5000, name);
+      check_rows(name);
+      check_no_stray_rows(name);
+      check_ars(name);
+    end
+  endtask
+
+  // Input rows of a 3 x 3 depthwise layer with 128 channels in 16-byte slices, one slice per node and one padded
+  // pixel on either side. Each pixel is read once, and the reads are full bursts.
+  task automatic test_slice_rate();
+    stream_t s[3];
+    stream_t st;
+    int beats;
+    real r_rate;
+    clear_expected();
+    set_pressure(100);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    s[1].enable = 1;
+    s[1].streaming = 1;
+    s[1].slice = 1;
+    s[1].elem = 16;
+    s[1].pad = 8'hFD;
+    s[1].count1 = 30;
+    s[1].stride1 = 128;
+    s[1].origin1 = -1;
+    s[1].extent1 = 28;
+    s[1].count2 = 6;
+    s[1].stride2 = 28 * 128;
+    s[1].gstride2 = 30;
+    s[1].origin2 = -1;
+    s[1].extent2 = 28;
+    s[1].coord2[0] = 4;
+    s[1].count3 = 8;
+    s[1].stride3 = 16;
+    s[1].gstride3 = 4096;
+    s[1].base = 64'hD0_0000 - 128 - 28 * 128;
+    s[1].tile_stride[0] = 4 * 28 * 128;
+    s[1].glb_base = 64;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    for (int t = 0; t < 7; t++) model_load_job(s, '{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 0});
+    for (int t = 0; t < 7; t++) push_load('{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 0});
+    wait_loads(7, 200000, "slice rate");
+    wait_idle(5000, "slice rate");
+    beats = 0;
+    foreach (u_mem.tile_ars[i]) beats += u_mem.tile_ars[i].len + 1;
+    r_rate = tile_read_rate();
+    $display("slice rate: %0d R beats in %0d bursts at %0.3f per cycle", u_mem.tile_beats, u_mem.tile_ars.size(),
+             r_rate);
+    check(beats == 7 * 6 * 28 * 4 - 2 * 28 * 4, $sformatf("slice rate: %0d beats read, each block once", beats));
+    check(beats >= 7 * u_mem.tile_ars.size(), $sformatf(
+          "slice rate: %0d bursts for %0d beats, at least 7 beats each on average", u_mem.tile_ars.size(), beats));
+    check_rows("slice rate");
+    check_no_stray_rows("slice rate");
+    check_ars("slice rate");
+  endtask
+
   // A held context's reads go out and return while a discarded context drains ahead of it, but none of its rows
   // reach the GLB and it does not complete until the hold is cleared. A context that is not held goes first.
   task automatic test_hold();
@@ -1412,6 +1538,8 @@ module tb_dma;
     test_store_ecc(12, 70);
     test_store_ecc(4, 100);
     test_save_restore(8);
+    test_random_slice_loads(10, 70);
+    test_slice_rate();
     test_reset();
 
     check(u_mem.fails == 0, $sformatf("memory model saw %0d protocol faults", u_mem.fails));
