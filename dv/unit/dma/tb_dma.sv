@@ -1187,7 +1187,8 @@ module tb_dma;
   endtask
 
   // A held context's reads go out and return while a discarded context drains ahead of it, but none of its rows
-  // reach the GLB and it does not complete until the hold is cleared. A context that is not held goes first.
+  // reach the GLB and it does not complete until the hold is cleared. A context that is not held goes first. The
+  // two streams write disjoint rows, because the order of rows written twice by one job is not specified.
   task automatic test_hold();
     stream_t s[3];
     stream_t st;
@@ -1217,6 +1218,9 @@ module tb_dma;
     s[0].tile_stride[0] = 4096;
     s[1] = random_load(1);
     s[1].is_static = 0;
+    s[1].gstride2 = (s[1].count1 * s[1].elem + 15) / 16 + 1;
+    s[1].gstride3 = s[1].count2 * s[1].gstride2;
+    s[1].glb_base = 4096 + 16;
     st = idle_stream();
     configure(s, st, 1, 0);
     first  = '{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 0};
