@@ -59,6 +59,7 @@ module cn_dma_rob
 );
 
   localparam int unsigned ROW_W = $clog2(BANK_ROWS);
+  localparam int unsigned INDEX_W = $clog2(SLOTS);  // slot index into the per-slot flags
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned PENDING_W = $clog2(DIRECT_DEPTH + 2);
 
@@ -276,7 +277,7 @@ module cn_dma_rob
 
   always_comb begin
     choice = candidate & slot_valid;
-    if (drain_valid) choice[drain_slot] = 1'b0;
+    if (drain_valid) choice[INDEX_W'(drain_slot)] = 1'b0;
   end
 
   assign pick = first_set(choice);
@@ -502,9 +503,9 @@ module cn_dma_rob
   // SLOT STATE
   always_comb begin
     valid_next = slot_valid;
-    if (alloc) valid_next[slot] = 1'b1;
-    if (head_free) valid_next[head.slot] = 1'b0;
-    if (drain_free) valid_next[drain_slot] = 1'b0;
+    if (alloc) valid_next[INDEX_W'(slot)] = 1'b1;
+    if (head_free) valid_next[INDEX_W'(head.slot)] = 1'b0;
+    if (drain_free) valid_next[INDEX_W'(drain_slot)] = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -532,7 +533,7 @@ module cn_dma_rob
         slot_job[slot] <= alloc_job;
         slot_ctx[slot] <= alloc_ctx;
         slot_block[slot] <= alloc_block;
-        slot_direct[slot] <= alloc_direct;
+        slot_direct[INDEX_W'(slot)] <= alloc_direct;
         slot_row[slot] <= alloc_row;
         slot_step[slot] <= alloc_step;
       end
