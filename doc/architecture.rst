@@ -269,11 +269,6 @@ alone. A context can also be held: its reads go out and fill their slots,
 but the drain and the realigner write none of its rows until the command
 processor releases it.
 
-Each stream of a job is set up when the job reaches the head of its
-queue. The tile offsets, the padding split and the byte counts take about
-40 cycles on one shared 17 x 17 multiplier. The walker's descriptor queue
-hides them whenever the previous stream's walk takes longer.
-
 In slice mode the walker steps through the slices of each element before
 moving to the next element, and every slice starts a run of its own. A
 tensor loaded in channel slices, one per node, is then read pixel by pixel

@@ -1,10 +1,9 @@
-// Per-job offsets, padding split and span bounds of one stream, with one shared multiplier.
+// Per-job offsets, padding split and span bounds of one stream, computed in a fixed pipeline.
 module cn_dma_stream_setup
   import cn_pkg::*;
   import cn_dma_pkg::*;
 #(
-    localparam int unsigned STEPS = 37,
-    localparam int unsigned STEP_W = 6
+    localparam int unsigned LATENCY = 13
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -19,30 +18,15 @@ module cn_dma_stream_setup
     output cn_walk_t                              walk
 );
 
-  typedef enum logic [2:0] {
-    DEST_NONE,
-    DEST_OFFSET,
-    DEST_OFFSET_HIGH,
-    DEST_COORD1,
-    DEST_COORD2,
-    DEST_BYTES
-  } dest_e;
+  logic [LATENCY-1:0] stage_valid;
+  logic [TILE_LEVELS-1:0][7:0] tile_q;
 
-  logic running;
-  logic [STEP_W-1:0] step;
-  logic [1:0] level;
-  logic [2:0] byte_sel;
-  logic signed [16:0] mul_a;
-  logic signed [16:0] mul_b;
-  dest_e mul_dest;
-  logic [2:0] mul_sel;
-  logic signed [16:0] op_a;
-  logic signed [16:0] op_b;
-  dest_e op_dest;
-  logic [2:0] op_sel;
-  logic signed [33:0] product;
-  dest_e product_dest;
-  logic [2:0] product_sel;
+  logic signed [TILE_LEVELS-1:0][AXI_ADDR_W-1:0] addr_product;
+  logic signed [TILE_LEVELS-1:0][16:0] coord1_product;
+  logic signed [TILE_LEVELS-1:0][16:0] coord2_product;
+  logic signed [1:0][AXI_ADDR_W-1:0] addr_pair;
+  logic signed [1:0][17:0] coord1_pair;
+  logic signed [1:0][17:0] coord2_pair;
   logic signed [AXI_ADDR_W-1:0] tile_offset;
   logic signed [18:0] tile_coord1;
   logic signed [18:0] tile_coord2;
@@ -78,110 +62,33 @@ module cn_dma_stream_setup
   assign contiguous = !slice && cfg.stride1 == 32'($unsigned(cfg.elem_bytes));
   assign padding = pad_enable && cfg.extent1 != '0;
 
-  // STEP COUNTER
+  // VALID PIPE
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-      step <= '0;
-    end else if (start) begin
-      running <= 1'b1;
-      step <= '0;
-    end else if (running) begin
-      if (step == STEP_W'(STEPS - 1)) running <= 1'b0;
-      step <= step + 1'b1;
-    end
+    if (!rst_n) stage_valid <= '0;
+    else stage_valid <= {stage_valid[LATENCY-2:0], start};
   end
-  assign done = running && step == STEP_W'(STEPS - 1);
-
-  // MULTIPLIER OPERANDS
-  // Steps 0 to 15 form the tile products, four levels each of the stride's low and high halves and of both
-  // coordinate steps. Steps 24 to 29 form the byte counts and the lead offset, once the padding split of the tile
-  // products has settled.
-  assign level = step[1:0];
-  assign byte_sel = 3'(step - STEP_W'(24));
-
-  always_comb begin
-    mul_a = 17'($unsigned(tile[level]));
-    mul_b = '0;
-    mul_dest = DEST_NONE;
-    mul_sel = byte_sel;
-    if (running && step < STEP_W'(16)) begin
-      case (step[3:2])
-        2'd0: begin
-          mul_b = $signed({1'b0, cfg.tile_stride[level][15:0]});
-          mul_dest = DEST_OFFSET;
-        end
-        2'd1: begin
-          mul_b = 17'($signed(cfg.tile_stride[level][31:16]));
-          mul_dest = DEST_OFFSET_HIGH;
-        end
-        2'd2: begin
-          mul_b = 17'($signed(cfg.tile_coord1[level]));
-          mul_dest = DEST_COORD1;
-        end
-        default: begin
-          mul_b = 17'($signed(cfg.tile_coord2[level]));
-          mul_dest = DEST_COORD2;
-        end
-      endcase
-    end else if (running && step >= STEP_W'(24) && step < STEP_W'(30)) begin
-      mul_dest = DEST_BYTES;
-      mul_a = $signed({1'b0, lead_elems});
-      mul_b = $signed({1'b0, cfg.elem_bytes});
-      case (byte_sel)
-        3'd1: mul_a = $signed({1'b0, data_elems});
-        3'd2: mul_a = $signed({1'b0, tail_elems});
-        3'd3: mul_a = $signed({1'b0, cfg.count1});
-        3'd4: mul_b = $signed({1'b0, cfg.stride1[15:0]});
-        3'd5: mul_b = 17'($signed(cfg.stride1[31:16]));
-        default: ;
-      endcase
-    end
-  end
-
-  // The operands are registered ahead of the multiply, so the product stage holds nothing but the multiplier.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_dest <= DEST_NONE;
-      product_dest <= DEST_NONE;
-    end else begin
-      op_dest <= mul_dest;
-      product_dest <= op_dest;
-    end
-  end
+  assign done = stage_valid[LATENCY-1];
 
   // ARITHMETIC
-  // Operands and the later stages run freely on held inputs, so only the destinations need a reset.
+  // The stages run freely on held inputs, so only the valid pipe needs a reset.
   always_ff @(posedge clk) begin
-    op_a <= mul_a;
-    op_b <= mul_b;
-    op_sel <= mul_sel;
-    product <= op_a * op_b;
-    product_sel <= op_sel;
-
-    // tile products
-    if (start) begin
-      tile_offset <= '0;
-      tile_coord1 <= '0;
-      tile_coord2 <= '0;
+    // tile products, from a registered copy of the job queue head
+    tile_q <= tile;
+    for (int l = 0; l < TILE_LEVELS; l++) begin
+      addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile_q[l]}) * $signed(cfg.tile_stride[l]));
+      coord1_product[l] <= $signed({1'b0, tile_q[l]}) * $signed(cfg.tile_coord1[l]);
+      coord2_product[l] <= $signed({1'b0, tile_q[l]}) * $signed(cfg.tile_coord2[l]);
     end
-    case (product_dest)
-      DEST_OFFSET: tile_offset <= tile_offset + AXI_ADDR_W'(product);
-      DEST_OFFSET_HIGH: tile_offset <= tile_offset + (AXI_ADDR_W'(product) << 16);
-      DEST_COORD1: tile_coord1 <= tile_coord1 + 19'(product);
-      DEST_COORD2: tile_coord2 <= tile_coord2 + 19'(product);
-      DEST_BYTES: begin
-        case (product_sel)
-          3'd0: lead_bytes <= product[31:0];
-          3'd1: data_bytes <= product[31:0];
-          3'd2: tail_bytes <= product[31:0];
-          3'd3: run_bytes <= product[31:0];
-          3'd4: offset_low <= product[31:0];
-          default: offset_high <= product[32:0];
-        endcase
-      end
-      default: ;
-    endcase
+
+    // adder tree
+    for (int p = 0; p < 2; p++) begin
+      addr_pair[p]   <= addr_product[2*p] + addr_product[2*p+1];
+      coord1_pair[p] <= 18'($signed(coord1_product[2*p])) + 18'($signed(coord1_product[2*p+1]));
+      coord2_pair[p] <= 18'($signed(coord2_product[2*p])) + 18'($signed(coord2_product[2*p+1]));
+    end
+    tile_offset <= addr_pair[0] + addr_pair[1];
+    tile_coord1 <= 19'($signed(coord1_pair[0])) + 19'($signed(coord1_pair[1]));
+    tile_coord2 <= 19'($signed(coord2_pair[0])) + 19'($signed(coord2_pair[1]));
 
     // origins
     base_addr <= cfg.dram_base + tile_offset;
@@ -202,6 +109,14 @@ module cn_dma_stream_setup
     lead_elems <= low_clamped;
     data_elems <= high_elem - lead_elems;
     tail_elems <= cfg.count1 - high_elem;
+
+    // byte counts
+    lead_bytes <= 32'(lead_elems) * 32'(cfg.elem_bytes);
+    data_bytes <= 32'(data_elems) * 32'(cfg.elem_bytes);
+    tail_bytes <= 32'(tail_elems) * 32'(cfg.elem_bytes);
+    run_bytes <= 32'(cfg.count1) * 32'(cfg.elem_bytes);
+    offset_low <= 32'(lead_elems) * 32'(cfg.stride1[15:0]);
+    offset_high <= $signed({1'b0, lead_elems}) * $signed(cfg.stride1[31:16]);
 
     // span bounds
     data_offset <= (AXI_ADDR_W'(offset_high) << 16) + AXI_ADDR_W'(offset_low);
