@@ -416,7 +416,7 @@ between do not disturb it. A PERF_CLEAR write sets every counter and
 snapshot to 0. Events in the three cycles before the write can be lost, so
 software clears the counters while the instance is idle.
 Counters that add several events in one cycle add them all. Offsets from
-0x3B8 to 0x3FF are not mapped.
+0x3C0 to 0x3FF are not mapped.
 
 .. list-table::
    :header-rows: 1
@@ -505,6 +505,14 @@ Counters that add several events in one cycle add them all. Offsets from
      - 0x3B0
      - PERF_ECC_UNCORRECTABLE
      - an uncorrectable read (same event as ECC_UNCORRECTABLE)
+   * - 23
+     - 0x3B8
+     - PERF_FIRST_WRITE_MAX
+     - not an event count. The longest time since the last clear, in
+       cycles, from the first cycle in which a ring of higher priority than
+       a RUNNING ring has work to the first GLB write of the next layer of a
+       higher ring (a DMA row write of its loads or restore, or its first
+       compute tile start, whichever comes first)
 
 A cluster counts in at most one of PERF_MAC_ACTIVE, PERF_STALL_INPUT and
 PERF_STALL_DRAIN in a cycle, and only in a cycle that PERF_BUSY of its node
@@ -512,7 +520,10 @@ counts, so their sum never exceeds the sum of the eight PERF_BUSY counters.
 PERF_STALL_LOAD and PERF_STALL_STORE never count in the same cycle.
 PERF_PREEMPTIONS and PERF_PREEMPT_MAX are taken from the ring states and
 the ring registers, so they count every preemption the command processor
-makes. A ring counts as having work here when its HEAD differs from its
+makes. PERF_FIRST_WRITE_MAX starts at the same cycle as PERF_PREEMPT_MAX.
+A measurement is dropped when the lower ring runs again before a layer of a
+higher ring has committed, as when the higher ring held only SIGNAL, WAIT
+or FENCE entries. A ring counts as having work here when its HEAD differs from its
 TAIL and it is neither WAITING nor FAULTED.
 
 Rings and entries
@@ -600,6 +611,13 @@ A FENCE entry completes when every earlier write of its own ring has its B
 response. It orders nothing across rings and never waits for the writes of
 another ring, such as the psum save of a ring it preempted. Rings are
 ordered with each other only through semaphores.
+
+The writes of a ring are its layers' output stores and the psum saves of
+its preempted contexts. The command processor counts the store and save
+jobs of each ring whose B responses are outstanding, and a SIGNAL or FENCE
+looks only at the count of its own ring. A SIGNAL or FENCE of ring 0 that
+follows a preemption of ring 3 therefore completes while ring 3's stores
+and save are still being written.
 
 A LAYER entry completes only after every one of its writes has its B
 response, so in practice a SIGNAL or FENCE finds its ring's writes already
@@ -1622,12 +1640,18 @@ new one. From the start of the preemption:
 * The new context's first GLB write (load data, psum restore or compute)
   and its first compute tile wait until the old tile has ended and the old
   stores and save have read every GLB row. This holds between any two
-  contexts, of one ring or of different rings.
-* When every write of the save has its B response, the context record is
-  written, TAIL of the old ring stays on the preempted entry and RING_STATE
-  shows PREEMPTED (3). The preempted entry sets no RING_DONE and no
-  interrupt. The new ring shows RUNNING once its entry starts, which can be
-  later than this while its entry or descriptor is still being read.
+  contexts, of one ring or of different rings. The DMA keeps the new
+  context's rows in its reorder buffer until then.
+* The old context ends when its tile has ended, its stores and save have
+  read every GLB row and its discarded reads have returned. The context
+  record is written then. The B responses of its stores and save need not
+  have arrived, so the new layer does not wait for them.
+* While writes of the old context are outstanding, its ring keeps reading
+  RUNNING and is not picked. When the last of them has its B response, TAIL
+  of the old ring stays on the preempted entry and RING_STATE shows
+  PREEMPTED (3). The preempted entry sets no RING_DONE and no interrupt. The
+  new ring shows RUNNING once its entry starts, which can be before or after
+  the old ring reads PREEMPTED.
 
 Save area
 ~~~~~~~~~
@@ -1719,7 +1743,11 @@ resume in priority order once no higher ring has work. The resume:
 2. runs the prologue again, all static load streams including the
    parameter region, because the other layers may have overwritten them;
 3. restores the save rows from the save area with ordinary load bursts, in
-   the layout above, once every write of the save has its B response;
+   the layout above, once every write of the save has its B response. There
+   is one load job per node of the mask, in node order, and the jobs are
+   issued back to back, so the restore of eight nodes costs one read
+   latency and not eight. The save is written the same way, one store job
+   per node;
 4. continues the tile loop at the next tile index of the record, the load
    pointer included. Tile n keeps half n mod 2.
 
@@ -1736,11 +1764,13 @@ Errors and the tile limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An error response on a discarded read of a preempted context faults that
-context with DISCARD_ERROR (code 10): its ring becomes FAULTED, TAIL moves
+context with DISCARD_ERROR (code 10). Its ring becomes FAULTED, TAIL moves
 past the preempted entry, VALID is cleared, and the fault record names that
 ring, its descriptor and the failing ARADDR, with RING_FAULT of that ring.
 The running layer is not affected. An error on a store or save write of the
-old context faults that context in the same way with STORE_ERROR.
+old context faults that context in the same way with STORE_ERROR, also when
+the B response arrives after the new layer has started. The old ring then
+goes from RUNNING to FAULTED without reading PREEMPTED.
 
 When a higher ring has work while a compute tile of a lower ring's layer
 has run for TILE_LIMIT_ACTIVE cycles or more (and TILE_LIMIT_ACTIVE is not
@@ -1782,7 +1812,10 @@ beats in flight and 400 cycles of read latency, is:
 
 The time to the new job's first GLB write is bounded by the rest of the old
 tile (at most TILE_LIMIT_ACTIVE, or it is aborted) plus the old stores and
-save, which the decode check keeps within 2,048 cycles of GLB reads.
+save, which the decode check keeps within 2,048 cycles of GLB reads, plus
+one read of the new load when its data has not yet returned. With no
+back-pressure on AW and W, PERF_FIRST_WRITE_MAX must stay at or below
+TILE_LIMIT + 4,096 cycles.
 
 Release status
 ~~~~~~~~~~~~~~
@@ -1809,14 +1842,16 @@ and ``reset_mid_restore``:
 * TILE_ABORTED, DISCARD_ERROR and the decode check of the save bound and the
   save rows.
 
+Also built are the per-ring write counts of SIGNAL and FENCE, the end of
+the old context before its B responses, the late PREEMPTED state and late
+STORE_ERROR of the old ring, and PERF_FIRST_WRITE_MAX.
+
 Not built is the early load commit of the new layer. The new layer's entry
-is taken only after the old context has ended: its tile finished, its
-stores and save have their B responses and its discarded reads have
-returned. The first weight read of the new job then follows the old tile,
+is taken only after the old context has ended (its tile finished, its
+stores and save have read every GLB row and its discarded reads have
+returned). The first weight read of the new job then follows the old tile,
 the old stores, the save and the load commit, so the latency target holds
-only while these end within about 2,000 cycles of the old tile. The context
-record is written and the ring reads PREEMPTED once every write of the save
-has its B response.
+only while these end within about 2,000 cycles of the old tile.
 
 Ordering and concurrent requests
 --------------------------------
@@ -1839,8 +1874,9 @@ Ordering and concurrent requests
   both take effect. A WAIT subtraction and a SEM_CLEAR of the same
   semaphore in one cycle: the clear wins and the WAIT does not complete.
 * A SIGNAL is sent after every earlier write of its ring has its B
-  response. A WAIT orders nothing by itself; the writes of the entries after
-  it start only after it completes.
+  response. Outstanding writes of other rings never delay it. A WAIT orders
+  nothing by itself, and the writes of the entries after it start only after
+  it completes.
 * A psum restore reads the save area only after every write of the save has
   its B response.
 * A doorbell of a higher ring in the cycle a tile of a lower ring ends: the
