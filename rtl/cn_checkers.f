@@ -18,5 +18,7 @@ rtl/ppu/cn_ppu_checker.sv
 rtl/ppu/cn_ppu_out_checker.sv
 rtl/ppu/cn_ppu_word_checker.sv
 rtl/common/cn_fifo_checker.sv
+rtl/top/cn_node_checker.sv
 rtl/cmd/cn_cmd_bind.sv
 rtl/csr/cn_csr_bind.sv
+rtl/top/cn_node_bind.sv

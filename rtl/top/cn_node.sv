@@ -92,11 +92,13 @@ module cn_node
   end
 
   // A unit may finish in the cycle after start, so done pulses are collected
-  // until every unit has reported once.
+  // until every unit has reported once. An abort drops the record, because
+  // every unit reports done again once its flush is over and a done of the
+  // aborted tile would otherwise end the flush early.
   assign done_now = done_seen | unit_done;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || tile.start) begin
+    if (!rst_n || tile.start || tile.abort) begin
       done_seen <= '0;
     end else if (&done_now) begin
       done_seen <= '0;
@@ -120,7 +122,7 @@ module cn_node
       fault_code_q <= FAULT_NONE;
       tile.empty <= 1'b1;
     end else begin
-      tile.done <= !tile.start && (&done_now);
+      tile.done <= !tile.start && !tile.abort && (&done_now);
       tile.fault <= |unit_fault;
       fault_code_q <= fault_code_next;
       tile.empty <= &unit_empty;
