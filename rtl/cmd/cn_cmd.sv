@@ -31,6 +31,10 @@ module cn_cmd
   logic                  complete_fault;
   logic                  complete_wait;
   logic                  complete_preempt;
+  logic [ NUM_RINGS-1:0] settling;
+  logic                  settle_valid;
+  logic [ RING_ID_W-1:0] settle_ring;
+  logic                  settle_fault;
   logic                  preempt_request;
   logic [           3:0] wait_index;
   logic [           7:0] wait_count;
@@ -55,6 +59,10 @@ module cn_cmd
       .complete_fault  (complete_fault),
       .complete_wait   (complete_wait),
       .complete_preempt(complete_preempt),
+      .settling        (settling),
+      .settle_valid    (settle_valid),
+      .settle_ring     (settle_ring),
+      .settle_fault    (settle_fault),
       .wait_index      (wait_index),
       .wait_count      (wait_count),
       .sem_count       (csr.sem_count),
@@ -223,6 +231,10 @@ module cn_cmd
       .complete_fault     (complete_fault),
       .complete_wait      (complete_wait),
       .complete_preempt   (complete_preempt),
+      .settling           (settling),
+      .settle_valid       (settle_valid),
+      .settle_ring        (settle_ring),
+      .settle_fault       (settle_fault),
       .wait_index         (wait_index),
       .wait_count         (wait_count),
       .sem_faulted        (csr.sem_faulted),
@@ -252,6 +264,7 @@ module cn_cmd
       .node_mask          (node_mask),
       .fault_valid        (csr.fault_valid),
       .fault_code         (csr.fault_code),
+      .fault_ring         (csr.fault_ring),
       .fault_desc         (csr.fault_desc),
       .fault_addr         (csr.fault_addr),
       .ring_done          (csr.ring_done),
@@ -271,7 +284,7 @@ module cn_cmd
 
   assign cfg.commit_compute = commit_compute;
   assign csr.commit         = commit_compute;
-  assign csr.fault_ring     = exec_ring;
+  assign csr.commit_ring    = exec_ring;
   assign csr.cluster_busy   = cluster_busy;
 
   // ==========================================================================

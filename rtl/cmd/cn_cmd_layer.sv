@@ -43,6 +43,10 @@ module cn_cmd_layer
     output logic complete_fault,
     output logic complete_wait,  // WAIT blocked, TAIL stays
     output logic complete_preempt,  // layer gave way, TAIL stays
+    output logic [NUM_RINGS-1:0] settling,  // gave way, writes still without B response
+    output logic settle_valid,  // pulse, the writes of settle_ring are all acknowledged
+    output logic [RING_ID_W-1:0] settle_ring,
+    output logic settle_fault,  // one of them failed, the ring faults
     output logic [3:0] wait_index,
     output logic [7:0] wait_count,
     output logic shadow_release,
@@ -77,6 +81,7 @@ module cn_cmd_layer
     // status
     output logic fault_valid,
     output cn_fault_e fault_code,
+    output logic [RING_ID_W-1:0] fault_ring,
     output logic [AXI_ADDR_W-1:0] fault_desc,
     output logic [AXI_ADDR_W-1:0] fault_addr,
     output logic [NUM_RINGS-1:0] ring_done,
@@ -109,6 +114,7 @@ module cn_cmd_layer
   typedef logic [TILE_LEVELS-1:0][7:0] tile_index_t;
 
   localparam int unsigned STORE_QUEUE = 2;
+  localparam int unsigned ACK_QUEUE = 16;  // more than the DMA holds
   localparam int unsigned STORE_JOB_W = TILE_LEVELS * 8 + 1;
   localparam int unsigned ACK_W = 8;
   localparam logic [MAX_NODES-1:0] NODE_PRESENT = MAX_NODES'((1 << NODES) - 1);
@@ -155,12 +161,21 @@ module cn_cmd_layer
   logic                             committed_load;
   logic                             committed_compute;
   logic                             committed_store;
+  logic                             released;  // shadow handed back to the front end
+  logic                             store_commit_open;
+  logic                             settle_take;
+  logic           [  NUM_RINGS-1:0] settle_ready;
+  logic           [  NUM_RINGS-1:0] settle_error;  // a write failed after the context ended
+  cn_fault_e      [  NUM_RINGS-1:0] settle_code;
+  logic           [  NUM_RINGS-1:0][AXI_ADDR_W-1:0] settle_addr;
+  logic           [  RING_ID_W-1:0] settle_next;
   logic                             nodes_empty;
 
   assign exec_valid   = state != B_IDLE || complete;
   assign exec_ring    = ring;
   assign entry_accept = state == B_IDLE && entry_ready && !complete;
   assign nodes_empty  = &(tile_empty | ~NODE_PRESENT);
+  assign store_commit_open = is_layer && !(state inside {B_IDLE, B_SYNC, B_END});
 
   // ==========================================================================
   // TILE INDEX COUNTERS
@@ -309,9 +324,18 @@ module cn_cmd_layer
   logic                   store_queue_full;
   logic [            1:0] store_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   store_fire;
-  logic [            1:0] stores_unread;
-  logic [      ACK_W-1:0] stores_unacked;
+  logic                                  store_fire;
+  logic [            1:0]                  stores_unread;
+  logic [  NUM_RINGS-1:0][      ACK_W-1:0] ring_unacked;  // store and save jobs without every B response
+  logic [  RING_ID_W-1:0]                  ack_ring;  // ring of the oldest job without its B responses
+  logic                                  ack_own;  // that job belongs to the running context
+  logic                                  ack_error_late;  // a write of a context that already ended failed
+  // The DMA holds fewer jobs than the queue, so it never fills or underflows.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  ack_queue_full;
+  logic                                  ack_queue_empty;
+  logic [$clog2(ACK_QUEUE+1)-1:0]        ack_queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign store_fire = store.job_valid && store.job_ready;
 
@@ -332,7 +356,7 @@ module cn_cmd_layer
   );
 
   // a save is offered only once the queue is empty
-  assign store.job_valid = !store_queue_empty || save_offer;
+  assign store.job_valid = (!store_queue_empty && committed_store) || save_offer;
   assign store.job_tile  = store_queue_empty ? '0 : store_head[STORE_JOB_W-1:1];
   assign store.job_half  = !store_queue_empty && store_head[0];
   assign store.job_ctx   = ring;
@@ -341,15 +365,41 @@ module cn_cmd_layer
   assign save_fire       = save_offer && store.job_ready;
 
   always_ff @(posedge clk) begin
+    if (!rst_n) stores_unread <= '0;
+    else if (state == B_COMMIT) stores_unread <= '0;
+    else stores_unread <= stores_unread + 2'(store_push || save_fire) - 2'(store.read_done);
+  end
+
+  // PER-RING WRITE ACCOUNTING
+  // The DMA acknowledges store jobs in the order it took them, so the ring of
+  // each taken job is queued and the oldest one names the ring of ack_done.
+  cn_fifo #(
+      .WIDTH(RING_ID_W),
+      .DEPTH(ACK_QUEUE)
+  ) u_ack_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (store_fire),
+      .push_data(store.job_ctx),
+      .full     (ack_queue_full),
+      .pop      (store.ack_done),
+      .pop_data (ack_ring),
+      .empty    (ack_queue_empty),
+      .count    (ack_queue_count)
+  );
+
+  assign ack_own = ack_ring == ring && state inside {B_RUN, B_YIELD};
+  assign ack_error_late = store.ack_done && store.ack_error && !ack_own;
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stores_unread  <= '0;
-      stores_unacked <= '0;
-    end else if (state == B_COMMIT) begin
-      stores_unread  <= '0;
-      stores_unacked <= '0;
+      ring_unacked <= '0;
     end else begin
-      stores_unread  <= stores_unread + 2'(store_push || save_fire) - 2'(store.read_done);
-      stores_unacked <= stores_unacked + ACK_W'(store_push || save_fire) - ACK_W'(store.ack_done);
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        ring_unacked[r] <= ring_unacked[r] + ACK_W'((store_push || save_fire) && ring == RING_ID_W'(r)) -
+            ACK_W'(store.ack_done && ack_ring == RING_ID_W'(r));
+      end
     end
   end
 
@@ -492,7 +542,7 @@ module cn_cmd_layer
       new_fault      = 1'b1;
       new_fault_code = state == B_YIELD ? FAULT_DISCARD_ERROR : FAULT_LOAD_ERROR;
       new_fault_addr = load_error_seen ? load_error_addr : '0;
-    end else if (store.ack_done && store.ack_error) begin
+    end else if (store.ack_done && store.ack_error && ack_own) begin
       new_fault      = 1'b1;
       new_fault_code = store.error_code;
       new_fault_addr = store.error_addr;
@@ -528,7 +578,7 @@ module cn_cmd_layer
   // ==========================================================================
   // SIGNAL, WAIT AND FENCE
   // ==========================================================================
-  assign sync_ready       = stores_unacked == '0 && store_queue_empty;
+  assign sync_ready       = ring_unacked[ring] == '0 && store_queue_empty;
   assign sem_signal_valid = state == B_SYNC && kind == ENTRY_SIGNAL && sync_ready;
   assign sem_signal_dest  = sem_dest;
   assign sem_signal_index = sem_index;
@@ -550,8 +600,8 @@ module cn_cmd_layer
   logic                 yielded;  // the layer gave way to a higher ring
   logic                 discard_sent;
 
-  assign layer_complete = computes_started_all && !tile_running && store_queue_empty && stores_unacked == '0 &&
-      !load.job_valid;
+  assign layer_complete = computes_started_all && !tile_running && store_queue_empty && ring_unacked[ring] == '0 &&
+      !load.job_valid && committed_store;
   assign flush_clear = flush_wait == '0 && flush_guard == '0 && load.idle && store.idle && store_queue_empty;
 
   // FLUSH OF EVERY NODE
@@ -638,6 +688,9 @@ module cn_cmd_layer
         ctx_half[ring]  <= compute_half;
         ctx_index[ring] <= entry_position;
       end
+    end else if (settle_take && settle_error[settle_next]) begin
+      ctx_valid[settle_next] <= 1'b0;
+      ctx_saved[settle_next] <= 1'b0;
     end
   end
 
@@ -676,6 +729,7 @@ module cn_cmd_layer
       committed_load    <= 1'b0;
       committed_compute <= 1'b0;
       committed_store   <= 1'b0;
+      released          <= 1'b0;
       commit_load       <= 1'b0;
       commit_compute    <= 1'b0;
       commit_store      <= 1'b0;
@@ -689,6 +743,7 @@ module cn_cmd_layer
       complete_preempt  <= 1'b0;
       fault_valid       <= 1'b0;
       fault_code        <= FAULT_NONE;
+      fault_ring        <= '0;
       fault_desc        <= '0;
       fault_addr        <= '0;
       ring_done         <= '0;
@@ -712,6 +767,17 @@ module cn_cmd_layer
         faulted      <= 1'b1;
         fault_code_q <= new_fault_code;
         fault_addr_q <= new_fault_addr;
+      end
+
+      // STORE GROUP COMMIT
+      // The shadow is released only once all three groups have taken it.
+      if (store_commit_open && !committed_store && store.idle) begin
+        commit_store    <= 1'b1;
+        committed_store <= 1'b1;
+      end
+      if (store_commit_open && committed_load && committed_compute && committed_store && !released) begin
+        shadow_release <= 1'b1;
+        released       <= 1'b1;
       end
 
       unique case (state)
@@ -756,6 +822,7 @@ module cn_cmd_layer
             committed_load    <= 1'b0;
             committed_compute <= 1'b0;
             committed_store   <= 1'b0;
+            released          <= 1'b0;
             if (entry_fault) state <= B_END;
             else if (entry_layer) state <= B_COMMIT;
             else if (entry_type inside {ENTRY_SIGNAL, ENTRY_WAIT, ENTRY_FENCE}) state <= B_SYNC;
@@ -780,7 +847,9 @@ module cn_cmd_layer
           endcase
         end
 
-        // Each group commits once its own engine is quiet.
+        // Each group commits once its own engine is quiet. The store group can
+        // follow in B_RUN, because writes of a context that gave way may still
+        // wait for their B responses.
         B_COMMIT: begin
           if (!committed_load && load.idle) begin
             commit_load    <= 1'b1;
@@ -790,14 +859,7 @@ module cn_cmd_layer
             commit_compute    <= 1'b1;
             committed_compute <= 1'b1;
           end
-          if (!committed_store && store.idle) begin
-            commit_store    <= 1'b1;
-            committed_store <= 1'b1;
-          end
-          if (committed_load && committed_compute && committed_store) begin
-            shadow_release <= 1'b1;
-            state          <= B_RUN;
-          end
+          if (committed_load && committed_compute) state <= B_RUN;
         end
 
         B_RUN: begin
@@ -820,7 +882,7 @@ module cn_cmd_layer
           if (faulted || new_fault) begin
             state <= B_FLUSH;
           end else if (discard_sent && !load.discard && load.idle && !tile_running && store_queue_empty &&
-                       stores_unacked == '0 && !(move_pending && !move_restore)) begin
+                       stores_unread == '0 && committed_store && !(move_pending && !move_restore)) begin
             yielded <= 1'b1;
             state   <= B_END;
           end
@@ -837,7 +899,7 @@ module cn_cmd_layer
         end
 
         B_DRAIN: begin
-          if (flush_clear && tile_abort == '0 && !load.discard) state <= B_END;
+          if (flush_clear && tile_abort == '0 && !load.discard && (committed_store || !is_layer)) state <= B_END;
         end
 
         B_END: begin
@@ -847,6 +909,7 @@ module cn_cmd_layer
           complete_preempt <= yielded && !faulted;
           fault_valid      <= faulted;
           fault_code       <= fault_code_q;
+          fault_ring       <= ring;
           fault_desc       <= desc_addr;
           fault_addr       <= fault_addr_q;
           ring_done[ring]  <= irq_flag && !faulted && !parked && !yielded;
@@ -856,9 +919,60 @@ module cn_cmd_layer
 
         default: state <= B_IDLE;
       endcase
+
+      if (settle_take && settle_error[settle_next]) begin
+        fault_valid <= 1'b1;
+        fault_code  <= settle_code[settle_next];
+        fault_ring  <= settle_next;
+        fault_desc  <= ctx_desc[settle_next];
+        fault_addr  <= settle_addr[settle_next];
+      end
     end
   end
 
-  assign idle = state == B_IDLE && !complete;
+  // ==========================================================================
+  // SETTLING CONTEXTS
+  // ==========================================================================
+  // A context that gave way ends once its stores and save have read the GLB.
+  // Its ring stays RUNNING and is not picked until every one of its writes
+  // has a B response, and then reads PREEMPTED, or FAULTED on a write error.
+  always_comb begin
+    settle_next = '0;
+    for (int r = 0; r < NUM_RINGS; r++) settle_ready[r] = settling[r] && ring_unacked[r] == '0;
+    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
+      if (settle_ready[r]) settle_next = RING_ID_W'(r);
+    end
+  end
+
+  // The fault record outputs are busy in B_END, so a settle waits a cycle.
+  assign settle_take = settle_ready != '0 && state != B_END;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settling     <= '0;
+      settle_valid <= 1'b0;
+      settle_ring  <= '0;
+      settle_fault <= 1'b0;
+      settle_error <= '0;
+      settle_code  <= {NUM_RINGS{FAULT_NONE}};
+      settle_addr  <= '0;
+    end else begin
+      settle_valid <= settle_take;
+      if (settle_take) begin
+        settle_ring                <= settle_next;
+        settle_fault               <= settle_error[settle_next];
+        settling[settle_next]      <= 1'b0;
+        settle_error[settle_next]  <= 1'b0;
+      end
+      if (state == B_END && yielded && !faulted) settling[ring] <= 1'b1;
+      if (ack_error_late && !settle_error[ack_ring]) begin
+        settle_error[ack_ring] <= 1'b1;
+        settle_code[ack_ring]  <= store.error_code;
+        settle_addr[ack_ring]  <= store.error_addr;
+      end
+    end
+  end
+
+  assign idle = state == B_IDLE && !complete && settling == '0 && !settle_valid;
 
 endmodule

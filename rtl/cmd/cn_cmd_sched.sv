@@ -21,6 +21,10 @@ module cn_cmd_sched
     input logic complete_fault,
     input logic complete_wait,  // the entry is a WAIT that blocked, TAIL stays
     input logic complete_preempt,  // the layer gave way to a higher ring, TAIL stays
+    input logic [NUM_RINGS-1:0] settling,  // gave way, its writes still wait for B responses
+    input logic settle_valid,  // pulse, every write of settle_ring is acknowledged
+    input logic [RING_ID_W-1:0] settle_ring,
+    input logic settle_fault,  // one of those writes failed
     input logic [3:0] wait_index,
     input logic [7:0] wait_count,
     input logic [NUM_SEMS-1:0][7:0] sem_count,
@@ -49,7 +53,7 @@ module cn_cmd_sched
     assign tail_next[r] = (ring_tail[r] + 1'b1) & index_mask[r];
     assign wait_over[r]   = sem_faulted[waiting_index[r]] || sem_count[waiting_index[r]] >= waiting_count[r];
     assign work[r]        = ((ring_head[r] ^ fetch_index[r]) & index_mask[r]) != '0 && ring_state[r] != RING_FAULTED &&
-        (!waiting[r] || wait_over[r]);
+        (!waiting[r] || wait_over[r]) && !settling[r];
   end
 
   always_comb begin
@@ -77,8 +81,10 @@ module cn_cmd_sched
     logic completes;
     logic picked;
     logic starts;
+    logic settles;
 
     assign completes = complete && exec_ring == RING_ID_W'(r);
+    assign settles = settle_valid && settle_ring == RING_ID_W'(r);
     assign picked = pick_valid && pick_ring == RING_ID_W'(r);
     // A picked entry is only fetched ahead and can still be dropped for a
     // higher ring, so the ring shows RUNNING once its entry executes. A
@@ -91,14 +97,19 @@ module cn_cmd_sched
         ring_tail[r]  <= '0;
         ring_state[r] <= RING_IDLE;
       end else begin
-        if (completes && !complete_wait && !complete_preempt) ring_tail[r] <= tail_next[r];
+        if ((completes && !complete_wait && !complete_preempt) || (settles && settle_fault)) begin
+          ring_tail[r] <= tail_next[r];
+        end
 
+        // A ring that gave way stays RUNNING until its writes are acknowledged.
         if (completes && complete_fault) begin
           ring_state[r] <= RING_FAULTED;
         end else if (completes && complete_wait) begin
           ring_state[r] <= RING_WAITING;
         end else if (completes && complete_preempt) begin
-          ring_state[r] <= RING_PREEMPTED;
+          ring_state[r] <= RING_RUNNING;
+        end else if (settles) begin
+          ring_state[r] <= settle_fault ? RING_FAULTED : RING_PREEMPTED;
         end else if (ring_clear[r] && ring_state[r] == RING_FAULTED) begin
           ring_state[r] <= RING_IDLE;
         end else if (starts) begin

@@ -27,6 +27,7 @@ interface cn_csr_if;
   logic [NUM_RINGS-1:0][RING_IDX_W-1:0]  ring_tail;
   cn_ring_state_e [NUM_RINGS-1:0]        ring_state;
   logic                                  commit;  // pulse, shadows become active
+  logic [RING_ID_W-1:0]                  commit_ring;
   logic                                  idle;
   logic                                  fault_valid;  // pulse
   cn_fault_e                             fault_code;
@@ -55,7 +56,7 @@ interface cn_csr_if;
   modport csr(
       output enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
       tile_limit, watchdog_limit, sem_count, sem_faulted, sem_signal_ready, sem_take_done,
-      input ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
+      input ring_tail, ring_state, commit, commit_ring, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
       ring_done, tile_overrun, layer_done, tile_done, cluster_busy, sem_signal_valid, sem_signal_dest,
       sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_saved, ctx_desc, ctx_tile, ctx_index,
       stall_load, stall_store
@@ -63,7 +64,7 @@ interface cn_csr_if;
   modport cmd(
       input enable, halt, glb_ready, ring_base, ring_size_log2, ring_head, doorbell, ring_clear, ring_save,
       tile_limit, watchdog_limit, sem_count, sem_faulted, sem_signal_ready, sem_take_done,
-      output ring_tail, ring_state, commit, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
+      output ring_tail, ring_state, commit, commit_ring, idle, fault_valid, fault_code, fault_ring, fault_desc, fault_addr,
       ring_done, tile_overrun, layer_done, tile_done, cluster_busy, sem_signal_valid, sem_signal_dest,
       sem_signal_index, sem_take_valid, sem_take_index, sem_take_count, ctx_valid, ctx_saved, ctx_desc, ctx_tile, ctx_index,
       stall_load, stall_store
