@@ -9,7 +9,9 @@ interface cn_perf_if;
   logic                 read_beat;  // R handshake
   logic                 read_finish;  // R handshake of a last beat
   logic                 write_beat;  // W handshake
+  logic                 glb_write;  // a DMA row write accepted by the GLB
 
-  modport source(output step, stall_input, stall_drain, read_issue, read_beat, read_finish, write_beat);
-  modport csr(input step, stall_input, stall_drain, read_issue, read_beat, read_finish, write_beat);
+  modport source(output step, stall_input, stall_drain, read_issue, read_beat, read_finish, write_beat,
+                 glb_write);
+  modport csr(input step, stall_input, stall_drain, read_issue, read_beat, read_finish, write_beat, glb_write);
 endinterface

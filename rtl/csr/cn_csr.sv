@@ -61,7 +61,7 @@ module cn_csr
   localparam reg_index_t REG_SEM_SIGNAL = 10'h090;
   localparam reg_index_t REG_SEM_CLEAR = 10'h091;
   localparam reg_index_t REG_PERF_FIRST = 10'h0C0;  // two words per counter
-  localparam int unsigned PERF_COUNTERS = 23;
+  localparam int unsigned PERF_COUNTERS = 24;
 
   // words within a ring block
   localparam logic [2:0] RING_BASE_LO = 3'd0;
@@ -614,6 +614,8 @@ module cn_csr
       .stall_store      (ctl.stall_store),
       .layer_done       (ctl.layer_done),
       .tile_done        (ctl.tile_done),
+      .commit           (ctl.commit),
+      .commit_ring      (ctl.commit_ring),
       .ecc_corrected    (glb_status.ecc_corrected),
       .ecc_uncorrectable(glb_status.ecc_uncorrectable),
       .ring_state       (ctl.ring_state),

@@ -2,7 +2,7 @@
 module cn_csr_perf
   import cn_pkg::*;
 #(
-    localparam int unsigned COUNTERS = 23,
+    localparam int unsigned COUNTERS = 24,
     localparam int unsigned INDEX_W  = 5
 ) (
     input  logic                                           clk,
@@ -14,6 +14,8 @@ module cn_csr_perf
     input  logic                                           stall_store,
     input  logic                                           layer_done,
     input  logic                                           tile_done,
+    input  logic                                           commit,             // a layer's compute group committed
+    input  logic           [RING_ID_W-1:0]                 commit_ring,
     input  logic           [          4:0]                 ecc_corrected,
     input  logic                                           ecc_uncorrectable,
     input  cn_ring_state_e [NUM_RINGS-1:0]                 ring_state,
@@ -41,6 +43,7 @@ module cn_csr_perf
   localparam int unsigned C_PREEMPT_MAX = 20;
   localparam int unsigned C_ECC_CORRECTED = 21;
   localparam int unsigned C_ECC_UNCORRECTABLE = 22;
+  localparam int unsigned C_FIRST_WRITE_MAX = 23;
 
   localparam int unsigned STEP_W = 6;  // largest increment is 32 bytes
   localparam int unsigned OUTSTANDING_W = 7;
@@ -160,6 +163,63 @@ module cn_csr_perf
   end
 
   // ==========================================================================
+  // FIRST GLB WRITE AFTER A PREEMPTION
+  // ==========================================================================
+  // One measurement at a time. It starts in the same cycle as the preemption
+  // latency and ends at the first GLB row write of the DMA or the first busy
+  // cluster once a layer of a higher ring has committed. It is dropped when
+  // the ring that gave way runs again first.
+  logic                 first_armed;
+  logic                 first_committed;
+  logic [RING_ID_W-1:0] first_ring;
+  logic [         31:0] first_latency;
+  logic [         31:0] first_max;
+  logic                 first_start;
+  logic [RING_ID_W-1:0] first_start_ring;
+  logic                 first_end;
+  logic                 first_drop;
+
+  always_comb begin
+    first_start      = 1'b0;
+    first_start_ring = '0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (ring_state[r] == RING_RUNNING && higher_work[r] && latency[r] == '0) begin
+        first_start      = 1'b1;
+        first_start_ring = RING_ID_W'(r);
+      end
+    end
+  end
+
+  assign first_end  = first_armed && first_committed && (events.glb_write || cluster_busy != '0);
+  assign first_drop = first_armed && !first_committed && ring_state[first_ring] == RING_RUNNING &&
+      !was_running[first_ring];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      first_armed     <= 1'b0;
+      first_committed <= 1'b0;
+      first_ring      <= '0;
+      first_latency   <= '0;
+    end else if (first_end || first_drop) begin
+      first_armed     <= 1'b0;
+      first_committed <= 1'b0;
+    end else if (!first_armed && first_start) begin
+      first_armed     <= 1'b1;
+      first_committed <= 1'b0;
+      first_ring      <= first_start_ring;
+      first_latency   <= 32'd1;
+    end else if (first_armed) begin
+      if (commit && commit_ring < first_ring) first_committed <= 1'b1;
+      if (first_latency != '1) first_latency <= first_latency + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) first_max <= '0;
+    else if (first_end && first_latency > first_max) first_max <= first_latency;
+  end
+
+  // ==========================================================================
   // INCREMENTS
   // ==========================================================================
   logic [COUNTERS-1:0][STEP_W-1:0] step;
@@ -215,6 +275,8 @@ module cn_csr_perf
           count_low[i] <= 32'(outstanding_max);
         end else if (i == C_PREEMPT_MAX) begin
           count_low[i] <= latency_max;
+        end else if (i == C_FIRST_WRITE_MAX) begin
+          count_low[i] <= first_max;
         end else begin
           count_low[i]  <= sum[31:0];
           carry[i]      <= sum[32];

@@ -351,5 +351,6 @@ module cn_top
   assign perf.read_beat   = m_axi_rvalid && m_axi_rready;
   assign perf.read_finish = m_axi_rvalid && m_axi_rready && m_axi_rlast;
   assign perf.write_beat  = m_axi_wvalid && m_axi_wready;
+  assign perf.glb_write   = |(glb_dma.wr_valid & glb_dma.wr_ready);
 
 endmodule

@@ -59,8 +59,8 @@
 #define CN_REG_CTX_TILE(r)        CN_CTX_REG(r, 0x8u)
 #define CN_REG_CTX_STATE(r)       CN_CTX_REG(r, 0xCu)
 
-/* PERFORMANCE COUNTERS, 64 bits, i = 0 to 22 */
-#define CN_NUM_PERF               23u
+/* PERFORMANCE COUNTERS, 64 bits, i = 0 to 23 */
+#define CN_NUM_PERF               24u
 #define CN_REG_PERF_LO(i)         (0x300u + 8u * (unsigned)(i))
 #define CN_REG_PERF_HI(i)         (0x304u + 8u * (unsigned)(i))
 #define CN_PERF_CYCLES            0u
@@ -79,6 +79,7 @@
 #define CN_PERF_PREEMPT_MAX       20u
 #define CN_PERF_ECC_CORRECTED     21u
 #define CN_PERF_ECC_UNCORRECTABLE 22u
+#define CN_PERF_FIRST_WRITE_MAX   23u
 
 /* SEMAPHORES, i = 0 to 15 */
 #define CN_NUM_SEMS               16u

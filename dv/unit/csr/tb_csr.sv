@@ -208,6 +208,9 @@ module tb_csr;
     perf.read_beat                 = 1'b0;
     perf.read_finish               = 1'b0;
     perf.write_beat                = 1'b0;
+    perf.glb_write                 = 1'b0;
+    ctl.commit                     = 1'b0;
+    ctl.commit_ring                = '0;
     sem_tx.ready                   = 1'b0;
     sem_rx.valid                   = 1'b0;
     sem_rx.instance_id             = '0;
@@ -260,7 +263,7 @@ module tb_csr;
     logic [31:0] expected;
     logic [1:0] resp;
     count = cn_reg_count();
-    check(count == 25 + 32 + 16 + 18 + 10 + 2 * 23, "header lists every register");
+    check(count == 25 + 32 + 16 + 18 + 10 + 2 * 24, "header lists every register");
     for (int i = 0; i < count; i++) begin
       read_resp(12'(cn_reg_offset(i)), data, resp);
       check(resp == AXI_RESP_OKAY, $sformatf("%s at 0x%03h is mapped", cn_reg_name(i), cn_reg_offset(i)));
@@ -405,7 +408,7 @@ module tb_csr;
         12'h0AC,
         12'h0CC,
         12'h0D4,
-        12'h3B8,
+        12'h3C0,
         12'h3FC,
         12'hFFC,
         12'h002,
@@ -993,7 +996,7 @@ module tb_csr;
   endtask
 
   // PERFORMANCE COUNTERS
-  typedef logic [63:0] perf_values_t[23];
+  typedef logic [63:0] perf_values_t[24];
 
   task automatic read_perf(input int index, output logic [63:0] value);
     logic [31:0] low;
@@ -1002,6 +1005,32 @@ module tb_csr;
     read(12'(32'h304 + 8 * index), high);
     value = {high, low};
   endtask
+
+  int   tb_first;
+  int   tb_first_max;
+  logic tb_first_armed;
+  logic tb_first_committed;
+  logic tb_first_running;
+
+  // ring 2 gives way to ring 0, ended by a GLB write once ring 0 has committed
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tb_first_armed && tb_first_committed && (perf.glb_write || ctl.cluster_busy != '0)) begin
+        if (tb_first > tb_first_max) tb_first_max = tb_first;
+        tb_first_armed = 1'b0;
+      end else if (!tb_first_armed && ctl.ring_state[2] == RING_RUNNING && ctl.ring_head[0] != ctl.ring_tail[0]) begin
+        tb_first_armed     = 1'b1;
+        tb_first_committed = 1'b0;
+        tb_first           = 1;
+      end else if (tb_first_armed && !tb_first_committed && ctl.ring_state[2] == RING_RUNNING && !tb_first_running) begin
+        tb_first_armed = 1'b0;
+      end else if (tb_first_armed) begin
+        if (ctl.commit && ctl.commit_ring < 2'd2) tb_first_committed = 1'b1;
+        tb_first++;
+      end
+      tb_first_running = ctl.ring_state[2] == RING_RUNNING;
+    end
+  end
 
   int   tb_latency;
   int   tb_latency_max;
@@ -1028,7 +1057,7 @@ module tb_csr;
     int events;
 
     write(reg_at("PERF_CLEAR"), 32'h1);
-    for (int i = 0; i < 23; i++) expected[i] = '0;
+    for (int i = 0; i < 24; i++) expected[i] = '0;
     outstanding = 0;
     events = 200 + $urandom_range(0, 100);
 
@@ -1125,9 +1154,63 @@ module tb_csr;
     check(value == 64'(tb_latency_max) && tb_latency_max > 30, $sformatf(
           "PERF_PREEMPT_MAX %0d expected %0d", value, tb_latency_max));
 
+    // first GLB write of the preempting layer; a commit of ring 2 itself and a
+    // write before ring 0 commits do not end it, and a resume drops it
+    write(reg_at("PERF_CLEAR"), 32'h1);
+    tb_first_armed   = 1'b0;
+    tb_first_running = 1'b0;
+    tb_first_max     = 0;
+    write(reg_at("RING0_SIZE"), 32'h4);
+    ctl.ring_state = '{RING_IDLE, RING_RUNNING, RING_IDLE, RING_IDLE};
+    repeat (4) @(negedge clk);
+    write(reg_at("RING0_HEAD"), 32'h1);
+    repeat (20) @(negedge clk);
+    perf.glb_write = 1'b1;
+    ctl.commit = 1'b1;
+    ctl.commit_ring = 2'd2;
+    @(negedge clk);
+    perf.glb_write = 1'b0;
+    ctl.commit = 1'b0;
+    repeat (30) @(negedge clk);
+    ctl.ring_state = '{RING_IDLE, RING_PREEMPTED, RING_IDLE, RING_RUNNING};
+    repeat (9) @(negedge clk);
+    ctl.commit = 1'b1;
+    ctl.commit_ring = 2'd0;
+    @(negedge clk);
+    ctl.commit = 1'b0;
+    repeat (40) @(negedge clk);
+    perf.glb_write = 1'b1;
+    @(negedge clk);
+    perf.glb_write = 1'b0;
+    repeat (3) @(negedge clk);
+    read_perf(23, value);
+    check(value == 64'(tb_first_max) && tb_first_max > 100 && tb_first_max < 110, $sformatf(
+          "PERF_FIRST_WRITE_MAX %0d expected %0d", value, tb_first_max));
+
+    ctl.ring_state = '{RING_IDLE, RING_RUNNING, RING_IDLE, RING_IDLE};
+    write(reg_at("RING0_HEAD"), 32'h2);
+    repeat (200) @(negedge clk);
+    ctl.ring_state = '{RING_IDLE, RING_PREEMPTED, RING_IDLE, RING_RUNNING};
+    repeat (5) @(negedge clk);
+    ctl.ring_state = '{RING_IDLE, RING_RUNNING, RING_IDLE, RING_IDLE};
+    repeat (5) @(negedge clk);
+    ctl.commit = 1'b1;
+    ctl.commit_ring = 2'd0;
+    @(negedge clk);
+    ctl.commit = 1'b0;
+    perf.glb_write = 1'b1;
+    @(negedge clk);
+    perf.glb_write = 1'b0;
+    ctl.ring_state = '{default: RING_IDLE};
+    repeat (3) @(negedge clk);
+    read_perf(23, value);
+    check(value == 64'(tb_first_max) && value < 110, $sformatf("PERF_FIRST_WRITE_MAX kept %0d after a resume", value));
+    write(reg_at("RING0_HEAD"), 32'h0);
+    write(reg_at("RING0_SIZE"), 32'h0);
+
     // clear
     write(reg_at("PERF_CLEAR"), 32'h1);
-    for (int i = 1; i < 23; i++) begin
+    for (int i = 1; i < 24; i++) begin
       read_perf(i, value);
       check(value == 0, $sformatf("PERF%0d cleared", i));
     end
@@ -1148,6 +1231,8 @@ module tb_csr;
     perf.read_beat               = 1'b0;
     perf.read_finish             = 1'b0;
     perf.write_beat              = 1'b0;
+    perf.glb_write               = 1'b0;
+    ctl.commit                   = 1'b0;
     glb_status.ecc_corrected     = '0;
     glb_status.ecc_uncorrectable = 1'b0;
   endtask
