@@ -1688,6 +1688,48 @@ module tb_cmd;
     check_reduce_stores(3, "carried psum layer");
   endtask
 
+  // writes of a ring that gave way hold neither SIGNAL nor FENCE of the higher ring
+  task automatic test_signal_own_ring();
+    int save_last_ack;
+    int signal_done_at;
+    int fence_done_at;
+    int preempted_at;
+    int running_before;
+    int limit;
+    start_test("SIGNAL and FENCE of ring 0 pass the outstanding save of ring 3");
+    put_psum_layers();
+    store_latency = 300;
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    push_sync(0, ENTRY_SIGNAL, 1'b1, {8'h00, 4'd5, 2'b00, 2'd2});
+    push_sync(0, ENTRY_FENCE, 1'b1, '0);
+    ring_doorbell(0);
+    signal_done_at = -1;
+    fence_done_at  = -1;
+    preempted_at   = -1;
+    running_before = 0;
+    limit          = 40000;
+    while (preempted_at < 0 && limit > 0) begin
+      @(negedge clk);
+      limit--;
+      if (csr.ring_done[0] && signal_done_at < 0) signal_done_at = cycle;
+      else if (csr.ring_done[0]) fence_done_at = cycle;
+      if (csr.ring_state[3] == RING_PREEMPTED) preempted_at = cycle;
+      else if (csr.ring_state[3] == RING_RUNNING) running_before++;
+    end
+    wait_idle(40000, "ring 3 resumes after ring 0");
+    save_last_ack = -1;
+    foreach (store_log[i]) if (store_log[i].save && store_log[i].acked > save_last_ack) save_last_ack = store_log[i].acked;
+    check(signal_log.size() == 1 && signal_done_at >= 0 && fence_done_at > signal_done_at, "SIGNAL and FENCE complete");
+    check(save_last_ack > fence_done_at, $sformatf("FENCE at %0d before the last save B response at %0d", fence_done_at,
+                                                   save_last_ack));
+    check(preempted_at > save_last_ack, $sformatf("ring 3 PREEMPTED at %0d, after the last save B response at %0d",
+                                                  preempted_at, save_last_ack));
+    check(fault_log.size() == 0 && layers_done == 1, "ring 3 resumes and completes");
+    store_latency = 20;
+  endtask
+
   task automatic test_save_error();
     start_test("error on a save write faults the preempted context");
     put_psum_layers();
@@ -1951,6 +1993,7 @@ module tb_cmd;
     test_psum_save();
     test_save_skip();
     test_save_error();
+    test_signal_own_ring();
     test_tile_aborted();
     test_discard_error();
     test_prologue_doorbell();
