@@ -115,6 +115,7 @@ module cn_cmd_layer
 
   localparam int unsigned STORE_QUEUE = 2;
   localparam int unsigned ACK_QUEUE = 16;  // more than the DMA holds
+  localparam int unsigned UNREAD_W = 4;  // two tile stores or eight save jobs
   localparam int unsigned STORE_JOB_W = TILE_LEVELS * 8 + 1;
   localparam int unsigned ACK_W = 8;
   localparam logic [MAX_NODES-1:0] NODE_PRESENT = MAX_NODES'((1 << NODES) - 1);
@@ -212,6 +213,7 @@ module cn_cmd_layer
   logic                 restore_done;
   logic                 save_offer;
   logic                 save_fire;
+  logic                 save_started;
   cn_stream_cfg_t       move_cfg;
 
   // ==========================================================================
@@ -325,7 +327,7 @@ module cn_cmd_layer
   logic [            1:0] store_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                  store_fire;
-  logic [            1:0]                  stores_unread;
+  logic [   UNREAD_W-1:0]                  stores_unread;
   logic [  NUM_RINGS-1:0][      ACK_W-1:0] ring_unacked;  // store and save jobs without every B response
   logic [  RING_ID_W-1:0]                  ack_ring;  // ring of the oldest job without its B responses
   logic                                  ack_own;  // that job belongs to the running context
@@ -367,7 +369,7 @@ module cn_cmd_layer
   always_ff @(posedge clk) begin
     if (!rst_n) stores_unread <= '0;
     else if (state == B_COMMIT) stores_unread <= '0;
-    else stores_unread <= stores_unread + 2'(store_push || save_fire) - 2'(store.read_done);
+    else stores_unread <= stores_unread + UNREAD_W'(store_push || save_fire) - UNREAD_W'(store.read_done);
   end
 
   // PER-RING WRITE ACCOUNTING
@@ -426,7 +428,7 @@ module cn_cmd_layer
   logic                        tile_last_next;
 
   assign inputs_ready = (!has_static || prologue_done) && !restoring && (!has_tile_load || loads_ready != '0);
-  assign store_clear = stores_unread <= 2'(previous_last);
+  assign store_clear = stores_unread <= UNREAD_W'(previous_last);
   assign compute_start = running && !tile_running && !computes_started_all && inputs_ready && store_clear;
   assign compute_blocked_by_load = state == B_RUN && !faulted && !tile_running && !computes_started_all &&
       store_clear && !inputs_ready;
@@ -638,13 +640,20 @@ module cn_cmd_layer
   assign move_clear = entry_accept && !restore_needed;
   assign restoring = move_restore && move_pending;
   assign restore_done = restoring && load_done_here && !(has_static && !prologue_done);
+  // Every tile store has read the GLB before the first save job, so each
+  // read_done after it belongs to the save.
   assign save_offer = state == B_YIELD && !move_restore && move_offer && !faulted && !new_fault &&
-      !tile_running && store_queue_empty && stores_unread == '0;
+      !tile_running && store_queue_empty && (stores_unread == '0 || save_started);
   assign move_finished = move_restore ? restore_done : store.read_done && !move_restore && move_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) move_restore <= 1'b0;
     else if (move_start) move_restore <= state == B_IDLE;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || move_start) save_started <= 1'b0;
+    else if (save_fire) save_started <= 1'b1;
   end
 
   cn_cmd_save u_save (
@@ -657,7 +666,7 @@ module cn_cmd_layer
       .base     (state == B_IDLE ? entry_psum_base : psum_base),
       .words    (state == B_IDLE ? entry_psum_words : psum_words),
       .offer    (move_offer),
-      .issued   (restore_issue || save_fire),
+      .issued   ((load_fire && load.job_restore) || save_fire),
       .finished (move_finished),
       .job_cfg  (move_cfg),
       .pending  (move_pending)

@@ -1,4 +1,4 @@
-// Psum save and restore jobs, one node of the mask at a time.
+// Psum save and restore jobs, one per node of the mask, issued back to back.
 module cn_cmd_save
   import cn_pkg::*;
 (
@@ -25,7 +25,7 @@ module cn_cmd_save
   logic [AXI_ADDR_W-1:0] node_bytes;  // 32 W, one node's share of the area
   logic [ NODE_ID_W-1:0] next_node;
   logic                  prepared;
-  logic                  busy;
+  logic [   NODE_ID_W:0] outstanding;  // jobs taken by the DMA and not finished
   logic                  prepare;  // build the next node's job
 
   always_comb begin
@@ -35,37 +35,35 @@ module cn_cmd_save
     end
   end
 
-  assign offer   = prepared && !busy;
-  assign pending = nodes_left != '0 || prepared || busy;
-  assign prepare = !start && !clear && !prepared && !busy && nodes_left != '0;
+  assign offer   = prepared;
+  assign pending = nodes_left != '0 || prepared || outstanding != '0;
+  assign prepare = !start && !clear && !prepared && nodes_left != '0;
 
   // JOB SEQUENCE
-  // The configuration of a job is built one cycle ahead and held until the
-  // DMA is done with it, because the DMA reads it again after taking the job.
+  // The DMA takes the DRAM and GLB bases of a job when it accepts it, so the
+  // next node's job is built in the cycle after. The other fields are the
+  // same for every node and stay until the last job has finished.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      nodes_left <= '0;
-      node_area  <= '0;
-      node_bytes <= '0;
-      prepared   <= 1'b0;
-      busy       <= 1'b0;
+      nodes_left  <= '0;
+      node_area   <= '0;
+      node_bytes  <= '0;
+      prepared    <= 1'b0;
+      outstanding <= '0;
     end else if (start) begin
-      nodes_left <= node_mask;
-      node_area  <= area;
-      node_bytes <= AXI_ADDR_W'({words, 5'b0});
-      prepared   <= 1'b0;
-      busy       <= 1'b0;
+      nodes_left  <= node_mask;
+      node_area   <= area;
+      node_bytes  <= AXI_ADDR_W'({words, 5'b0});
+      prepared    <= 1'b0;
+      outstanding <= '0;
     end else begin
       if (prepare) begin
         nodes_left[next_node] <= 1'b0;
         node_area             <= node_area + node_bytes;
         prepared              <= 1'b1;
       end
-      if (issued) begin
-        prepared <= 1'b0;
-        busy     <= 1'b1;
-      end
-      if (finished) busy <= 1'b0;
+      if (issued) prepared <= 1'b0;
+      outstanding <= outstanding + (NODE_ID_W + 1)'(issued) - (NODE_ID_W + 1)'(finished);
     end
   end
 

@@ -1618,7 +1618,13 @@ module tb_cmd;
     int first_restore;
     int last_restore_done;
     int resumed_tile;
+    int previous_save;
+    int save_overlaps;
+    int restore_overlaps;
     start_test("live psums saved at the next tile boundary and restored");
+    save_overlaps = 0;
+    restore_overlaps = 0;
+    previous_save = 0;
     foreach (preempt_seen[r]) preempt_seen[r] = 0;
     put_psum_layers();
     push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
@@ -1637,8 +1643,10 @@ module tb_cmd;
       if (store_log[i].save) begin
         check(store_log[i].accepted >= last3, $sformatf("save %0d after the last tile ended", k));
         check_move_cfg(store_log[i].cfg, k, k < 2 ? k + 1 : k + 3, "save");
-        check(store_log[i].acked > 0 && store_log[i].acked <= tile_log[tile_log.size()-1].started,
-              $sformatf("save %0d acknowledged before ring 0 starts", k));
+        check(store_log[i].read > 0 && store_log[i].read <= tile_log[tile_log.size()-1].started,
+              $sformatf("save %0d has read the GLB before ring 0 starts", k));
+        if (k > 0 && store_log[i].accepted < store_log[previous_save].read) save_overlaps++;
+        previous_save = i;
         k++;
       end
     end
@@ -1656,12 +1664,16 @@ module tb_cmd;
         check(load_log[i].ctx == 2'd3 && i > 0 && load_log[i-restores-1].prologue,
               $sformatf("restore %0d follows the prologue", restores));
         check_move_cfg(load_log[i].cfg, restores, restores < 2 ? restores + 1 : restores + 3, "restore");
+        if (first_restore >= 0 && load_log[i].accepted < load_log[i-1].done) restore_overlaps++;
         if (first_restore < 0) first_restore = i;
         if (load_log[i].done > last_restore_done) last_restore_done = load_log[i].done;
         restores++;
       end
     end
     check(restores == 4, $sformatf("one restore job per node (%0d)", restores));
+    check(save_overlaps > 0 && restore_overlaps > 0, $sformatf(
+          "node jobs issued back to back (%0d saves, %0d restores taken before the one before finished)",
+          save_overlaps, restore_overlaps));
     if (first_restore > 0) begin
       foreach (load_log[i]) begin
         if (i > first_restore && !load_log[i].restore) begin
