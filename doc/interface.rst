@@ -1866,8 +1866,8 @@ and ``reset_mid_restore``:
   and SAVED, and no RING_DONE for the preempted entry;
 * the save of the psum writer's rows to the save area and their restore
   after the rerun prologue, with one store or load job per node of the mask
-  in node order, so a layer with live psums gives way at the next tile
-  boundary;
+  in node order and the jobs issued back to back, so a layer with live psums
+  gives way at the next tile boundary;
 * the skip rule for a context preempted again before it finishes a tile;
 * the resume with a fresh entry and descriptor read, the prologue run again
   and the tile loop continued at the recorded tile and half;
@@ -1879,7 +1879,8 @@ Also built are the per-ring write counts of SIGNAL and FENCE, the end of
 the old context before its B responses, the late PREEMPTED state and late
 STORE_ERROR of the old ring, and PERF_FIRST_WRITE_MAX.
 
-Not built is the early load commit of the new layer. The new layer's entry
+Not built is the early load commit of the new layer. The DMA has the
+``write_hold`` input it needs, and the command processor holds it at 0. The new layer's entry
 is taken only after the old context has ended (its tile finished, its
 stores and save have read every GLB row and its discarded reads have
 returned). The first weight read of the new job then follows the old tile,
