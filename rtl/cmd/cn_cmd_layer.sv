@@ -163,6 +163,7 @@ module cn_cmd_layer
   logic                             committed_compute;
   logic                             committed_store;
   logic                             released;  // shadow handed back to the front end
+  logic                             yielded;  // the layer gave way to a higher ring
   logic                             store_commit_open;
   logic                             settle_take;
   logic           [  NUM_RINGS-1:0] settle_ready;
@@ -392,7 +393,9 @@ module cn_cmd_layer
   );
 
   assign ack_own = ack_ring == ring && state inside {B_RUN, B_YIELD};
-  assign ack_error_late = store.ack_done && store.ack_error && !ack_own;
+  // An error of a faulted context is dropped, as its fault is already recorded.
+  assign ack_error_late = store.ack_done && store.ack_error &&
+      (settling[ack_ring] || (state == B_END && yielded && !faulted && ack_ring == ring));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -599,7 +602,6 @@ module cn_cmd_layer
   logic                 flush_clear;
   logic [MAX_NODES-1:0] flush_wait;  // nodes whose flush has not reported done
   logic [  GUARD_W-1:0] flush_guard;
-  logic                 yielded;  // the layer gave way to a higher ring
   logic                 discard_sent;
 
   assign layer_complete = computes_started_all && !tile_running && store_queue_empty && ring_unacked[ring] == '0 &&
