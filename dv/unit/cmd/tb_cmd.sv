@@ -1618,7 +1618,13 @@ module tb_cmd;
     int first_restore;
     int last_restore_done;
     int resumed_tile;
+    int previous_save;
+    int save_overlaps;
+    int restore_overlaps;
     start_test("live psums saved at the next tile boundary and restored");
+    save_overlaps = 0;
+    restore_overlaps = 0;
+    previous_save = 0;
     foreach (preempt_seen[r]) preempt_seen[r] = 0;
     put_psum_layers();
     push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
@@ -1637,8 +1643,10 @@ module tb_cmd;
       if (store_log[i].save) begin
         check(store_log[i].accepted >= last3, $sformatf("save %0d after the last tile ended", k));
         check_move_cfg(store_log[i].cfg, k, k < 2 ? k + 1 : k + 3, "save");
-        check(store_log[i].acked > 0 && store_log[i].acked <= tile_log[tile_log.size()-1].started,
-              $sformatf("save %0d acknowledged before ring 0 starts", k));
+        check(store_log[i].read > 0 && store_log[i].read <= tile_log[tile_log.size()-1].started,
+              $sformatf("save %0d has read the GLB before ring 0 starts", k));
+        if (k > 0 && store_log[i].accepted < store_log[previous_save].read) save_overlaps++;
+        previous_save = i;
         k++;
       end
     end
@@ -1656,12 +1664,16 @@ module tb_cmd;
         check(load_log[i].ctx == 2'd3 && i > 0 && load_log[i-restores-1].prologue,
               $sformatf("restore %0d follows the prologue", restores));
         check_move_cfg(load_log[i].cfg, restores, restores < 2 ? restores + 1 : restores + 3, "restore");
+        if (first_restore >= 0 && load_log[i].accepted < load_log[i-1].done) restore_overlaps++;
         if (first_restore < 0) first_restore = i;
         if (load_log[i].done > last_restore_done) last_restore_done = load_log[i].done;
         restores++;
       end
     end
     check(restores == 4, $sformatf("one restore job per node (%0d)", restores));
+    check(save_overlaps > 0 && restore_overlaps > 0, $sformatf(
+          "node jobs issued back to back (%0d saves, %0d restores taken before the one before finished)",
+          save_overlaps, restore_overlaps));
     if (first_restore > 0) begin
       foreach (load_log[i]) begin
         if (i > first_restore && !load_log[i].restore) begin
@@ -1686,6 +1698,48 @@ module tb_cmd;
     check(ring_done_log.size() == 2 && ring_done_log[0] == 0 && ring_done_log[1] == 3, "ring 0 completes first");
     check(saves_of(3) == 4 && preempt_seen[3] > 0, "saved and resumed");
     check_reduce_stores(3, "carried psum layer");
+  endtask
+
+  // writes of a ring that gave way hold neither SIGNAL nor FENCE of the higher ring
+  task automatic test_signal_own_ring();
+    int save_last_ack;
+    int signal_done_at;
+    int fence_done_at;
+    int preempted_at;
+    int running_before;
+    int limit;
+    start_test("SIGNAL and FENCE of ring 0 pass the outstanding save of ring 3");
+    put_psum_layers();
+    store_latency = 300;
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    push_sync(0, ENTRY_SIGNAL, 1'b1, {8'h00, 4'd5, 2'b00, 2'd2});
+    push_sync(0, ENTRY_FENCE, 1'b1, '0);
+    ring_doorbell(0);
+    signal_done_at = -1;
+    fence_done_at  = -1;
+    preempted_at   = -1;
+    running_before = 0;
+    limit          = 40000;
+    while (preempted_at < 0 && limit > 0) begin
+      @(negedge clk);
+      limit--;
+      if (csr.ring_done[0] && signal_done_at < 0) signal_done_at = cycle;
+      else if (csr.ring_done[0]) fence_done_at = cycle;
+      if (csr.ring_state[3] == RING_PREEMPTED) preempted_at = cycle;
+      else if (csr.ring_state[3] == RING_RUNNING) running_before++;
+    end
+    wait_idle(40000, "ring 3 resumes after ring 0");
+    save_last_ack = -1;
+    foreach (store_log[i]) if (store_log[i].save && store_log[i].acked > save_last_ack) save_last_ack = store_log[i].acked;
+    check(signal_log.size() == 1 && signal_done_at >= 0 && fence_done_at > signal_done_at, "SIGNAL and FENCE complete");
+    check(save_last_ack > fence_done_at, $sformatf("FENCE at %0d before the last save B response at %0d", fence_done_at,
+                                                   save_last_ack));
+    check(preempted_at > save_last_ack, $sformatf("ring 3 PREEMPTED at %0d, after the last save B response at %0d",
+                                                  preempted_at, save_last_ack));
+    check(fault_log.size() == 0 && layers_done == 1, "ring 3 resumes and completes");
+    store_latency = 20;
   endtask
 
   task automatic test_save_error();
@@ -1951,6 +2005,7 @@ module tb_cmd;
     test_psum_save();
     test_save_skip();
     test_save_error();
+    test_signal_own_ring();
     test_tile_aborted();
     test_discard_error();
     test_prologue_doorbell();
