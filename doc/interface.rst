@@ -970,7 +970,9 @@ source arrive at every destination in the order sent.
 Every destination port has a 16-word buffer. A source sends a word only when
 it holds a credit for every destination in its table row, and gets a credit
 back when a destination pops a word. Credits are full at every configuration
-commit and after every tile.
+commit and after every tile. A reduced build for layout can define a smaller
+depth for every buffer of all five planes at once (``CN_NOC_BUF_DEPTH``, 2 or
+more). The credits follow it, and descriptors behave the same at any depth.
 
 A routing table can express the four modes of a hierarchical mesh network
 (Efficient Processing of Deep Neural Networks, section 5.9.1). The mode is
@@ -1053,7 +1055,8 @@ depths, the sequencer fields and the load walk.
        of four nodes each (block b on row b, weights multicast along the row
        from its first node, input bands sent down the columns from row 0),
        and no padding at the top or bottom, because the load tests padding
-       against the rows of node 0
+       against the rows of node 0. With ``"weight_mode": "interleaved
+       multicast"`` the 16 channels run on alternate nodes instead (below)
    * - grouped convolution
      - one block of output channels per node, each block inside one group,
        and input channels per group a multiple of 16, without chains,
@@ -1062,11 +1065,12 @@ depths, the sequencer fields and the load walk.
        feeds the others (grouped multicast, or high bandwidth with one node
        per group)
    * - convolution, row stationary
-     - INT8 without dilation, groups or pooling, R at most 4, output rows a
-       multiple of 4, output width one strip of at most 16 pixels
-       (``(Q - 1) * stride + S`` at most 16 input pixels) and one block of
-       at most 8 output channels per node. Input channels are rounded up to
-       16 as on a single chain
+     - INT8 without dilation, groups or pooling, output rows a multiple of
+       4, a strip of at most 16 output pixels and ``(strip - 1) * stride +
+       S`` at most 16 input pixels, ``3 * stride + G`` at most 15 input rows
+       per pass, and M equal to 8 times the blocks per node times the nodes
+       (or at most 8 on one node). Input channels per channel tile are a
+       multiple of 16, rounded up without channel tiles
    * - depthwise
      - stride 1 or 2 and at most R, no dilation, 16 to 128 channels in
        multiples of 16, output width a multiple of the strip with at most 8
@@ -1086,22 +1090,77 @@ Row-stationary mapping
 
 With ``"dataflow": "row stationary"`` a convolution follows the row-stationary
 dataflow (Efficient Processing of Deep Neural Networks, section 5.7.4). Each
-node computes one block of 8 output channels for 4 output rows per tile, and
-node 0 broadcasts the input rows to every node.
+node computes one or more blocks of 8 output channels for 4 output rows and
+one strip of output pixels per tile, and node 0 broadcasts the input rows to
+every node.
 
-* PE 4q + r convolves kernel row r with input row ``q * stride + r`` of the
-  tile, over every input channel and the S taps, for the whole output row q.
-  PEs with r at or above R are disabled.
-* The reduction group size is 4, so the drain adds the kernel rows of each
-  output row and hands one word per output row and pixel to the
-  post-processor.
-* Iact words carry the tag row ``q * stride + r`` of their input row and go
-  to every PE of that diagonal (PE iact row ID q * stride + r, column ID
-  15). Weight words carry kernel row r as tag row and go to the 4 PEs of
-  that row (PE weight row ID r).
-* Both networks send one channel pair block (16 channels) at a time, all
-  input rows or kernel rows of that block before the next, so that no PE
-  runs ahead of another by more than a block.
+A reduction group of G PEs holds the kernel rows of one pass. G is R
+rounded up to 1, 2 or 4 when R is at most 4, and 4 otherwise. The layer is
+replicated over the PEs a small kernel leaves free, and folded over tiles
+where it exceeds the array (section 5.6 of the same book):
+
+* PE ``4q + G*b + r`` convolves kernel row r of the pass with input row
+  ``q * stride + r`` of the tile for output row q and output block b of the
+  node, over the channels of the tile and the S taps. PEs with ``G*b + r``
+  at or above ``blocks * G``, and PEs with r at or above R on a single pass,
+  are disabled.
+* The reduction group size is G, so the drain adds the kernel rows of each
+  output row and block. A drain step hands one word per output row and
+  block, q outer and b inner.
+* Iact words carry tag row ``q * stride + r`` and go to every PE with that
+  iact row ID (column ID 15), whatever its block. Weight words carry tag row
+  ``G*b + r`` and go to the PEs with that weight row ID.
+* Both networks send one block of 16 channels at a time, all input rows or
+  kernel rows and blocks of it before the next, so that no PE runs ahead of
+  another by more than a block.
+
+The mapping keys are ``nodes``, ``blocks`` (output blocks per node, 1 to
+``4 / G``, by default the fewest that hold M), ``strip`` (output pixels per
+strip, by default the largest divisor of Q that fits) and ``c_split``
+(channel tiles, default 1). The tile levels, level 0 innermost, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - count
+     - reduction
+   * - 0
+     - channel tiles (C folded)
+     - yes
+   * - 1
+     - passes of G kernel rows, ``ceil(R / 4)`` when R is above 4 (R
+       folded)
+     - yes
+   * - 2
+     - strips, Q / strip
+     - no
+   * - 3
+     - bands of 4 output rows
+     - no
+
+* A tile loads the ``3 * stride + G`` input rows of its band and pass and
+  the strip's ``(strip - 1) * stride + S`` pixels into a streaming region.
+  Kernel rows of the last pass at or above R have zero weights.
+* Weights are static with one pass and one channel tile. Otherwise each tile
+  loads the weights of its pass and channel tile into a streaming region.
+* Tiles that are not the last of their reduction write their psums to the
+  psum region (``strip * 4 * blocks`` words, in drain order), and the next
+  tile of the reduction adds them back.
+* The post-processor packs the output pixels of each row of the strip
+  without gaps, ``8 * blocks`` bytes per pixel, and the store writes the
+  strip's columns of the 4 output rows. With M below 8 every pixel takes a
+  GLB row of its own, because a store element of M bytes starts a run.
+
+Weight interleaved multicast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row split of 16 output channels on 8 nodes into 4 bands (``"row_split":
+4``) with ``"weight_mode": "interleaved multicast"`` places block ``n mod 2``
+and band ``n / 2`` on node n. Node 0 holds the weights of block 0 and sends
+them to nodes 0, 2, 4 and 6, and node 3 holds those of block 1 and sends
+them to nodes 1, 3, 5 and 7. The two routes share no router output. Node 2k
+loads band k and sends it to nodes 2k and 2k + 1 (grouped multicast).
 
 Depthwise mapping
 ~~~~~~~~~~~~~~~~~
