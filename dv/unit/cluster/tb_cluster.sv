@@ -470,7 +470,8 @@ module tb_cluster
     for (int d = 0; d < MAX_NODES; d++) begin
       if (desc[DW_ROUTE+PLANE_PSUM][4*d+3] && desc[DW_ROUTE+PLANE_PSUM][4*d+:3] == 3'(NODE)) to_net = 1'b1;
     end
-    glb_in = !first || flags.psum_in_glb;
+    // a psum source hands its words on unsummed, and its psum reader does not run
+    glb_in = (!first || flags.psum_in_glb) && !to_net;
     expected_to_pnoc = to_net || !last || flags.drain_dest == DRAIN_GLB;
 
     expected_words.delete();
