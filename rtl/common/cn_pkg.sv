@@ -65,8 +65,12 @@ package cn_pkg;
   localparam int unsigned NOC_WORD_W = 128;
   localparam int unsigned NOC_ID_W = 4;
   localparam logic [NOC_ID_W-1:0] NOC_ID_ANY = 4'hF;  // PE ID that matches every tag
-  localparam int unsigned NOC_BUF_DEPTH = 16;
-  localparam int unsigned NOC_CREDIT_W = 5;
+`ifdef CN_NOC_BUF_DEPTH
+  localparam int unsigned NOC_BUF_DEPTH = `CN_NOC_BUF_DEPTH;
+`else
+  localparam int unsigned NOC_BUF_DEPTH = 16;  // every fill and psum-network buffer, and its credits
+`endif
+  localparam int unsigned NOC_CREDIT_W = $clog2(NOC_BUF_DEPTH + 1);
   localparam int unsigned PSUM_WORD_W = LANES * 32;
 
   // planes, in routing-table order
