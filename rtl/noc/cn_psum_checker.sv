@@ -68,22 +68,29 @@ module cn_psum_checker
   else $error("drain queue popped while empty");
 
   // PSUM CREDIT STALLS
-  // A chain case shows its back-pressure through this count in the log.
-  logic stalled;
-  int unsigned stall_cycles;
+  // The testbench reads credit_ran_out of every node, so that a back-pressure
+  // case fails when a port it expects to fill never did.
+  logic        no_credit;
+  int unsigned no_credit_cycles;
+  bit          credit_ran_out;
 
-  assign stalled = psum_source && queue_valid && !credit_ready && !flush;
+  assign no_credit = psum_source && !credit_ready && !flush;
 
-  cover property (@(posedge clk) disable iff (!rst_n) stalled);
+  cover property (@(posedge clk) disable iff (!rst_n) no_credit && queue_valid);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) stall_cycles <= 0;
-    else if (stalled) stall_cycles <= stall_cycles + 1;
+    if (!rst_n) begin
+      no_credit_cycles <= 0;
+      credit_ran_out   <= 1'b0;
+    end else if (no_credit) begin
+      no_credit_cycles <= no_credit_cycles + 1;
+      credit_ran_out   <= 1'b1;
+    end
   end
 
   final begin
-    if (stall_cycles != 0)
-      $display("psum source node %0d: %0d cycles without a credit", NODE, stall_cycles);
+    if (no_credit_cycles != 0)
+      $display("psum source node %0d: %0d cycles without a credit", NODE, no_credit_cycles);
   end
 
 endmodule
