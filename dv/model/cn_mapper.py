@@ -504,13 +504,29 @@ def map_conv(name, shape, mapping, tensors, dram):
             raise MappingError("a row split needs one block of at most eight output channels on every node, "
                                "or two blocks on the two mesh rows, and no vertical padding")
         band_nodes = list(range(nodes))
-        place = Placement("row split", band_nodes, {n: n // row_split for n in band_nodes},
-                          {n: 0 for n in band_nodes}, {n: n % row_split for n in band_nodes}, {},
-                          list(range(row_split)), band_nodes)
-        heads = list(range(0, nodes, row_split))
-        weight_place = Placement("grouped multicast" if two_rows else "broadcast", heads,
-                                 {n: n // row_split for n in heads}, {n: 0 for n in heads},
-                                 {n: n for n in heads}, {}, [0], heads)
+        if mapping.get("weight_mode") == "interleaved multicast":
+            # Node n takes block n % 2 of band n // 2. Nodes 0 and 3 feed the
+            # even and the odd nodes, whose routes share no router output.
+            if not two_rows:
+                raise MappingError("interleaved weights need two blocks of eight channels over four bands")
+            place = Placement("row split", band_nodes, {n: n % 2 for n in band_nodes},
+                              {n: 0 for n in band_nodes}, {n: n // 2 * 2 for n in band_nodes}, {},
+                              list(range(0, nodes, 2)), band_nodes)
+            heads = [0, 3]
+            weight_place = Placement("interleaved multicast", heads, {0: 0, 3: 1}, {n: 0 for n in heads},
+                                     {n: n for n in heads}, {}, [0], heads)
+            weight_source = {n: heads[n % 2] for n in band_nodes}
+            band_step, block_step = 2, 1
+        else:
+            place = Placement("row split", band_nodes, {n: n // row_split for n in band_nodes},
+                              {n: 0 for n in band_nodes}, {n: n % row_split for n in band_nodes}, {},
+                              list(range(row_split)), band_nodes)
+            heads = list(range(0, nodes, row_split))
+            weight_place = Placement("grouped multicast" if two_rows else "broadcast", heads,
+                                     {n: n // row_split for n in heads}, {n: 0 for n in heads},
+                                     {n: n for n in heads}, {}, [0], heads)
+            weight_source = {n: n // row_split * row_split for n in band_nodes}
+            band_step, block_step = 1, row_split
         if two_rows:
             groups = row_blocks
     elif conv_groups > 1:
@@ -596,7 +612,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     d.tile_counts = [split, tiles, m_tiles, 1]
     d.tile_reduce_mask = 1 if split > 1 else 0
     for n in place.nodes:
-        d.routes[cn_desc.PLANE_WEIGHT0][n] = n // row_split * row_split if row_split > 1 else n
+        d.routes[cn_desc.PLANE_WEIGHT0][n] = weight_source[n] if row_split > 1 else n
         d.routes[cn_desc.PLANE_IACT0][n] = place.iact_source[n]
         if rows_per_tile == 2:
             d.routes[cn_desc.PLANE_IACT1][n] = 1 if iact1_copy else place.iact_source[n]
@@ -634,7 +650,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         il.count3, il.stride3, il.glb_stride3 = conv_groups, ct, slice_step * NODE_ROW_STEP
     elif row_split > 1:
         il.origin2, il.extent2 = 0, 0
-        il.count3, il.stride3, il.glb_stride3 = row_split, band * stride * w * c, NODE_ROW_STEP
+        il.count3, il.stride3, il.glb_stride3 = row_split, band * stride * w * c, slice_step * NODE_ROW_STEP
 
     pl = d.loads[2]
     pl.enable, pl.static, pl.streaming, pl.elem_bytes = True, m_tiles == 1, m_tiles > 1, 8
@@ -665,8 +681,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     if two_rows:
         st.elem_bytes = lanes
         st.count1, st.stride1 = rows_per_tile * q_out, m_total
-        st.count2, st.stride2, st.glb_stride2 = row_split, band * q_out * m_total, NODE_ROW_STEP
-        st.count3, st.stride3, st.glb_stride3 = groups, lanes, row_split * NODE_ROW_STEP
+        st.count2, st.stride2, st.glb_stride2 = row_split, band * q_out * m_total, band_step * NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = groups, lanes, block_step * NODE_ROW_STEP
     st.tile_stride = [0, tile_pixels * m_total, lanes * groups, 0]
 
     # CLUSTER
@@ -741,54 +757,86 @@ def map_conv(name, shape, mapping, tensors, dram):
 # CONVOLUTION, ROW STATIONARY
 
 RS_ROWS = 4                       # output rows per tile, one per PE row
+RS_PIXELS = 16                    # input pixels of a strip, two iact entries each
+
+
+def rs_strip(q_out, stride, s, mapping):
+    """Output pixels per strip: the mapping's, or the largest divisor of Q whose input fits the iact file."""
+    if "strip" in mapping:
+        return mapping["strip"]
+    fits = [k for k in range(1, cn_hw.PSUM_DEPTH + 1) if q_out % k == 0 and (k - 1) * stride + s <= RS_PIXELS]
+    if not fits:
+        raise MappingError("no strip of the output row fits the register files")
+    return max(fits)
 
 
 def map_conv_rows(name, shape, mapping, tensors, dram):
-    """Row-stationary convolution: PE 4q + r convolves kernel row r with input row q*stride + r.
+    """Row-stationary convolution: PE 4q + G*b + r convolves kernel row r of the pass with input row q*stride + r.
 
-    The reduction groups of four PEs add the kernel rows of output row q in
-    the drain. Input rows reach their PE diagonal by tag, and node 0
-    broadcasts them to every node, which holds one block of eight output
-    channels.
+    A reduction group of G PEs adds the kernel rows of output row q and block
+    b in the drain. Small kernels leave room for several output blocks in
+    one group of four PEs (replication), and strips, passes of four kernel
+    rows and channel tiles fold the rest of the layer over the tile loop.
     """
     h, w, c, m_total = shape["H"], shape["W"], shape["C"], shape["M"]
     r, s = shape["R"], shape["S"]
     stride = shape.get("stride", 1)
     top, bottom, left, right = shape["pads"]
     nodes = mapping.get("nodes", 1)
+    split = mapping.get("c_split", 1)
     lanes = 8
     if layer_format(tensors) != "int8":
         raise MappingError("the row-stationary mapping runs INT8 only")
     if shape.get("dilation", 1) != 1 or shape.get("groups", 1) != 1 or mapping.get("pool"):
         raise MappingError("the row-stationary mapping runs without dilation, groups or pooling")
-    if r > RS_ROWS:
-        raise MappingError("R must be at most 4, one kernel row per PE of a reduction group")
+
+    # REPLICATION AND FOLDING
+    passes = -(-r // RS_ROWS)
+    pass_rows = r if passes == 1 else RS_ROWS
+    group = RS_ROWS if pass_rows > 2 else pass_rows
+    blocks = mapping.get("blocks", -(-m_total // (lanes * nodes)))
+    if not 1 <= blocks <= RS_ROWS // group:
+        raise MappingError(f"{blocks} output blocks do not fit reduction groups of {group} PEs")
+    if m_total != lanes * blocks * nodes and not (nodes == 1 and blocks == 1 and m_total <= lanes):
+        raise MappingError("M must be 8 times the blocks per node times the nodes, or at most 8 on one node")
     p_out = (h + top + bottom - r) // stride + 1
     q_out = (w + left + right - s) // stride + 1
-    pixels = (q_out - 1) * stride + s
-    rows_in = (RS_ROWS - 1) * stride + r
-    if p_out % RS_ROWS or p_out // RS_ROWS > 256:
-        raise MappingError("output rows must be a multiple of 4, at most 256 tiles")
-    if q_out > cn_hw.PSUM_DEPTH or 2 * pixels > cn_hw.IACT_DEPTH or 16 * stride > 127 or rows_in > 16:
-        raise MappingError("an output row must fit one strip of the register files")
-    if m_total > lanes * nodes or (nodes > 1 and m_total != lanes * nodes):
-        raise MappingError("every node takes one block of eight output channels")
-    c_pad = -(-c // 16) * 16
-    cpairs = c_pad // 16
-    tiles = p_out // RS_ROWS
+    strip = rs_strip(q_out, stride, s, mapping)
+    strips = q_out // strip
+    pixels = (strip - 1) * stride + s
+    rows_in = (RS_ROWS - 1) * stride + pass_rows
+    bands = p_out // RS_ROWS
+    if p_out % RS_ROWS:
+        raise MappingError("output rows must be a multiple of 4")
+    if q_out % strip or strip > cn_hw.PSUM_DEPTH or pixels > RS_PIXELS:
+        raise MappingError("a strip must divide Q and fit the register files")
+    if (RS_ROWS - 1) * stride + group > 15:
+        raise MappingError("input rows of a pass must leave iact row ID 15, which matches every tag, unused")
+    if max(bands, strips, passes, split) > 256:
+        raise MappingError("more than 256 tiles on a tile level")
+    c_pad = -(-c // 16) * 16 if split == 1 else c
+    if c_pad % (16 * split):
+        raise MappingError("input channels of each channel tile must be a multiple of 16")
+    ct = c_pad // split
+    cpairs = ct // 16
     pixel_rows = cpairs
     row_rows = pixels * pixel_rows
+    tags = blocks * pass_rows                     # weight tag rows G*b + r, contiguous
+    reduce = split > 1 or passes > 1
+    per_tile_weights = reduce
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    padded = np.zeros((nodes * lanes, c_pad, r, s), dtype=np.int8)
-    padded[:m_total, :c] = tensors["w"]
-    # entry (c, r, s) of node n holds W[8n+i][c][r][s] in byte i, rows in (channel pair block, s, channel pair, r) order
-    blocks = padded.reshape(nodes, lanes, cpairs, 8, 2, r, s)
-    w_bytes = np.ascontiguousarray(blocks.transpose(0, 2, 6, 3, 5, 4, 1)).tobytes()
-    node_bytes = len(w_bytes) // nodes
+    padded = np.zeros((nodes * blocks * lanes, c_pad, passes * pass_rows, s), dtype=np.int8)
+    padded[:m_total, :c, :r] = tensors["w"]
+    # entry (c, r, s) of block b in node n holds W[8(n*blocks+b)+i][c][r][s] in byte i, rows in
+    # (pass, channel tile, node, channel pair block, s, channel pair, b, r) order
+    parts = padded.reshape(nodes, blocks, lanes, split, cpairs, 8, 2, passes, pass_rows, s)
+    w_bytes = np.ascontiguousarray(parts.transpose(7, 3, 0, 4, 9, 5, 1, 8, 6, 2)).tobytes()
+    node_bytes = len(w_bytes) // (nodes * split * passes)
     w_addr = dram.take(len(w_bytes))
-    p_bytes = layer_params(tensors, lanes * nodes)
+    record_bytes = 8 * lanes * blocks
+    p_bytes = layer_params(tensors, lanes * blocks * nodes)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
     mp = new_mapping(name, tensors,
@@ -797,79 +845,99 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
                      [(w_addr, w_bytes), (p_addr, p_bytes)])
 
     # GLB
+    packed_output = m_total >= lanes
+    row_units = strip * blocks + (strip * blocks) % 2 if packed_output else 2 * strip
     glb = GlbAllocator()
-    weight_rows = node_bytes // 16
-    w_base = glb.take("weights", weight_rows, False)
-    p_base = glb.take("params", lanes // 2, False)
+    w_base = glb.take("weights", node_bytes // 16, per_tile_weights)
+    p_base = glb.take("params", record_bytes // 16, False)
     i_base = glb.take("iacts", rows_in * row_rows, True)
-    tile_pixels = RS_ROWS * q_out
-    o_base = glb.take("output", tile_pixels, True)
+    o_base = glb.take("output", RS_ROWS * row_units // 2, True)
+    words = strip * RS_ROWS * blocks
+    if reduce:
+        psum_base = glb.take("psums", words, True)
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
     d.node_mask = (1 << nodes) - 1
-    d.tile_counts = [tiles, 1, 1, 1]
-    d.group_log2 = 2
+    # Level 3 strides are whole 256-byte units, so the outer of strips and bands goes there only when it allows.
+    band_strides = (RS_ROWS * stride * w * c, RS_ROWS * q_out * m_total) if bands > 1 else (0, 0)
+    strip_strides = (strip * stride * c, strip * m_total) if strips > 1 else (0, 0)
+    if bands == 1 or (strips > 1 and all(x % 256 == 0 for x in band_strides)):
+        outer = (bands, (0, RS_ROWS * stride), band_strides, strips, (strip * stride, 0), strip_strides)
+    elif strips == 1 or all(x % 256 == 0 for x in strip_strides):
+        outer = (strips, (strip * stride, 0), strip_strides, bands, (0, RS_ROWS * stride), band_strides)
+    else:
+        raise MappingError("strips and bands both folded need a tile stride of whole 256-byte units")
+    level3, coord3, strides3, level2, coord2, strides2 = outer
+    d.tile_counts = [split, passes, level2, level3]
+    d.tile_reduce_mask = 0b11 if reduce else 0
+    d.group_log2 = group.bit_length() - 1
     for n in range(nodes):
         d.routes[cn_desc.PLANE_WEIGHT0][n] = n
         d.routes[cn_desc.PLANE_IACT0][n] = 0
 
     # LOAD STREAMS
     wl = d.loads[0]
-    wl.enable, wl.static, wl.elem_bytes = True, True, node_bytes
+    wl.enable, wl.elem_bytes = True, node_bytes
+    wl.static, wl.streaming = not per_tile_weights, per_tile_weights
     wl.dram_base, wl.glb_base = w_addr, w_base
     wl.count3, wl.stride3, wl.glb_stride3 = nodes, node_bytes, NODE_ROW_STEP
+    wl.tile_stride = [nodes * node_bytes, split * nodes * node_bytes, 0, 0]
 
     il = d.loads[1]
-    il.enable, il.streaming, il.elem_bytes = True, True, c_pad
+    il.enable, il.streaming, il.elem_bytes = True, True, ct
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
     il.glb_base = i_base
     il.count1, il.stride1, il.origin1, il.extent1 = pixels, c, -left, w
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
     il.origin2, il.extent2 = -top, h
-    il.coord2 = [RS_ROWS * stride, 0, 0, 0]
-    il.tile_stride = [RS_ROWS * stride * w * c, 0, 0, 0]
+    il.coord1 = [0, 0, coord2[0], coord3[0]]
+    il.coord2 = [0, RS_ROWS, coord2[1], coord3[1]]
+    il.tile_stride = [ct, RS_ROWS * w * c, strides2[0], strides3[0]]
 
     pl = d.loads[2]
-    pl.enable, pl.static, pl.elem_bytes = True, True, 8 * lanes
+    pl.enable, pl.static, pl.elem_bytes = True, True, record_bytes
     pl.dram_base, pl.glb_base = p_addr, p_base
-    pl.count3, pl.stride3, pl.glb_stride3 = nodes, 8 * lanes, NODE_ROW_STEP
+    pl.count3, pl.stride3, pl.glb_stride3 = nodes, record_bytes, NODE_ROW_STEP
 
     st = d.store
     st.enable, st.streaming = True, True
     st.glb_base, st.dram_base = o_base, y_addr
-    if m_total % lanes == 0:
-        st.elem_bytes = lanes
-        st.count2, st.stride2, st.glb_stride2 = nodes, lanes, NODE_ROW_STEP
-        st.count3, st.stride3, st.glb_stride3 = tile_pixels, m_total, 1
+    if packed_output:
+        st.elem_bytes = lanes * blocks
+        st.count1, st.stride1 = strip, m_total
+        st.count2, st.stride2, st.glb_stride2 = RS_ROWS, q_out * m_total, row_units // 2
+        st.count3, st.stride3, st.glb_stride3 = nodes, lanes * blocks, NODE_ROW_STEP
     else:
         st.elem_bytes = m_total
-        st.count2, st.stride2, st.glb_stride2 = tile_pixels, m_total, 1
-    st.tile_stride = [tile_pixels * m_total, 0, 0, 0]
+        st.count2, st.stride2, st.glb_stride2 = strip, m_total, 1
+        st.count3, st.stride3, st.glb_stride3 = RS_ROWS, q_out * m_total, strip
+    st.tile_stride = [0, 0, strides2[1], strides3[1]]
 
     # CLUSTER
     pe_mask = 0
     for q in range(RS_ROWS):
-        for kernel_row in range(r):
-            pe = RS_ROWS * q + kernel_row
-            pe_mask |= 1 << pe
-            d.pe_ids[pe] = PeIds(iact_row=q * stride + kernel_row, weight_row=kernel_row)
+        for b in range(blocks):
+            for kernel_row in range(pass_rows):
+                pe = RS_ROWS * q + group * b + kernel_row
+                pe_mask |= 1 << pe
+                d.pe_ids[pe] = PeIds(iact_row=q * stride + kernel_row, weight_row=group * b + kernel_row)
     d.pe_mask = pe_mask
     d.levels = [
         SeqLevel(count=cpairs, iact_release=2 * pixels, reduce=True),
         SeqLevel(count=s, iact_stride=16, reduce=True),
         SeqLevel(count=2, iact_stride=8, reduce=True),
         SeqLevel(count=8, iact_stride=1, weight_release=1, reduce=True),
-        SeqLevel(count=q_out, iact_stride=16 * stride, psum_stride=1),
+        SeqLevel(count=strip, iact_stride=16 * stride, psum_stride=1),
         SeqLevel(),
     ]
 
     # NETWORK SOURCES
     ws = d.sources[cn_desc.PLANE_WEIGHT0]
-    ws.enable, ws.base = True, w_base
-    ws.counts = [cpairs, s, 8, r]
-    ws.strides = [s * 8 * r, 8 * r, r, 1]
+    ws.enable, ws.streaming, ws.base = True, per_tile_weights, w_base
+    ws.counts = [cpairs, s, 8, tags]
+    ws.strides = [s * 8 * tags, 8 * tags, tags, 1]
     ws.row_steps = [0, 0, 0, 1]
     src = d.sources[cn_desc.PLANE_IACT0]
     src.enable, src.streaming, src.base = True, True, i_base
@@ -877,18 +945,30 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     src.strides = [1, row_rows, pixel_rows, 0]
     src.row_steps = [0, 1, 0, 0]
 
+    # PSUM REGION
+    if reduce:
+        for nest in (d.psum_read, d.psum_write):
+            nest.enable, nest.base = True, psum_base
+            nest.counts = [strip, RS_ROWS * blocks, 1, 1]
+            nest.strides = [RS_ROWS * blocks, 1, 0, 0]
+
     # POST-PROCESSOR
     ppu = d.ppu
     ppu.enable, ppu.out_streaming, ppu.out_base = True, True, o_base * 2
-    ppu.counts = [q_out, RS_ROWS, 1, 1]
-    ppu.out_strides = [2, 2 * q_out, 0, 0]
-    ppu.param_base, ppu.param_channels = p_base, lanes
+    if packed_output:
+        ppu.counts = [strip, RS_ROWS, blocks, 1]
+        ppu.out_strides = [blocks, row_units, 1, 0]
+        ppu.chan_steps = [0, 0, lanes, 0]
+    else:
+        ppu.counts = [strip, RS_ROWS, 1, 1]
+        ppu.out_strides = [2, row_units, 0, 0]
+    ppu.param_base, ppu.param_channels = p_base, lanes * blocks
     set_output_format(d, tensors)
 
-    mp.tiles = tiles
+    mp.tiles = split * passes * strips * bands
     mp.macs = p_out * q_out * m_total * c * r * s
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
-    mp.fill_per_tile = cpairs * max(rows_in * pixels, s * 8 * r)
+    mp.fill_per_tile = cpairs * max(rows_in * pixels, s * 8 * tags)
     count_traffic(mp)
     return mp
 
