@@ -56,6 +56,7 @@ class Stream:
     enable: bool = False
     static: bool = False
     streaming: bool = False
+    slice: bool = False           # level 3 innermost, for channel slices of one pixel
     pad_value: int = 0
     elem_bytes: int = 1
     dram_base: int = 0
@@ -185,7 +186,7 @@ class Descriptor:
 
 def pack_stream(s):
     w = [0] * 16
-    w[0] = (int(s.enable) | int(s.static) << 1 | int(s.streaming) << 2
+    w[0] = (int(s.enable) | int(s.static) << 1 | int(s.streaming) << 2 | int(s.slice) << 3
             | field_bits(s.pad_value & 0xFF, 8) << 8 | field_bits(s.elem_bytes, 16) << 16)
     w[1] = s.dram_base & 0xFFFFFFFF
     w[2] = field_bits(s.dram_base >> 32, 8) | field_bits(s.glb_base, 15) << 8
@@ -322,6 +323,7 @@ def unpack_stream(w):
     s.enable = bool(w[0] & 1)
     s.static = bool(w[0] >> 1 & 1)
     s.streaming = bool(w[0] >> 2 & 1)
+    s.slice = bool(w[0] >> 3 & 1)
     s.pad_value = get_bits(w[0], 8, 8)
     s.elem_bytes = get_bits(w[0], 16, 16)
     s.dram_base = w[1] | get_bits(w[2], 0, 8) << 32

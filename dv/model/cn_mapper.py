@@ -271,7 +271,13 @@ def count_traffic(m):
             t = cn_hw.tile_indices(n, d.tile_counts)
             start = blocks
             previous = None
-            for _, elements in cn_hw.stream_runs(s, t, n % 2):
+            runs = [elements for _, elements in cn_hw.stream_runs(s, t, n % 2)]
+            if s.slice:
+                # level 3 innermost: for i2, for i1, for i3
+                grid = [runs[i3 * s.count2:(i3 + 1) * s.count2] for i3 in range(s.count3)]
+                runs = [[grid[i3][i2][i1] for i1 in range(s.count1) for i3 in range(s.count3)]
+                        for i2 in range(s.count2)]
+            for elements in runs:
                 for a in elements:
                     if a is None:
                         continue
@@ -648,6 +654,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         il.count3, il.stride3, il.glb_stride3 = chain, ct, slice_step * NODE_ROW_STEP
     elif conv_groups > 1:
         il.count3, il.stride3, il.glb_stride3 = conv_groups, ct, slice_step * NODE_ROW_STEP
+        il.slice = True
     elif row_split > 1:
         il.origin2, il.extent2 = 0, 0
         il.count3, il.stride3, il.glb_stride3 = row_split, band * stride * w * c, slice_step * NODE_ROW_STEP
@@ -1292,6 +1299,7 @@ def map_depthwise(name, shape, mapping, tensors, dram):
         il.coord2 = [band * stride, 0, 0, 0]
         il.tile_stride = [band * stride * w_in * c, 0, 0, 0]
         il.count3, il.stride3, il.glb_stride3 = nodes, 16, NODE_ROW_STEP
+        il.slice = nodes > 1
 
     st = d.store
     st.enable, st.streaming, st.elem_bytes = True, True, 16
