@@ -1133,11 +1133,18 @@ strip, by default the largest divisor of Q that fits) and ``c_split``
        folded)
      - yes
    * - 2
-     - strips, Q / strip
+     - strips (Q / strip) or bands of 4 output rows
      - no
    * - 3
-     - bands of 4 output rows
+     - the other of the two
      - no
+
+A level with a count of one goes on level 3. With several strips and
+several bands, bands go on level 3 when their tile strides (``4 * stride *
+W * C`` input bytes, ``4 * Q * M`` output bytes) are multiples of 256 bytes,
+the unit of the level-3 DRAM tile stride, and strips go there when theirs
+(``strip * stride * C``, ``strip * M``) are. The mapper refuses the layer
+otherwise.
 
 * A tile loads the ``3 * stride + G`` input rows of its band and pass and
   the strip's ``(strip - 1) * stride + S`` pixels into a streaming region.
