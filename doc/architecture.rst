@@ -169,7 +169,10 @@ Flow control is by credits at the cluster ports only. Every destination
 port has a 16-word buffer, every source holds one counter per destination
 it feeds and sends only when all of them are non-zero, and each destination
 returns a registered credit pulse per popped word. The round trip is below
-16 cycles, so a source streams at one word per cycle.
+16 cycles, so a source streams at one word per cycle. A reduced build can
+define a smaller depth (``CN_NOC_BUF_DEPTH``), which keeps the networks
+correct but leaves the longer routes of the 2 x 4 mesh below one word per
+cycle, because the round trip then exceeds the buffer.
 
 PE cluster and MAC datapath
 ---------------------------
