@@ -1,7 +1,7 @@
 // Tile sequencing of a network unit: completion of its parts and the abort flush.
 module cn_noc_tile_ctrl #(
     parameter int unsigned PARTS = 2,
-    parameter int unsigned FLUSH_CYCLES = 8  // covers the credit return path after an abort
+    parameter int unsigned FLUSH_CYCLES = cn_pkg::NOC_BUF_DEPTH + 8  // buffer discard and credit path
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -36,8 +36,9 @@ module cn_noc_tile_ctrl #(
       done <= 1'b0;
 
       // FLUSH WINDOW
-      // Credit pulses of words popped around the abort still arrive for a
-      // few cycles, so the counters stay forced to full until they have passed.
+      // A cluster discards what its buffers hold at one word a cycle, and
+      // those credit pulses still arrive after the abort, so the counters stay
+      // forced to full until the last of them has passed.
       if (abort) begin
         flushing <= 1'b1;
         timer <= TIMER_W'(FLUSH_CYCLES - 1);
