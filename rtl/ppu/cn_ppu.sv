@@ -3,7 +3,8 @@ module cn_ppu
   import cn_pkg::*;
   import cn_ppu_pkg::*;
 #(
-    parameter int unsigned NODE = 0
+    parameter int unsigned NODE = 0,
+    parameter int unsigned LANE_WORDS = OUT_WORDS  // words of eight integer lanes, 1 or 2
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -109,11 +110,13 @@ module cn_ppu
   // ==========================================================================
   // PARAMETERS
   // ==========================================================================
-  logic          [OUT_WORDS-1:0]             read_enable;
-  logic          [OUT_WORDS-1:0][CHAN_W-1:0] read_chan;
-  cn_ppu_param_t [OUT_WORDS-1:0][ LANES-1:0] lane_param;
+  logic          [LANE_WORDS-1:0]             read_enable;
+  logic          [LANE_WORDS-1:0][CHAN_W-1:0] read_chan;
+  cn_ppu_param_t [LANE_WORDS-1:0][ LANES-1:0] lane_param;
 
-  cn_ppu_param u_param (
+  cn_ppu_param #(
+      .READ_PORTS(LANE_WORDS)
+  ) u_param (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (tile_active && state == ST_IDLE),
@@ -141,10 +144,13 @@ module cn_ppu
   logic [    CHAN_W-1:0] nest_next_chan;
   logic                  nest_next_last;
   logic                  out_space;
+  logic                  serial;  // the second word follows the first through lane word 0
+  logic                  second_held;
   logic                  accept;
   logic                  accept_two;  // a second word with a step of its own
 
-  assign drain.ready = rst_n && state == ST_RUN && nest_valid && out_space;
+  assign serial = active.float_mode || LANE_WORDS < OUT_WORDS;
+  assign drain.ready = rst_n && state == ST_RUN && nest_valid && out_space && !second_held;
   assign accept = drain.valid && drain.ready;
   assign accept_two = accept && drain.word_valid[1] && !nest_last;
 
@@ -191,8 +197,17 @@ module cn_ppu
     end
   end
 
-  assign read_enable = capture_valid;
-  assign read_chan   = capture_chan;
+  // SERIAL SECOND WORD
+  // Two words taken for one lane word close the drain for a cycle, in which
+  // the held second word goes to lane word 0 from the capture registers.
+  logic capture_second;
+
+  assign second_held = capture_valid[1] && serial;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tile.abort) capture_second <= 1'b0;
+    else capture_second <= second_held;
+  end
 
   // ==========================================================================
   // ROW PAIRING
@@ -204,10 +219,7 @@ module cn_ppu
     return a[OUT_ADDR_W-1:1] == b[OUT_ADDR_W-1:1] && a[0] != b[0];
   endfunction
 
-  logic         [OUT_WORDS-1:0]                  lane_valid;
-  logic         [OUT_WORDS-1:0][PSUM_WORD_W-1:0] lane_psum;
-  cn_ppu_meta_t [OUT_WORDS-1:0]                  lane_meta;
-  logic         [OUT_WORDS-1:0]                  pairs;
+  logic [OUT_WORDS-1:0] pairs;
 
   always_comb begin
     pairs[0] = capture_valid[1] ? same_row_other_half(capture_addr[0], capture_addr[1]) :
@@ -217,18 +229,50 @@ module cn_ppu
     if (capture_last[1]) pairs[1] = 1'b0;
   end
 
+  // ISSUE TO THE LANE WORDS
+  logic [LANE_WORDS-1:0]                  issue_valid;
+  logic [LANE_WORDS-1:0][PSUM_WORD_W-1:0] issue_psum;
+  logic [LANE_WORDS-1:0][ OUT_ADDR_W-1:0] issue_addr;
+  logic [LANE_WORDS-1:0][     CHAN_W-1:0] issue_chan;
+  logic [LANE_WORDS-1:0]                  issue_last;
+  logic [LANE_WORDS-1:0]                  issue_pairs;
+
+  always_comb begin
+    issue_valid[0] = capture_valid[0] || capture_second;
+    issue_psum[0]  = capture_second ? capture_psum[1] : capture_psum[0];
+    issue_addr[0]  = capture_second ? capture_addr[1] : capture_addr[0];
+    issue_chan[0]  = capture_second ? capture_chan[1] : capture_chan[0];
+    issue_last[0]  = capture_second ? capture_last[1] : capture_last[0];
+    issue_pairs[0] = capture_second ? pairs[1] : pairs[0];
+    for (int w = 1; w < LANE_WORDS; w++) begin
+      issue_valid[w] = capture_valid[w] && !serial;
+      issue_psum[w]  = capture_psum[w];
+      issue_addr[w]  = capture_addr[w];
+      issue_chan[w]  = capture_chan[w];
+      issue_last[w]  = capture_last[w];
+      issue_pairs[w] = pairs[w];
+    end
+  end
+
+  assign read_enable = issue_valid;
+  assign read_chan   = issue_chan;
+
+  logic         [LANE_WORDS-1:0]                  lane_valid;
+  logic         [LANE_WORDS-1:0][PSUM_WORD_W-1:0] lane_psum;
+  cn_ppu_meta_t [LANE_WORDS-1:0]                  lane_meta;
+
   always_ff @(posedge clk) begin
     if (!rst_n || tile.abort) lane_valid <= '0;
-    else lane_valid <= capture_valid;
+    else lane_valid <= issue_valid;
   end
 
   always_ff @(posedge clk) begin
-    for (int w = 0; w < OUT_WORDS; w++) begin
-      if (capture_valid[w]) begin
-        lane_psum[w] <= capture_psum[w];
-        lane_meta[w].addr <= capture_addr[w] ^ (OUT_ADDR_W'(out_flip) << OUT_BANK_BIT);
-        lane_meta[w].final_step <= capture_last[w];
-        lane_meta[w].pairs <= pairs[w];
+    for (int w = 0; w < LANE_WORDS; w++) begin
+      if (issue_valid[w]) begin
+        lane_psum[w] <= issue_psum[w];
+        lane_meta[w].addr <= issue_addr[w] ^ (OUT_ADDR_W'(out_flip) << OUT_BANK_BIT);
+        lane_meta[w].final_step <= issue_last[w];
+        lane_meta[w].pairs <= issue_pairs[w];
       end
     end
   end
@@ -239,8 +283,11 @@ module cn_ppu
   logic          [OUT_WORDS-1:0] result_valid;
   cn_ppu_entry_t [OUT_WORDS-1:0] result_entry;
 
-  for (genvar w = 0; w < OUT_WORDS; w++) begin : g_word
-    cn_ppu_word u_word (
+  // Only lane word 0 has FP8 lanes, because FP8 needs eight values per cycle.
+  for (genvar w = 0; w < LANE_WORDS; w++) begin : g_word
+    cn_ppu_word #(
+        .FLOAT(w == 0)
+    ) u_word (
         .clk            (clk),
         .rst_n          (rst_n),
         .flush          (tile.abort),
@@ -258,6 +305,11 @@ module cn_ppu
         .out_valid      (result_valid[w]),
         .out_entry      (result_entry[w])
     );
+  end
+
+  for (genvar w = LANE_WORDS; w < OUT_WORDS; w++) begin : g_no_word
+    assign result_valid[w] = 1'b0;
+    assign result_entry[w] = '0;
   end
 
   // ==========================================================================

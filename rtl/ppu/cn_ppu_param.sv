@@ -1,8 +1,10 @@
-// Channel parameter loader and register file with two eight-lane read ports.
+// Channel parameter loader and register file with eight-lane read ports.
 module cn_ppu_param
   import cn_pkg::*;
   import cn_ppu_pkg::*;
-(
+#(
+    parameter int unsigned READ_PORTS = OUT_WORDS
+) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
     input  logic                                                   start,        // clear the file and load it
@@ -14,9 +16,9 @@ module cn_ppu_param
     output logic                                                   busy,         // request or read data pending
     output logic                                                   ecc_error,
            cn_glb_port_if.requester                                port,
-    input  logic                    [   OUT_WORDS-1:0]             read_enable,
-    input  logic                    [   OUT_WORDS-1:0][CHAN_W-1:0] read_chan,    // channel of lane 0
-    output cn_ppu_param_t           [   OUT_WORDS-1:0][ LANES-1:0] read_param
+    input  logic                    [  READ_PORTS-1:0]             read_enable,
+    input  logic                    [  READ_PORTS-1:0][CHAN_W-1:0] read_chan,    // channel of lane 0
+    output cn_ppu_param_t           [  READ_PORTS-1:0][ LANES-1:0] read_param
 );
 
   localparam int unsigned BANK_W = $clog2(PARAM_BANKS);
@@ -107,7 +109,7 @@ module cn_ppu_param
   // ==========================================================================
   // READ PORTS
   // ==========================================================================
-  for (genvar w = 0; w < OUT_WORDS; w++) begin : g_read
+  for (genvar w = 0; w < READ_PORTS; w++) begin : g_read
     logic [CHAN_W-1:0] first;
     cn_ppu_param_t [PARAM_BANKS-1:0] bank_out;
     cn_ppu_param_t [LANES-1:0] lane_param;

@@ -2,7 +2,9 @@
 module cn_ppu_word
   import cn_pkg::*;
   import cn_ppu_pkg::*;
-(
+#(
+    parameter bit FLOAT = 1'b1  // FP8 lanes beside the integer ones
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            flush,
@@ -14,9 +16,12 @@ module cn_ppu_word
     input  logic signed   [      7:0]       clamp_min,
     input  logic signed   [      7:0]       clamp_max,
     input  logic                            float_mode,
+    // a word without FP8 lanes leaves the FP8 settings unread
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                            e5m2,
     input  logic          [     31:0]       float_clamp_min,
     input  logic          [     31:0]       float_clamp_max,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                            out_valid,
     output cn_ppu_entry_t                   out_entry
 );
@@ -38,7 +43,9 @@ module cn_ppu_word
   logic [LANES-1:0][7:0] float_result;
   logic [LANES-1:0][7:0] lane_result;
   logic int_in_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic float_in_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign int_in_valid   = in_valid && !float_mode;
   assign float_in_valid = in_valid && float_mode;
@@ -57,18 +64,23 @@ module cn_ppu_word
         .result    (int_result[i])
     );
 
-    cn_ppu_float_lane u_float_lane (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (float_in_valid),
-        .psum      (psum[i]),
-        .param     (param[i]),
-        .e5m2      (e5m2),
-        .clamp_low (float_clamp_min),
-        .clamp_high(float_clamp_max),
-        .out_valid (float_valid[i]),
-        .result    (float_result[i])
-    );
+    if (FLOAT) begin : g_float
+      cn_ppu_float_lane u_float_lane (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_valid  (float_in_valid),
+          .psum      (psum[i]),
+          .param     (param[i]),
+          .e5m2      (e5m2),
+          .clamp_low (float_clamp_min),
+          .clamp_high(float_clamp_max),
+          .out_valid (float_valid[i]),
+          .result    (float_result[i])
+      );
+    end else begin : g_no_float
+      assign float_valid[i]  = 1'b0;
+      assign float_result[i] = '0;
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -1,6 +1,8 @@
 `include "cn_stop_on_fail.svh"
 
-module tb_ppu;
+module tb_ppu #(
+    parameter int unsigned LANE_WORDS = 2  // 1 for the reduced post-processor of the layout build
+);
   import cn_pkg::*;
   import tb_ppu_ref_pkg::*;
 
@@ -23,7 +25,8 @@ module tb_ppu;
   cn_glb_port_if out_port ();
 
   cn_ppu #(
-      .NODE(TB_NODE)
+      .NODE      (TB_NODE),
+      .LANE_WORDS(LANE_WORDS)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -315,7 +318,7 @@ module tb_ppu;
     if (rst_n && tile.abort) aborts_seen++;
   end
 
-  // psum_mode 0 random, 1 exact ties, 2 large magnitudes
+  // psum_mode 0 random, 1 exact ties, 2 large magnitudes, 3 binary32 values
   task automatic run_tile(input int psum_mode, input int abort_after, input bit expect_fault);
     psum_word_t words         [$];
     bit         active;
@@ -608,10 +611,12 @@ module tb_ppu;
     end
   endtask
 
-  task automatic scenario_throughput();
+  // Two words of integer lanes take two drain words per cycle, and the FP8
+  // lanes and a single integer word take one.
+  task automatic scenario_throughput(input bit float_mode);
     int start_count;
     int cycles;
-    tc = random_cfg(TB_NODE);
+    tc = float_mode ? random_float_cfg(TB_NODE) : random_cfg(TB_NODE);
     randomize_channels();
     tc.count_m1 = {8'd15, 8'd15, 8'd3, 8'd0};  // level 3 first
     tc.out_base[0] = 1'b0;
@@ -625,7 +630,7 @@ module tb_ppu;
     drain_two_percent = 100;
     start_count = words_accepted;
     fork
-      run_tile(0, -1, 1'b0);
+      run_tile(float_mode ? 3 : 0, -1, 1'b0);
       begin
         cycles = 0;
         while (words_accepted == start_count && cycles < DONE_TIMEOUT) begin
@@ -639,9 +644,14 @@ module tb_ppu;
         end
       end
     join
-    $display("throughput: 1024 words in %0d cycles", cycles);
-    check(cycles * 19 <= 1024 * 10 + 40, $sformatf("sustained drain rate below 1.9 words per cycle (%0d cycles)", cycles
-          ));
+    $display("throughput%s: 1024 words in %0d cycles", float_mode ? " FP8" : "", cycles);
+    if (float_mode || LANE_WORDS < 2) begin
+      check(cycles * 95 <= 1024 * 100 + 400, $sformatf("sustained one-word drain rate below 0.95 words per cycle (%0d cycles)",
+                                                       cycles));
+    end else begin
+      check(cycles * 19 <= 1024 * 10 + 40, $sformatf("sustained drain rate below 1.9 words per cycle (%0d cycles)",
+                                                     cycles));
+    end
   endtask
 
   task automatic scenario_long(input int tiles);
@@ -739,7 +749,8 @@ module tb_ppu;
     scenario_extremes();
     scenario_layouts();
     scenario_empty_tiles();
-    scenario_throughput();
+    scenario_throughput(1'b0);
+    scenario_throughput(1'b1);
     scenario_long(4);
 
     // back-pressure and sparse drain from here on
