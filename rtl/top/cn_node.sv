@@ -8,7 +8,9 @@ module cn_node
     parameter int unsigned PES = PES_PER_CLUSTER,
     parameter int unsigned IACT_DEPTH = IACT_RF_DEPTH,
     parameter int unsigned WGT_DEPTH = WGT_RF_DEPTH,
-    parameter int unsigned PSUM_DEPTH = PSUM_RF_DEPTH
+    parameter int unsigned PSUM_DEPTH = PSUM_RF_DEPTH,
+    parameter int unsigned DRAIN_DEPTH = 4,  // drain queue words per PE
+    parameter int unsigned PPU_LANE_WORDS = cn_ppu_pkg::OUT_WORDS
 ) (
     input logic clk,
     input logic rst_n,
@@ -208,11 +210,12 @@ module cn_node
   // PE CLUSTER AND POST-PROCESSOR
   // ==========================================================================
   cn_cluster #(
-      .NODE      (NODE),
-      .PES       (PES),
-      .IACT_DEPTH(IACT_DEPTH),
-      .WGT_DEPTH (WGT_DEPTH),
-      .PSUM_DEPTH(PSUM_DEPTH)
+      .NODE       (NODE),
+      .PES        (PES),
+      .IACT_DEPTH (IACT_DEPTH),
+      .WGT_DEPTH  (WGT_DEPTH),
+      .PSUM_DEPTH (PSUM_DEPTH),
+      .DRAIN_DEPTH(DRAIN_DEPTH)
   ) u_cluster (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -230,7 +233,8 @@ module cn_node
   );
 
   cn_ppu #(
-      .NODE(NODE)
+      .NODE      (NODE),
+      .LANE_WORDS(PPU_LANE_WORDS)
   ) u_ppu (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -7,7 +7,12 @@ module cn_top
     parameter int unsigned PES = PES_PER_CLUSTER,
     parameter int unsigned IACT_DEPTH = IACT_RF_DEPTH,
     parameter int unsigned WGT_DEPTH = WGT_RF_DEPTH,
-    parameter int unsigned PSUM_DEPTH = PSUM_RF_DEPTH
+    parameter int unsigned PSUM_DEPTH = PSUM_RF_DEPTH,
+    parameter int unsigned DRAIN_DEPTH = 4,  // drain queue words per PE
+    parameter int unsigned PPU_LANE_WORDS = cn_ppu_pkg::OUT_WORDS,
+    parameter int unsigned ROB_SLOTS = AXI_LOAD_SLOTS,
+    parameter int unsigned ROB_ORDER_DEPTH = 64,
+    parameter int unsigned WRITE_BURSTS = AXI_MAX_WRITES
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -187,7 +192,11 @@ module cn_top
       .tile (tile)
   );
 
-  cn_dma u_dma (
+  cn_dma #(
+      .ROB_SLOTS      (ROB_SLOTS),
+      .ROB_ORDER_DEPTH(ROB_ORDER_DEPTH),
+      .WRITE_BURSTS   (WRITE_BURSTS)
+  ) u_dma (
       .clk  (clk),
       .rst_n(rst_n),
       .axi  (axi),
@@ -296,13 +305,15 @@ module cn_top
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
     cn_node #(
-        .NODE      (n),
-        .MESH_ROWS (MESH_ROWS),
-        .MESH_COLS (MESH_COLS),
-        .PES       (PES),
-        .IACT_DEPTH(IACT_DEPTH),
-        .WGT_DEPTH (WGT_DEPTH),
-        .PSUM_DEPTH(PSUM_DEPTH)
+        .NODE          (n),
+        .MESH_ROWS     (MESH_ROWS),
+        .MESH_COLS     (MESH_COLS),
+        .PES           (PES),
+        .IACT_DEPTH    (IACT_DEPTH),
+        .WGT_DEPTH     (WGT_DEPTH),
+        .PSUM_DEPTH    (PSUM_DEPTH),
+        .DRAIN_DEPTH   (DRAIN_DEPTH),
+        .PPU_LANE_WORDS(PPU_LANE_WORDS)
     ) u_node (
         .clk            (clk),
         .rst_n          (rst_n),
