@@ -5,3 +5,7 @@
 -GIACT_DEPTH=8
 -GWGT_DEPTH=8
 -GPSUM_DEPTH=4
+-GDRAIN_DEPTH=2
+-GPPU_LANE_WORDS=1
+-GROB_ORDER_DEPTH=8
+-GWRITE_BURSTS=8
