@@ -33,13 +33,30 @@ SYN_PE_BLOCK = SYNTH_BLACKBOXES=cn_pe SYN_BLOCK_DIRS=$(call syn_results,cn_pe) S
 unit_blocks = $(if $(filter cn_cluster cn_node,$(1)),$(SYN_PE_BLOCK))
 
 # BUILDS
-SYN_LAYOUT_PARAMS := MESH_ROWS 1 MESH_COLS 2 PES 4 IACT_DEPTH 8 WGT_DEPTH 8 PSUM_DEPTH 4 DRAIN_DEPTH 2 PPU_LANE_WORDS 1 \
-	ROB_ORDER_DEPTH 8 WRITE_BURSTS 8
+SYN_LAYOUT_SIZES := MESH_ROWS=1 MESH_COLS=2 PES=4 IACT_DEPTH=8 WGT_DEPTH=8 PSUM_DEPTH=4 DRAIN_DEPTH=2 \
+	PPU_LANE_WORDS=1 ROB_ORDER_DEPTH=8 WRITE_BURSTS=8
+SYN_LAYOUT_PARAMS := $(subst =, ,$(SYN_LAYOUT_SIZES))
+
+# A unit layout takes the sizes of the 1 x 2 build for the parameters listed
+# here, and is synthesized apart from the shipped unit as UNIT_1x2. NODES is
+# derived inside cn_top, so it is given to the unit runs separately.
+SYN_UNIT_LAYOUT_SIZES := $(SYN_LAYOUT_SIZES) NODES=2
+LAYOUT_KEYS_cn_pe := IACT_DEPTH WGT_DEPTH PSUM_DEPTH
+LAYOUT_KEYS_cn_cmd := NODES MESH_ROWS MESH_COLS
+LAYOUT_KEYS_cn_dma := ROB_ORDER_DEPTH WRITE_BURSTS
+LAYOUT_KEYS_cn_glb_fabric := NODES
+LAYOUT_KEYS_cn_wnoc := MESH_ROWS MESH_COLS
+LAYOUT_KEYS_cn_inoc := MESH_ROWS MESH_COLS
+LAYOUT_KEYS_cn_pnoc := MESH_ROWS MESH_COLS
+unit_layout_params = $(subst =, ,$(filter $(addsuffix =%,$(LAYOUT_KEYS_$(1))),$(SYN_UNIT_LAYOUT_SIZES)))
+pnr_nickname = $(if $(LAYOUT_KEYS_$(1)),$(1)_1x2,$(1))
 
 orfs_layout = $(ORFS) DESIGN_NAME=cn_top DESIGN_NICKNAME=cn_top_1x2 \
 	VERILOG_TOP_PARAMS='$(SYN_LAYOUT_PARAMS)' VERILOG_FILES='$(SYN_TOP_FILES)'
 orfs_unit = $(ORFS) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) $(call unit_blocks,$(1)) \
 	VERILOG_FILES='$(call unit_files,$(1))'
+orfs_pnr_unit = $(ORFS) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(call pnr_nickname,$(1)) $(call unit_blocks,$(1)) \
+	$(if $(LAYOUT_KEYS_$(1)),VERILOG_TOP_PARAMS='$(call unit_layout_params,$(1))') VERILOG_FILES='$(call unit_files,$(1))'
 
 # Early timing of the synthesized netlist at the slow corner
 syn_sta = RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
@@ -80,7 +97,7 @@ synth-layout:
 # PNR_UNITS, one at a time. Every build is attempted and the target fails if
 # any of them does. PNR_STAGE=grt stops a build after global routing, and its
 # sign-off step then reports the global-route timing and fails.
-PNR_UNITS ?= cn_noc_router cn_csr cn_glb
+PNR_UNITS ?= cn_noc_router cn_csr cn_glb cn_pe cn_cmd
 
 # Routing 60,000 ASAP7 cells takes 18 GB, so a larger netlist is refused
 # before floorplanning rather than left to exhaust the machine.
@@ -104,11 +121,11 @@ pnr-layout:
 	$(orfs_layout) $(syn_signoff)
 
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
-	$(call orfs_unit,$*) $(call syn_netlist,$*)
-	$(call orfs_unit,$*) $(syn_sta)
-	$(call pnr_size_check,$*)
-	$(call orfs_unit,$*) $(PNR_STAGE)
-	$(call orfs_unit,$*) $(syn_signoff)
+	$(call orfs_pnr_unit,$*) $(call syn_netlist,$(call pnr_nickname,$*))
+	$(call orfs_pnr_unit,$*) $(syn_sta)
+	$(call pnr_size_check,$(call pnr_nickname,$*))
+	$(call orfs_pnr_unit,$*) $(PNR_STAGE)
+	$(call orfs_pnr_unit,$*) $(syn_signoff)
 
 syn-clean:
 	rm -rf $(SYN_BUILD)
