@@ -85,9 +85,10 @@ Shared code lives in ``rtl/common``: the package ``cn_pkg`` (widths,
 encodings and the descriptor decoders), one interface with modports per unit
 boundary, ``cn_fifo``, the loop-nest walker ``cn_loop_nest`` used by the DMA,
 the network sources, the sequencer and the post-processor, and the RAM
-wrappers ``cn_ram_sp`` and ``cn_ram_1r1w``. The mesh size, PEs per cluster
-and register-file depths are parameters, so the formal build runs at 2 x 2
-and the layout build at 1 x 2 with reduced sizes from the same RTL.
+wrappers ``cn_ram_sp`` and ``cn_ram_1r1w``. The mesh size, PEs per cluster,
+register-file depths, drain-queue depth, post-processor lane words and DMA
+queue depths are parameters, so the formal build runs at 2 x 2 and the
+layout build at 1 x 2 with reduced sizes from the same RTL.
 
 Data path budgets
 -----------------
@@ -127,7 +128,7 @@ Data path budgets
      - two psum words
      - half a word per cycle through the GLB psum region
    * - post-processor
-     - 16 values
+     - 16 integer or 8 FP8 values
      - per node
 
 Global buffer
@@ -235,6 +236,12 @@ integer result takes one extra register and both kinds leave together. A
 scaled value that binary32 rounds to a non-zero subnormal is kept as the
 smallest normal of its sign, which converts and compares against FP8 bounds
 exactly as the subnormal would. Values that round to zero become zero.
+
+The integer lanes take both drain words of a cycle, but only the lanes of
+word 0 have an FP8 lane beside them, because FP8 outputs are needed at eight
+values per cycle. When an FP8 tile takes two words, the drain is closed for
+the next cycle and the second word follows the first through word 0. This
+saves eight FP8 lanes per node and leaves every output unchanged.
 
 Pooling (``cn_ppu_pool``) runs after the last output write of a tile, on the
 same GLB port. It walks the pooled outputs in (row, column, group) order,
@@ -529,3 +536,59 @@ cycle, which the PE register-file checker asserts. The read of a step comes
 in the cycle after its issue, and a release frees an entry only at the end
 of that cycle, so an append can reach the row of a read entry at the
 earliest one cycle after the read.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+The layout build and the unit layouts take smaller values of the size
+parameters of ``cn_top`` (``SYN_LAYOUT_SIZES`` in ``syn/flow.mk``). Every
+reduced value is a parameter of the shipped RTL, and the shipped instance
+takes the defaults below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - shipped
+     - 1 x 2 build
+     - what it sizes
+   * - ``MESH_ROWS`` x ``MESH_COLS``
+     - 2 x 4
+     - 1 x 2
+     - nodes, and ``NODES`` of the command processor and GLB fabric
+   * - ``PES``
+     - 16
+     - 4
+     - PEs per cluster
+   * - ``IACT_DEPTH``, ``WGT_DEPTH``, ``PSUM_DEPTH``
+     - 32, 32, 16
+     - 8, 8, 4
+     - PE register files
+   * - ``DRAIN_DEPTH``
+     - 4
+     - 2
+     - drain queue words per PE
+   * - ``PPU_LANE_WORDS``
+     - 2
+     - 1
+     - words of eight integer post-processor lanes
+   * - ``ROB_ORDER_DEPTH``
+     - 64
+     - 8
+     - reads waiting in issue order in the DMA reorder buffer
+   * - ``WRITE_BURSTS``
+     - 64
+     - 8
+     - DMA write bursts awaiting B
+
+With one lane word the post-processor takes one drain word per cycle, as in
+FP8 mode. The 1 x 2 sizes keep every function but not the throughput
+targets, and only ``make lint`` and ``make elab`` check that build. The
+reorder buffer keeps its 62 slots (``ROB_SLOTS``), because fewer than 33
+slots index the slot table with more bits than it needs, which lint
+rejects.
+
+A unit layout (``make pnr-UNIT``) takes the 1 x 2 values of the parameters
+its unit has and is synthesized as ``UNIT_1x2``, apart from the shipped unit.
+The PE takes the register-file depths, the command processor the mesh size
+and two nodes, and the DMA its two queue depths.
