@@ -688,8 +688,8 @@ stream is 16 words:
      - bits
      - field
    * - 0
-     - [0], [1], [2]
-     - enable, static, streaming
+     - [0], [1], [2], [3]
+     - enable, static, streaming, slice (load streams only)
    * - 0
      - [15:8]
      - pad value
@@ -755,6 +755,26 @@ A load of a stream for tile indices (t0, t1, t2, t3) and half h walks:
        run = the count1 elements in order, count1*E bytes
        GLB bytes from byte 0 of row onwards = run, then pad value up to the
        end of its last row; row + k is the row after row + k - 1 (15-bit)
+
+A load stream with slice = 1 walks level 3 innermost and starts every
+element on a row of its own:
+
+.. code-block:: text
+
+   for i2 in 0 .. count2-1:
+     for i1 in 0 .. count1-1:
+       for i3 in 0 .. count3-1:                     # one element, one run
+         row = glb_base + i2*gstride2 + i3*gstride3 + i1*ceil(E/16)
+         element (i1, i2, i3) as above, the same pad rule and address a
+         GLB bytes from byte 0 of row = element, then pad value up to the
+         end of its last row
+
+The row wraps and changes bank for half 1 as above. When E is a multiple of
+16 the GLB receives the same rows as with slice = 0, and only the order of
+the DRAM reads changes. We use this for a tensor loaded in channel slices,
+one slice per node (E the slice bytes, stride3 the slice offset, count3 the
+slices), so that every pixel is read once and the reads form full bursts.
+The store stream ignores the bit.
 
 A padded element is never read from DRAM. A store of the same stream
 format walks the same loops with padding off (``pad`` is always false) and
@@ -1507,6 +1527,39 @@ the global row of the uncorrectable row (the lower one when both rows of
 the pair fail) and FAULT_ADDR_HI holds 0. Only the first failing pair of a
 store is reported. When the same store also receives a write error, the
 fault is ECC.
+
+DMA jobs
+--------
+
+The command processor hands the DMA load jobs (one tile, the prologue or a
+restore) and store jobs (one tile or one node's save). Load jobs report
+``done`` in the order they were accepted, once their rows are in the GLB,
+and store jobs report ``ack_done`` in their own order, once every write has
+its B response.
+
+A restore job walks ``restore_cfg`` and a save job walks ``save_cfg`` in
+place of the layer's streams. The DRAM base and the GLB base row of that
+configuration are taken when the job is accepted, so the command processor
+can change them for the next node's job at once. It holds every other field
+until the last job of the save or restore is done.
+
+The early load commit of the Preemption section relies on ``write_hold``, a
+level of 4 bits from the command processor, one per context (ring). While
+bit r is set, no load job of context r writes a GLB row and none reports
+``done``. Its reads are issued as usual and their beats wait in the reorder
+buffer. When the bit is cleared, its rows are written and its ``done``
+follows. The rules that go with the hold:
+
+* The bit must be set no later than the cycle in which the first job of the
+  context is accepted.
+* Loads leave the reorder buffer in job order, so a job accepted after a
+  held job waits as well, whatever its context.
+* A discarded job drains without writing, held or not, and a read error of a
+  held job is reported at once.
+* A held job keeps its reorder-buffer slots, and reads stop when all 62 are
+  taken. The old context never waits on them, because its loads are
+  discarded, its stores and save use the write channels and command fetches
+  use ARID 62 and 63.
 
 Tensor layouts
 --------------

@@ -24,6 +24,7 @@ module cn_dma_rob
     input  logic [GLB_GROW_W-1:0] alloc_row,
     input  logic [GLB_GROW_W-1:0] alloc_step,
     input  logic [      JOBS-1:0] poison,
+    input  logic [      JOBS-1:0] hold,
     input  logic [     JOB_W-1:0] oldest_job,
     // R channel
     input  logic                  r_valid,
@@ -58,6 +59,7 @@ module cn_dma_rob
 );
 
   localparam int unsigned ROW_W = $clog2(BANK_ROWS);
+  localparam int unsigned INDEX_W = $clog2(SLOTS);  // slot index into the per-slot flags
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned PENDING_W = $clog2(DIRECT_DEPTH + 2);
 
@@ -239,7 +241,7 @@ module cn_dma_rob
 
   // DRAIN
   // Complete direct slots of the oldest job go to the GLB in any order, so a later job never overtakes an earlier
-  // one's rows. Complete slots of a poisoned job are freed here unread.
+  // one's rows. Complete slots of a poisoned job are freed here unread, held or not.
   logic [SLOTS-1:0] candidate;
   logic [SLOTS-1:0] choice;
   logic [SLOT_W-1:0] pick;
@@ -268,14 +270,14 @@ module cn_dma_rob
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         candidate[s] <= slot_valid[s] && complete[s] &&
-            ((slot_direct[s] && slot_job[s] == oldest_job) || poison[slot_job[s]]);
+            ((slot_direct[s] && slot_job[s] == oldest_job && !hold[oldest_job]) || poison[slot_job[s]]);
       end
     end
   end
 
   always_comb begin
     choice = candidate & slot_valid;
-    if (drain_valid) choice[drain_slot] = 1'b0;
+    if (drain_valid) choice[INDEX_W'(drain_slot)] = 1'b0;
   end
 
   assign pick = first_set(choice);
@@ -501,9 +503,9 @@ module cn_dma_rob
   // SLOT STATE
   always_comb begin
     valid_next = slot_valid;
-    if (alloc) valid_next[slot] = 1'b1;
-    if (head_free) valid_next[head.slot] = 1'b0;
-    if (drain_free) valid_next[drain_slot] = 1'b0;
+    if (alloc) valid_next[INDEX_W'(slot)] = 1'b1;
+    if (head_free) valid_next[INDEX_W'(head.slot)] = 1'b0;
+    if (drain_free) valid_next[INDEX_W'(drain_slot)] = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -531,7 +533,7 @@ module cn_dma_rob
         slot_job[slot] <= alloc_job;
         slot_ctx[slot] <= alloc_ctx;
         slot_block[slot] <= alloc_block;
-        slot_direct[slot] <= alloc_direct;
+        slot_direct[INDEX_W'(slot)] <= alloc_direct;
         slot_row[slot] <= alloc_row;
         slot_step[slot] <= alloc_step;
       end

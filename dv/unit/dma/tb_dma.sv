@@ -7,6 +7,7 @@ module tb_dma;
     bit enable;
     bit is_static;
     bit streaming;
+    bit slice;
     int pad;
     int elem;
     longint base;
@@ -110,6 +111,7 @@ module tb_dma;
   ack_t ack_log[$];
   int read_done_count;
   int fetch_taken;
+  int glb_writes;
   longint cycle;
 
   always @(posedge clk) begin
@@ -125,6 +127,7 @@ module tb_dma;
       if (store.read_done) read_done_count++;
       if (fetch.req_valid && fetch.req_ready) fetch_taken++;
       if (store.ack_done) ack_log.push_back('{store.ack_error, longint'(store.error_addr), store.error_code});
+      for (int p = 0; p < 2; p++) if (glb.wr_valid[p] && glb.wr_ready[p]) glb_writes++;
     end
   end
 
@@ -220,9 +223,50 @@ module tb_dma;
     end
   endfunction
 
+  // level 3 innermost, every element a run of its own
+  function automatic void model_slice_stream(stream_t s, int tile[4], bit half);
+    longint toff;
+    int tc1;
+    int tc2;
+    int elem_rows;
+    toff = tile_offset(s, tile);
+    tc1 = tile_coord(s.coord1, tile);
+    tc2 = tile_coord(s.coord2, tile);
+    elem_rows = (s.elem + GLB_ROW_BYTES - 1) / GLB_ROW_BYTES;
+    for (int i2 = 0; i2 < s.count2; i2++) begin
+      for (int i1 = 0; i1 < s.count1; i1++) begin
+        for (int i3 = 0; i3 < s.count3; i3++) begin
+          byte unsigned run[$];
+          int row;
+          int c1;
+          int c2;
+          bit pad;
+          longint a;
+          row = run_row(s, i2, i3, half) + i1 * elem_rows;
+          c1 = s.origin1 + i1 + tc1;
+          c2 = s.origin2 + i2 + tc2;
+          pad = (s.extent1 != 0 && !(c1 >= 0 && c1 < s.extent1)) || (s.extent2 != 0 && !(c2 >= 0 && c2 < s.extent2));
+          a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) &
+              ADDR_MASK;
+          for (int k = 0; k < s.elem; k++) run.push_back(pad ? byte'(s.pad) : u_mem.read_byte(a + k));
+          if (!pad) for (longint b = a >> 5; b <= (a + s.elem - 1) >> 5; b++) note_block(b);
+          while (run.size() % GLB_ROW_BYTES != 0) run.push_back(byte'(s.pad));
+          for (int r = 0; r < run.size() / GLB_ROW_BYTES; r++) begin
+            logic [GLB_ROW_BITS-1:0] data;
+            for (int i = 0; i < GLB_ROW_BYTES; i++) data[8*i+:8] = run[GLB_ROW_BYTES*r+i];
+            expected_rows[(row+r)&32'h7fff] = data;
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic void model_load_job(stream_t s[3], job_t j);
     for (int i = 0; i < 3; i++) begin
-      if (s[i].enable && s[i].is_static == j.prologue) model_load_stream(s[i], j.tile, j.half);
+      if (s[i].enable && s[i].is_static == j.prologue) begin
+        if (s[i].slice) model_slice_stream(s[i], j.tile, j.half);
+        else model_load_stream(s[i], j.tile, j.half);
+      end
     end
     close_job_blocks();
   endfunction
@@ -308,7 +352,7 @@ module tb_dma;
   function automatic logic [15:0][31:0] encode(stream_t s);
     logic [15:0][31:0] w;
     w = '0;
-    w[0] = {16'(s.elem), 8'(s.pad), 5'b0, s.streaming, s.is_static, s.enable};
+    w[0] = {16'(s.elem), 8'(s.pad), 4'b0, s.slice, s.streaming, s.is_static, s.enable};
     w[1] = s.base[31:0];
     w[2] = {9'b0, 15'(s.glb_base), s.base[39:32]};
     w[3] = {16'(s.count2), 16'(s.count1)};
@@ -751,15 +795,20 @@ module tb_dma;
 
   // A save and a restore walk the stream given with the job, whatever the
   // committed streams of the layer. Both banks of a node's rows go to one
-  // 32-byte block per row, as the save area does.
+  // 32-byte block per row, as the save area does. The jobs of several nodes
+  // go back to back, and the bases of the given stream change right after
+  // each accept.
   task automatic test_save_restore(int rounds);
     for (int round = 0; round < rounds; round++) begin
       stream_t s[3];
       stream_t st;
-      stream_t area;
+      stream_t area[$];
+      stream_t other;
       job_t j;
       string name;
       int words;
+      int nodes;
+      longint base;
       name = $sformatf("save and restore %0d", round);
       clear_expected();
       set_pressure(50);
@@ -767,54 +816,76 @@ module tb_dma;
       st = random_store();
       configure(s, st, 1, 1);
       words = range(1, 40);
-      area = idle_stream();
-      area.enable = 1;
-      area.elem = 16;
-      area.count2 = 2;
-      area.count3 = words;
-      area.stride1 = 16;
-      area.stride2 = 16;
-      area.stride3 = 32;
-      area.gstride2 = 2048;
-      area.gstride3 = 1;
-      area.base = 64'h90_0000 + 32 * longint'($urandom_range(1023));
-      area.glb_base = range(0, 7) * 4096 + range(0, 2047 - words);
-      fill_glb(area.glb_base, words);
-      fill_glb(area.glb_base + 2048, words);
+      nodes = range(1, 3);
+      base = 64'h90_0000 + 32 * longint'($urandom_range(1023));
+      for (int n = 0; n < nodes; n++) begin
+        stream_t a;
+        a = idle_stream();
+        a.enable = 1;
+        a.elem = 16;
+        a.count2 = 2;
+        a.count3 = words;
+        a.stride1 = 16;
+        a.stride2 = 16;
+        a.stride3 = 32;
+        a.gstride2 = 2048;
+        a.gstride3 = 1;
+        a.base = base + longint'(32 * words * n);
+        a.glb_base = (2 * n + round % 2) * 4096 + range(0, 2047 - words);
+        fill_glb(a.glb_base, words);
+        fill_glb(a.glb_base + 2048, words);
+        area.push_back(a);
+      end
+      other = area[0];
+      other.base = 64'hF0_0000;
+      other.glb_base = 7 * 4096;
       j = random_job(0, 3);
       j.tile = '{0, 0, 0, 0};
       j.half = 1'b0;
 
       // save
-      model_store_job(area, j);
+      foreach (area[n]) model_store_job(area[n], j);
       @(negedge clk);
       store.job_save = 1'b1;
-      store.save_cfg = decode_stream(encode(area));
-      push_store(j);
-      wait_acks(1, 100000, name);
+      foreach (area[n]) begin
+        store.save_cfg = decode_stream(encode(area[n]));
+        push_store(j);
+      end
+      store.save_cfg = decode_stream(encode(other));
+      wait_acks(nodes, 100000, name);
       store.job_save = 1'b0;
-      check(read_done_count == 1 && ack_log.size() == 1 && !ack_log[0].error, $sformatf("%s: one save job", name));
+      check(read_done_count == nodes && ack_log.size() == nodes, $sformatf("%s: one save job per node", name));
+      foreach (ack_log[i]) check(!ack_log[i].error, $sformatf("%s: save without error", name));
       wait_idle(5000, name);
       check_dram(name);
 
       // restore into cleared rows
-      for (int w = 0; w < words; w++) begin
-        u_glb.rows[(area.glb_base+w)&32'h7fff] = '0;
-        u_glb.rows[(area.glb_base+2048+w)&32'h7fff] = '0;
+      foreach (area[n]) begin
+        for (int w = 0; w < words; w++) begin
+          u_glb.rows[(area[n].glb_base+w)&32'h7fff] = '0;
+          u_glb.rows[(area[n].glb_base+2048+w)&32'h7fff] = '0;
+        end
       end
       u_glb.touched.delete();
-      model_load_stream(area, j.tile, 1'b0);
-      close_job_blocks();
+      foreach (area[n]) begin
+        model_load_stream(area[n], j.tile, 1'b0);
+        close_job_blocks();
+      end
       @(negedge clk);
       load.job_restore = 1'b1;
-      load.restore_cfg = decode_stream(encode(area));
-      push_load(j);
-      wait_loads(1, 100000, name);
+      foreach (area[n]) begin
+        load.restore_cfg = decode_stream(encode(area[n]));
+        push_load(j);
+      end
+      load.restore_cfg = decode_stream(encode(other));
+      wait_loads(nodes, 100000, name);
       load.job_restore = 1'b0;
-      check(done_log.size() == 1 && done_log[0].ctx == 3 && !done_log[0].error, $sformatf("%s: one restore", name));
+      check(done_log.size() == nodes, $sformatf("%s: one restore per node", name));
+      foreach (done_log[i]) check(done_log[i].ctx == 3 && !done_log[i].error, $sformatf("%s: restore done", name));
       wait_idle(5000, name);
       check_rows(name);
       check_no_stray_rows(name);
+      check_ars(name);
     end
   endtask
 
@@ -1029,6 +1100,177 @@ module tb_dma;
     check_rows("discard, new job");
     u_mem.error_lo.delete();
     u_mem.error_hi.delete();
+  endtask
+
+  task automatic test_random_slice_loads(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t jobs[$];
+      string name;
+      name = $sformatf("random slice load %0d", round);
+      clear_expected();
+      set_pressure(pressure);
+      for (int i = 0; i < 3; i++) begin
+        int rows;
+        s[i] = random_load(i);
+        s[i].slice = $urandom_range(3) != 0;
+        if (s[i].slice) begin
+          rows = s[i].count1 * ((s[i].elem + 15) / 16);
+          s[i].gstride2 = rows + range(0, 2);
+          s[i].gstride3 = $urandom_range(1) ? s[i].count2 * (rows + 3) + range(0, 4) : 4096;
+        end
+      end
+      st = idle_stream();
+      configure(s, st, 1, 0);
+      jobs.push_back(random_job(1, 1));
+      for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 1));
+      foreach (jobs[i]) model_load_job(s, jobs[i]);
+      foreach (jobs[i]) push_load(jobs[i]);
+      wait_loads(jobs.size(), 100000, name);
+      foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
+      wait_idle(5000, name);
+      check_rows(name);
+      check_no_stray_rows(name);
+      check_ars(name);
+    end
+  endtask
+
+  // Input rows of a 3 x 3 depthwise layer with 128 channels in 16-byte slices, one slice per node and one padded
+  // pixel on either side. Each pixel is read once, and the reads are full bursts.
+  task automatic test_slice_rate();
+    stream_t s[3];
+    stream_t st;
+    int beats;
+    real r_rate;
+    clear_expected();
+    set_pressure(100);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    s[1].enable = 1;
+    s[1].streaming = 1;
+    s[1].slice = 1;
+    s[1].elem = 16;
+    s[1].pad = 8'hFD;
+    s[1].count1 = 30;
+    s[1].stride1 = 128;
+    s[1].origin1 = -1;
+    s[1].extent1 = 28;
+    s[1].count2 = 6;
+    s[1].stride2 = 28 * 128;
+    s[1].gstride2 = 30;
+    s[1].origin2 = -1;
+    s[1].extent2 = 28;
+    s[1].coord2[0] = 4;
+    s[1].count3 = 8;
+    s[1].stride3 = 16;
+    s[1].gstride3 = 4096;
+    s[1].base = 64'hD0_0000 - 128 - 28 * 128;
+    s[1].tile_stride[0] = 4 * 28 * 128;
+    s[1].glb_base = 64;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    for (int t = 0; t < 7; t++) model_load_job(s, '{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 0});
+    for (int t = 0; t < 7; t++) push_load('{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 0});
+    wait_loads(7, 200000, "slice rate");
+    wait_idle(5000, "slice rate");
+    beats = 0;
+    foreach (u_mem.tile_ars[i]) beats += u_mem.tile_ars[i].len + 1;
+    r_rate = tile_read_rate();
+    $display("slice rate: %0d R beats in %0d bursts at %0.3f per cycle", u_mem.tile_beats, u_mem.tile_ars.size(),
+             r_rate);
+    check(beats == 7 * 6 * 28 * 4 - 2 * 28 * 4, $sformatf("slice rate: %0d beats read, each block once", beats));
+    check(beats >= 7 * u_mem.tile_ars.size(), $sformatf(
+          "slice rate: %0d bursts for %0d beats, at least 7 beats each on average", u_mem.tile_ars.size(), beats));
+    check_rows("slice rate");
+    check_no_stray_rows("slice rate");
+    check_ars("slice rate");
+  endtask
+
+  // A held context's reads go out and return while a discarded context drains ahead of it, but none of its rows
+  // reach the GLB and it does not complete until the hold is cleared. A context that is not held goes first. The
+  // two streams write disjoint rows, because the order of rows written twice by one job is not specified.
+  task automatic test_hold();
+    stream_t s[3];
+    stream_t st;
+    job_t first;
+    job_t victim;
+    job_t held;
+    int first_bursts;
+    int waited;
+    int quiet;
+    int writes;
+    bit issued;
+    clear_expected();
+    set_pressure(80);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    s[0].enable = 1;
+    s[0].streaming = 1;
+    s[0].elem = 8;
+    s[0].count1 = 4;
+    s[0].stride1 = 8;
+    s[0].count2 = 8;
+    s[0].stride2 = 32;
+    s[0].gstride2 = 4096;
+    s[0].count3 = 4;
+    s[0].stride3 = 256;
+    s[0].gstride3 = 2;
+    s[0].base = 64'hC0_0000;
+    s[0].tile_stride[0] = 4096;
+    s[1] = random_load(1);
+    s[1].is_static = 0;
+    s[1].gstride2 = (s[1].count1 * s[1].elem + 15) / 16 + 1;
+    s[1].gstride3 = s[1].count2 * s[1].gstride2;
+    s[1].glb_base = 4096 + 16;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    first  = '{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 0};
+    victim = '{prologue: 0, tile: '{1, 1, 0, 0}, half: 1, ctx: 3};
+    held   = '{prologue: 0, tile: '{2, 2, 0, 0}, half: 1, ctx: 2};
+    model_load_job(s, first);
+    first_bursts = expected_ars.size();
+    model_load_job(s, held);
+
+    @(negedge clk);
+    load.write_hold = 4'b0100;
+    push_load(first);
+    push_load(victim);
+    @(negedge clk);
+    load.discard = 1'b1;
+    load.discard_ctx = 2'd3;
+    @(negedge clk);
+    load.discard = 1'b0;
+    push_load(held);
+    wait_loads(1, 50000, "hold");
+    writes = glb_writes;
+
+    // every issued read returns and the GLB stays untouched
+    waited = 0;
+    quiet = 0;
+    while (quiet < 300 && waited < 50000) begin
+      @(posedge clk);
+      waited++;
+      quiet = u_mem.outstanding == 0 ? quiet + 1 : 0;
+    end
+    repeat (500) @(posedge clk);
+    issued = 0;
+    foreach (u_mem.tile_ars[i]) begin
+      if (u_mem.tile_ars[i].addr * 8 + u_mem.tile_ars[i].len == expected_ars[first_bursts]) issued = 1;
+    end
+    check(issued, "hold: the held job's first burst was issued");
+    check(quiet >= 300, "hold: every read returned while held");
+    check(glb_writes == writes, $sformatf("hold: %0d GLB writes while held", glb_writes - writes));
+    check(done_log.size() == 1 && done_log[0].ctx == 0 && !done_log[0].error, $sformatf(
+          "hold: %0d done pulses while held, expected only context 0", done_log.size()));
+    check(!load.idle, "hold: the held job keeps the engine busy");
+
+    // release
+    @(negedge clk);
+    load.write_hold = '0;
+    wait_loads(2, 50000, "hold release");
+    if (done_log.size() == 2) check(done_log[1].ctx == 2 && !done_log[1].error, "hold: held job done on release");
+    wait_idle(5000, "hold");
+    check_rows("hold");
+    check_no_stray_rows("hold");
   endtask
 
   // command fetches overtake a full reorder buffer
@@ -1270,6 +1512,7 @@ module tb_dma;
     load.restore_cfg = '0;
     load.discard = 1'b0;
     load.discard_ctx = '0;
+    load.write_hold = '0;
     store.job_valid = 1'b0;
     store.job_tile = '0;
     store.job_half = 1'b0;
@@ -1293,11 +1536,14 @@ module tb_dma;
     test_rate_direct();
     test_read_error();
     test_discard();
+    test_hold();
     test_fetch();
     test_write_error();
     test_store_ecc(12, 70);
     test_store_ecc(4, 100);
     test_save_restore(8);
+    test_random_slice_loads(10, 70);
+    test_slice_rate();
     test_reset();
 
     check(u_mem.fails == 0, $sformatf("memory model saw %0d protocol faults", u_mem.fails));
