@@ -585,6 +585,10 @@ takes the defaults below.
      - 2
      - 1
      - words of eight integer post-processor lanes
+   * - ``ROB_SLOTS``
+     - 62
+     - 8
+     - DMA reorder-buffer slots, one per outstanding tile-load read
    * - ``ROB_ORDER_DEPTH``
      - 64
      - 8
@@ -596,12 +600,9 @@ takes the defaults below.
 
 With one lane word the post-processor takes one drain word per cycle, as in
 FP8 mode. The 1 x 2 sizes keep every function but not the throughput
-targets, and only ``make lint`` and ``make elab`` check that build. The
-reorder buffer keeps its 62 slots (``ROB_SLOTS``), because fewer than 33
-slots index the slot table with more bits than it needs, which lint
-rejects.
+targets, and only ``make lint`` and ``make elab`` check that build.
 
 A unit layout (``make pnr-UNIT``) takes the 1 x 2 values of the parameters
 its unit has and is synthesized as ``UNIT_1x2``, apart from the shipped unit.
 The PE takes the register-file depths, the command processor the mesh size
-and two nodes, and the DMA its two queue depths.
+and two nodes, and the DMA its slots and queue depths.

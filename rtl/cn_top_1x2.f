@@ -7,5 +7,6 @@
 -GPSUM_DEPTH=4
 -GDRAIN_DEPTH=2
 -GPPU_LANE_WORDS=1
+-GROB_SLOTS=8
 -GROB_ORDER_DEPTH=8
 -GWRITE_BURSTS=8
