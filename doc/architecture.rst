@@ -599,8 +599,9 @@ takes the defaults below.
      - DMA write bursts awaiting B
 
 With one lane word the post-processor takes one drain word per cycle, as in
-FP8 mode. The 1 x 2 sizes keep every function but not the throughput
-targets, and only ``make lint`` and ``make elab`` check that build.
+FP8 mode, and its unit testbench passes at that size when built with
+``-GLANE_WORDS=1``. The 1 x 2 build is not simulated. Only ``make lint`` and
+``make elab`` check it, and it is not meant to meet the throughput targets.
 
 A unit layout (``make pnr-UNIT``) takes the 1 x 2 values of the parameters
 its unit has and is synthesized as ``UNIT_1x2``, apart from the shipped unit.
