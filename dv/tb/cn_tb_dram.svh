@@ -41,6 +41,7 @@ class cn_tb_dram;
     bit [39:0]       addr;
     int unsigned     beats;
     longint unsigned first_beat;  // cycle of the first R beat, 0 before it
+    longint unsigned last_beat;   // cycle of the last R beat, 0 before it
   } ar_record_t;
 
   typedef struct {
@@ -68,6 +69,7 @@ class cn_tb_dram;
   error_range_t read_errors[$];
   error_range_t write_errors[$];
   region_t writable[$];
+  region_t held_writes[$];  // B of a burst overlapping one of these waits, and every later B with it
 
   // OUTSTANDING TRAFFIC
   read_t reads[64][$];  // per ID, oldest first
@@ -290,6 +292,7 @@ class cn_tb_dram;
     writes_outstanding = 0;
     ar_log.delete();
     aw_log.delete();
+    held_writes.delete();
     ar_ready = 1'b0;
     aw_ready = 1'b0;
     w_ready = 1'b0;
@@ -325,6 +328,7 @@ class cn_tb_dram;
     record.addr = vif.ar_addr;
     record.beats = request.beats;
     record.first_beat = 0;
+    record.last_beat = 0;
     ar_log.push_back(record);
   endfunction
 
@@ -334,6 +338,7 @@ class cn_tb_dram;
     if (reads[r_id][0].sent == 0) ar_log[reads[r_id][0].log_index].first_beat = cycle;
     reads[r_id][0].sent++;
     if (reads[r_id][0].sent == reads[r_id][0].beats) begin
+      ar_log[reads[r_id][0].log_index].last_beat = cycle;
       void'(reads[r_id].pop_front());
       reads_outstanding--;
     end
@@ -453,9 +458,21 @@ class cn_tb_dram;
     b_valid = 1'b0;
   endfunction
 
+  function automatic bit is_held(input int log_index);
+    foreach (held_writes[i]) begin
+      bit [40:0] first;
+      first = {1'b0, aw_log[log_index].addr};
+      if (first < 41'(held_writes[i].addr) + held_writes[i].len &&
+          41'(held_writes[i].addr) < first + 41'(aw_log[log_index].beats * 32))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void plan_b();
     if (b_valid) return;
     if (bresps.size() == 0 || bresps[0].due > cycle || stall()) return;
+    if (is_held(bresps[0].log_index)) return;
     b_valid = 1'b1;
     b_resp  = bresps[0].resp;
   endfunction

@@ -40,6 +40,8 @@ class cn_tb_script;
   int unsigned host_head[4];
   longint unsigned marks[string];
   longint unsigned worst_cycles[string];  // largest window of expect_cycles and report_cycles, by label
+  int unsigned order_seen[string];  // report_order calls, by label
+  int unsigned order_kept[string];  // those in which the first mark came first
   expect_t expects[$];
 
   string where;  // "script.txt line N" of the command running
@@ -295,6 +297,30 @@ class cn_tb_script;
       end
     endcase
     return 0;
+  endfunction
+
+  // Latest B or last R beat of the bursts at or after a cycle that overlap the range, 0 when one is still open
+  // or there is none.
+  function automatic longint unsigned last_after(input string kind, input longint unsigned start,
+                                                 input bit [39:0] first, input bit [40:0] len);
+    longint unsigned last;
+    last = 0;
+    if (kind == "b") begin
+      foreach (dram.aw_log[i]) begin
+        if (dram.aw_log[i].cycle >= start && overlaps(dram.aw_log[i].addr, dram.aw_log[i].beats, first, len)) begin
+          if (dram.aw_log[i].b_cycle == 0) return 0;
+          if (dram.aw_log[i].b_cycle > last) last = dram.aw_log[i].b_cycle;
+        end
+      end
+    end else begin
+      foreach (dram.ar_log[i]) begin
+        if (dram.ar_log[i].cycle >= start && overlaps(dram.ar_log[i].addr, dram.ar_log[i].beats, first, len)) begin
+          if (dram.ar_log[i].last_beat == 0) return 0;
+          if (dram.ar_log[i].last_beat > last) last = dram.ar_log[i].last_beat;
+        end
+      end
+    end
+    return last;
   endfunction
 
   function automatic int unsigned count_reads(input bit [39:0] first, input bit [40:0] len);
@@ -721,6 +747,78 @@ class cn_tb_script;
           end
           check(first != 0 && bursts > 0 && late == 0, $sformatf(
                 "%s: increment at cycle %0d, %0d of %0d write bursts without B before it", where, first, late, bursts));
+        end
+      end
+
+      "hold_writes": begin
+        cn_tb_dram::region_t region;
+        region.addr = addr_arg(1);
+        region.len  = 41'(hex_arg(2));
+        if (syntax_ok) dram.held_writes.push_back(region);
+      end
+
+      "release_writes": dram.held_writes.delete();
+
+      "expect_writes_pending": begin
+        longint unsigned start;
+        bit [39:0] addr;
+        bit [40:0] len;
+        int unsigned pending;
+        start = mark_arg(1);
+        addr  = addr_arg(2);
+        len   = 41'(hex_arg(3));
+        if (syntax_ok) begin
+          pending = 0;
+          foreach (dram.aw_log[i]) begin
+            if (dram.aw_log[i].cycle <= start && dram.aw_log[i].b_cycle == 0 &&
+                overlaps(dram.aw_log[i].addr, dram.aw_log[i].beats, addr, len))
+              pending++;
+          end
+          check(pending > 0, $sformatf("%s: no write burst of the range from before %s awaits B", where, words[1]));
+        end
+      end
+
+      "mark_last_b", "mark_last_rdata": begin
+        longint unsigned start;
+        bit [39:0] addr;
+        bit [40:0] len;
+        longint unsigned last;
+        start = mark_arg(2);
+        addr = addr_arg(3);
+        len = 41'(hex_arg(4));
+        if (syntax_ok) begin
+          last = last_after(command == "mark_last_b" ? "b" : "r", start, addr, len);
+          check(last != 0, $sformatf("%s: a burst of the range after %s is still open, or there is none", where,
+                                     words[2]));
+          marks[words[1]] = last;
+        end
+      end
+
+      "report_order": begin
+        longint unsigned first;
+        longint unsigned second;
+        first  = mark_arg(1);
+        second = mark_arg(2);
+        if (words.size() < 4) syntax_ok = 1'b0;
+        if (syntax_ok) begin
+          if (!order_seen.exists(words[3])) begin
+            order_seen[words[3]] = 0;
+            order_kept[words[3]] = 0;
+          end
+          order_seen[words[3]]++;
+          if (first < second) order_kept[words[3]]++;
+          $display("order %s %s %s by %0d cycles", words[1], first < second ? "before" : "not before", words[2],
+                   first < second ? second - first : first - second);
+        end
+      end
+
+      "expect_order_count": begin
+        longint unsigned minimum;
+        minimum = dec_arg(2);
+        if (words.size() < 2 || !order_seen.exists(words[1])) syntax_ok = 1'b0;
+        if (syntax_ok) begin
+          $display("order %s held in %0d of %0d", words[1], order_kept[words[1]], order_seen[words[1]]);
+          check(64'(order_kept[words[1]]) >= minimum, $sformatf("%s: below %0d", where, minimum));
         end
       end
 
