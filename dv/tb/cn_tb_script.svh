@@ -299,13 +299,18 @@ class cn_tb_script;
     return 0;
   endfunction
 
-  // Latest B or last R beat of the bursts at or after a cycle that overlap the range, 0 when one is still open
-  // or there is none.
+  // Latest AW, B or last R beat of the bursts at or after a cycle that overlap the range, 0 when a B or R
+  // beat is still open or there is none.
   function automatic longint unsigned last_after(input string kind, input longint unsigned start,
                                                  input bit [39:0] first, input bit [40:0] len);
     longint unsigned last;
     last = 0;
-    if (kind == "b") begin
+    if (kind == "aw") begin
+      foreach (dram.aw_log[i]) begin
+        if (dram.aw_log[i].cycle >= start && overlaps(dram.aw_log[i].addr, dram.aw_log[i].beats, first, len))
+          last = dram.aw_log[i].cycle;
+      end
+    end else if (kind == "b") begin
       foreach (dram.aw_log[i]) begin
         if (dram.aw_log[i].cycle >= start && overlaps(dram.aw_log[i].addr, dram.aw_log[i].beats, first, len)) begin
           if (dram.aw_log[i].b_cycle == 0) return 0;
@@ -778,7 +783,7 @@ class cn_tb_script;
         end
       end
 
-      "mark_last_b", "mark_last_rdata": begin
+      "mark_last_aw", "mark_last_b", "mark_last_rdata": begin
         longint unsigned start;
         bit [39:0] addr;
         bit [40:0] len;
@@ -787,7 +792,8 @@ class cn_tb_script;
         addr = addr_arg(3);
         len = 41'(hex_arg(4));
         if (syntax_ok) begin
-          last = last_after(command == "mark_last_b" ? "b" : "r", start, addr, len);
+          last = last_after(command == "mark_last_aw" ? "aw" : command == "mark_last_b" ? "b" : "r", start, addr,
+                            len);
           check(last != 0, $sformatf("%s: a burst of the range after %s is still open, or there is none", where,
                                      words[2]));
           marks[words[1]] = last;
@@ -809,6 +815,17 @@ class cn_tb_script;
           if (first < second) order_kept[words[3]]++;
           $display("order %s %s %s by %0d cycles", words[1], first < second ? "before" : "not before", words[2],
                    first < second ? second - first : first - second);
+        end
+      end
+
+      "report_mark": begin
+        longint unsigned value;
+        longint unsigned limit;
+        value = mark_arg(1);
+        limit = words.size() > 2 ? dec_arg(2) : 0;
+        if (syntax_ok) begin
+          $display("mark %s = %0d", words[1], value);
+          if (words.size() > 2) check(value <= limit, $sformatf("%s: %s = %0d above %0d", where, words[1], value, limit));
         end
       end
 
