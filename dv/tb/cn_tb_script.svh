@@ -829,6 +829,19 @@ class cn_tb_script;
         end
       end
 
+      "expect_psum_credit_out": begin
+        bit [7:0] mask;
+        mask = 8'(hex_arg(1));
+        if (syntax_ok) begin
+          check(cvif.psum_credit_known === 1'b1, $sformatf("%s: this build has no psum checker flags", where));
+          for (int n = 0; n < 8; n++) begin
+            if (mask[n] && cvif.psum_credit_known === 1'b1)
+              check(cvif.psum_credit_out[n] === 1'b1, $sformatf(
+                    "%s: the psum source of node %0d never ran out of credits", where, n));
+          end
+        end
+      end
+
       "expect_order_count": begin
         longint unsigned minimum;
         minimum = dec_arg(2);

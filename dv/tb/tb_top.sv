@@ -16,6 +16,17 @@ module tb_top;
     forever #5 clock_if.clk = !clock_if.clk;
   end
 
+  // The psum checker flags exist only in builds that define CN_TB_PSUM_CREDIT.
+`ifdef CN_TB_PSUM_CREDIT
+  assign clock_if.psum_credit_known = 1'b1;
+  for (genvar n = 0; n < 8; n++) begin : g_psum_credit
+    assign clock_if.psum_credit_out[n] = u_dut.g_node[n].u_node.u_pnoc.u_checker.credit_ran_out;
+  end
+`else
+  assign clock_if.psum_credit_known = 1'b0;
+  assign clock_if.psum_credit_out   = '0;
+`endif
+
   always @(posedge clock_if.clk) begin
     cycle <= cycle + 1;
     if (cycle >= max_cycles) abort_run($sformatf("watchdog: %0d cycles", max_cycles));
