@@ -9,6 +9,8 @@ import cn_hw
 
 REPO_DIR = Path(__file__).resolve().parent.parent.parent
 MODES = ("high bandwidth", "broadcast", "grouped multicast", "interleaved multicast")
+CHAIN_WORDS = {"one": 1, "two": 2, "three": 3, "four": 4}
+TABLE_HEADER = ["case", "layer", "weight", "iact", "psum"]
 
 
 def known_issues(path):
@@ -17,6 +19,49 @@ def known_issues(path):
         if line.strip() and not line.startswith("#"):
             names.add(line.split()[0])
     return names
+
+
+def list_tables(text):
+    """Rows of every list-table of a reStructuredText file, each row a list of cell texts."""
+    tables = []
+    rows = None
+    for line in text.splitlines():
+        if line.startswith(".. list-table::"):
+            rows = []
+            tables.append(rows)
+            continue
+        if rows is None:
+            continue
+        if line and not line.startswith(" "):
+            rows = None
+        elif line.startswith("   * - "):
+            rows.append([line[7:].strip()])
+        elif line.startswith("     - ") and rows:
+            rows[-1].append(line[7:].strip())
+        elif line.startswith("       ") and rows:
+            rows[-1][-1] = f"{rows[-1][-1]} {line.strip()}".strip()
+    return tables
+
+
+def readme_modes(path):
+    """(case names, weight, iact, psum) of every row of the README table of network modes."""
+    for rows in list_tables(path.read_text()):
+        if rows and rows[0] == TABLE_HEADER:
+            entries = []
+            for cells in rows[1:]:
+                names = re.findall(r"``(\w+)``", cells[0])
+                planes = [re.sub(r"\(.*?\)", "", cell).strip() for cell in cells[2:5]]
+                entries.append((names, *planes))
+            return entries
+    raise ValueError(f"{path} has no table headed {', '.join(TABLE_HEADER)}")
+
+
+def psum_class(psum):
+    """'own', or the number of chains of a psum mode ('one chain', '4 chains', 'four chains')."""
+    if psum == "own":
+        return psum
+    count = psum.split()[0]
+    return CHAIN_WORDS.get(count) or int(count)
 
 
 def case_layers(source, case_dir):
@@ -39,9 +84,11 @@ def main():
     parser.add_argument("--cases", required=True, type=Path)
     parser.add_argument("--source", type=Path, default=REPO_DIR / "dv" / "tests" / "cases")
     parser.add_argument("--known", type=Path, default=REPO_DIR / "dv" / "tests" / "known_issues.txt")
+    parser.add_argument("--readme", type=Path, default=REPO_DIR / "README.rst")
     args = parser.parse_args()
     known = known_issues(args.known)
     used = {"weight": {}, "iact": {}, "psum": {}}
+    counted_layers = {}
     passed = failed = 0
 
     # MODES OF EVERY LAYER
@@ -67,6 +114,8 @@ def main():
             print(f"{source.stem}/{name}: {nodes} nodes, weight {', '.join(sorted(weight))}, "
                   f"iact {', '.join(sorted(iact))}, psum {psum}" + ("" if counted else ", not counted"))
             if counted:
+                key = (tuple(sorted(weight)), tuple(sorted(iact)), psum_class(psum))
+                counted_layers.setdefault(source.stem, set()).add(key)
                 chains = "own" if psum == "own" else "chains"
                 for plane, modes in (("weight", weight), ("iact", iact), ("psum", {chains})):
                     for mode in modes:
@@ -82,6 +131,26 @@ def main():
         ok = len(used[plane]) > 1
         passed, failed = passed + ok, failed + (not ok)
         print(f"{'PASS' if ok else 'FAIL'} {plane} planes use more than one mode: {', '.join(sorted(used[plane]))}")
+
+    # README TABLE
+    listed = set()
+    for names, weight, iact, psum in readme_modes(args.readme):
+        key = ((weight,), (iact,), psum_class(psum))
+        listed.add(key)
+        for name in names:
+            ok = key in counted_layers.get(name, set())
+            passed, failed = passed + ok, failed + (not ok)
+            if not ok:
+                print(f"FAIL README lists {name} with weight {weight}, iact {iact}, psum {psum}, "
+                      f"but no counted layer of the case has these modes")
+    for name, keys in sorted(counted_layers.items()):
+        for key in sorted(keys, key=str):
+            ok = key in listed
+            passed, failed = passed + ok, failed + (not ok)
+            if not ok:
+                psum = key[2] if key[2] == "own" else f"{key[2]} chains"
+                print(f"FAIL README has no row for {name} with weight {', '.join(key[0])}, "
+                      f"iact {', '.join(key[1])}, psum {psum}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
