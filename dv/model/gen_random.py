@@ -65,6 +65,38 @@ def draw_conv(rng):
     return {"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}
 
 
+def draw_row_stationary(rng):
+    r = int(rng.choice([1, 2, 3, 4, 5, 7]))
+    s = r if rng.random() < 0.7 else int(rng.choice([1, 2, 3]))
+    stride = int(rng.choice([1, 1, 2, 3]))
+    pads = [int(rng.integers(0, max(r, s))) for _ in range(4)]
+    group = 4 if r > 2 else r
+    if 3 * stride + group > 15:
+        return None
+    split = int(rng.choice([1, 1, 2]))
+    c = 16 * split * int(rng.integers(1, 3)) if split > 1 else int(rng.integers(1, 49))
+    if rng.random() < 0.25:
+        nodes, blocks, m = 1, 1, int(rng.integers(1, 9))
+    else:
+        nodes = int(rng.integers(1, 9))
+        blocks = int(rng.integers(1, 4 // group + 1))
+        m = 8 * blocks * nodes
+    h = int(rng.integers(2, 21))
+    w = int(rng.integers(2, 25))
+    p_out = (h + pads[0] + pads[1] - r) // stride + 1
+    q_out = (w + pads[2] + pads[3] - s) // stride + 1
+    if p_out < 4 or p_out % 4 or q_out < 1:
+        return None
+    strips = [k for k in divisors(q_out) if k <= 16 and (k - 1) * stride + s <= 16]
+    if not strips:
+        return None
+    shape = {"H": h, "W": w, "C": c, "M": m, "R": r, "S": s, "stride": stride, "pads": pads}
+    mapping = {"dataflow": "row stationary", "nodes": nodes, "blocks": blocks, "strip": int(rng.choice(strips))}
+    if split > 1:
+        mapping["c_split"] = split
+    return {"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}
+
+
 def draw_depthwise(rng):
     nodes = int(rng.integers(1, 5))
     r = int(rng.integers(1, 5))
@@ -94,7 +126,7 @@ def draw_fc(rng):
     return {"kind": "fc", "shape": shape, "quant": draw_quant(rng, False), "mapping": {"nodes": nodes, "pes": pes}}
 
 
-DRAWS = {"conv": draw_conv, "depthwise": draw_depthwise, "fc": draw_fc}
+DRAWS = {"conv": draw_conv, "row stationary": draw_row_stationary, "depthwise": draw_depthwise, "fc": draw_fc}
 
 
 def trial_mapping(layer, rng):
@@ -113,7 +145,7 @@ def accepted(layer, rng):
 
 def draw_layer(rng):
     for _ in range(DRAW_ATTEMPTS):
-        kind = str(rng.choice(["conv", "conv", "depthwise", "fc"]))
+        kind = str(rng.choice(["conv", "conv", "row stationary", "depthwise", "fc"]))
         layer = DRAWS[kind](rng)
         if layer is not None and accepted(layer, np.random.default_rng(int(rng.integers(1 << 31)))):
             return layer
