@@ -246,13 +246,27 @@ def overlaps(ranges, address, length):
     return any(address < start + size and start < address + length for start, size in ranges)
 
 
+def slice_runs(s, t, half):
+    """Walk of a channel-slice load: level 3 innermost, each element from byte 0 of its own rows."""
+    rows_per_element = (s.elem_bytes + 15) // 16
+    runs = [elements for _, elements in stream_runs(s, t, half)]
+    for i2 in range(s.count2):
+        for i1 in range(s.count1):
+            for i3 in range(s.count3):
+                row = (s.glb_base + i2 * s.glb_stride2 + i3 * s.glb_stride3 + i1 * rows_per_element) & 0x7FFF
+                if s.streaming and half == 1:
+                    row ^= 1 << 11
+                yield row, [runs[i3 * s.count2 + i2][i1]]
+
+
 def run_load(s, t, half, dram, glb, read_errors):
     """Runs one load stream. Returns the 32-byte blocks requested, in order."""
     blocks = []
     previous = None
     size = s.elem_bytes
     pad_element = bytes([s.pad_value]) * size
-    for row, elements in stream_runs(s, t, half):
+    walk = slice_runs(s, t, half) if getattr(s, "slice", False) else stream_runs(s, t, half)
+    for row, elements in walk:
         run = bytearray()
         for a in elements:
             if a is None:
