@@ -81,11 +81,11 @@ def draw_row_stationary(rng):
         nodes = int(rng.integers(1, 9))
         blocks = int(rng.integers(1, 4 // group + 1))
         m = 8 * blocks * nodes
-    h = int(rng.integers(2, 21))
+    p_out = 4 * int(rng.integers(1, 3))
+    h = (p_out - 1) * stride + r - pads[0] - pads[1]
     w = int(rng.integers(2, 25))
-    p_out = (h + pads[0] + pads[1] - r) // stride + 1
     q_out = (w + pads[2] + pads[3] - s) // stride + 1
-    if p_out < 4 or p_out % 4 or q_out < 1:
+    if h < 1 or q_out < 1:
         return None
     strips = [k for k in divisors(q_out) if k <= 16 and (k - 1) * stride + s <= 16]
     if not strips:
