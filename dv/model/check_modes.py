@@ -127,6 +127,11 @@ def main():
         ok = bool(cases)
         passed, failed = passed + ok, failed + (not ok)
         print(f"{'PASS' if ok else 'FAIL'} {mode} used by a checked layer: {', '.join(cases[:4]) or 'none'}")
+    for plane in ("weight", "iact"):
+        unused = [mode for mode in MODES if mode not in used[plane]]
+        ok = not unused
+        passed, failed = passed + ok, failed + (not ok)
+        print(f"{'PASS' if ok else 'FAIL'} {plane} planes use every mode" + (f", not {', '.join(unused)}" if unused else ""))
     for plane in ("weight", "iact", "psum"):
         ok = len(used[plane]) > 1
         passed, failed = passed + ok, failed + (not ok)
