@@ -1,3 +1,4 @@
++define+CN_TB_PSUM_CREDIT
 -f rtl/cn_checkers.f
 +incdir+dv/tb
 dv/tb/cn_tb_clock_if.sv
