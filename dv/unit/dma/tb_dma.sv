@@ -185,6 +185,31 @@ module tb_dma;
     job_blocks.delete();
   endfunction
 
+  // one element's bytes, the pad value where it lies outside the extents
+  function automatic void add_element(stream_t s, int i1, int i2, int i3, longint toff, int tc1, int tc2,
+                                      ref byte unsigned run[$]);
+    int c1;
+    int c2;
+    bit pad;
+    longint a;
+    c1 = s.origin1 + i1 + tc1;
+    c2 = s.origin2 + i2 + tc2;
+    pad = (s.extent1 != 0 && !(c1 >= 0 && c1 < s.extent1)) || (s.extent2 != 0 && !(c2 >= 0 && c2 < s.extent2));
+    a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) & ADDR_MASK;
+    for (int k = 0; k < s.elem; k++) run.push_back(pad ? byte'(s.pad) : u_mem.read_byte(a + k));
+    if (!pad) for (longint b = a >> 5; b <= (a + s.elem - 1) >> 5; b++) note_block(b);
+  endfunction
+
+  // a run padded to whole rows from row on
+  function automatic void add_run_rows(stream_t s, byte unsigned run[$], int row);
+    while (run.size() % GLB_ROW_BYTES != 0) run.push_back(byte'(s.pad));
+    for (int r = 0; r < run.size() / GLB_ROW_BYTES; r++) begin
+      logic [GLB_ROW_BITS-1:0] data;
+      for (int i = 0; i < GLB_ROW_BYTES; i++) data[8*i+:8] = run[GLB_ROW_BYTES*r+i];
+      expected_rows[(row+r)&32'h7fff] = data;
+    end
+  endfunction
+
   function automatic void model_load_stream(stream_t s, int tile[4], bit half);
     longint toff;
     int tc1;
@@ -195,30 +220,8 @@ module tb_dma;
     for (int i3 = 0; i3 < s.count3; i3++) begin
       for (int i2 = 0; i2 < s.count2; i2++) begin
         byte unsigned run[$];
-        int row;
-        row = run_row(s, i2, i3, half);
-        for (int i1 = 0; i1 < s.count1; i1++) begin
-          int c1;
-          int c2;
-          bit pad;
-          longint a;
-          c1 = s.origin1 + i1 + tc1;
-          c2 = s.origin2 + i2 + tc2;
-          pad = (s.extent1 != 0 && !(c1 >= 0 && c1 < s.extent1)) || (s.extent2 != 0 && !(c2 >= 0 && c2 < s.extent2));
-          a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) &
-              ADDR_MASK;
-          for (int k = 0; k < s.elem; k++) begin
-            if (pad) run.push_back(byte'(s.pad));
-            else run.push_back(u_mem.read_byte(a + k));
-          end
-          if (!pad) for (longint b = a >> 5; b <= (a + s.elem - 1) >> 5; b++) note_block(b);
-        end
-        while (run.size() % GLB_ROW_BYTES != 0) run.push_back(byte'(s.pad));
-        for (int r = 0; r < run.size() / GLB_ROW_BYTES; r++) begin
-          logic [GLB_ROW_BITS-1:0] data;
-          for (int i = 0; i < GLB_ROW_BYTES; i++) data[8*i+:8] = run[GLB_ROW_BYTES*r+i];
-          expected_rows[(row+r)&32'h7fff] = data;
-        end
+        for (int i1 = 0; i1 < s.count1; i1++) add_element(s, i1, i2, i3, toff, tc1, tc2, run);
+        add_run_rows(s, run, run_row(s, i2, i3, half));
       end
     end
   endfunction
@@ -237,25 +240,8 @@ module tb_dma;
       for (int i1 = 0; i1 < s.count1; i1++) begin
         for (int i3 = 0; i3 < s.count3; i3++) begin
           byte unsigned run[$];
-          int row;
-          int c1;
-          int c2;
-          bit pad;
-          longint a;
-          row = run_row(s, i2, i3, half) + i1 * elem_rows;
-          c1 = s.origin1 + i1 + tc1;
-          c2 = s.origin2 + i2 + tc2;
-          pad = (s.extent1 != 0 && !(c1 >= 0 && c1 < s.extent1)) || (s.extent2 != 0 && !(c2 >= 0 && c2 < s.extent2));
-          a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) &
-              ADDR_MASK;
-          for (int k = 0; k < s.elem; k++) run.push_back(pad ? byte'(s.pad) : u_mem.read_byte(a + k));
-          if (!pad) for (longint b = a >> 5; b <= (a + s.elem - 1) >> 5; b++) note_block(b);
-          while (run.size() % GLB_ROW_BYTES != 0) run.push_back(byte'(s.pad));
-          for (int r = 0; r < run.size() / GLB_ROW_BYTES; r++) begin
-            logic [GLB_ROW_BITS-1:0] data;
-            for (int i = 0; i < GLB_ROW_BYTES; i++) data[8*i+:8] = run[GLB_ROW_BYTES*r+i];
-            expected_rows[(row+r)&32'h7fff] = data;
-          end
+          add_element(s, i1, i2, i3, toff, tc1, tc2, run);
+          add_run_rows(s, run, run_row(s, i2, i3, half) + i1 * elem_rows);
         end
       end
     end
@@ -552,6 +538,26 @@ module tb_dma;
     s.count1 = 1;
     s.count2 = 1;
     s.count3 = 1;
+    return s;
+  endfunction
+
+  // blocks of two whole rows, one node apart, that leave the reorder buffer out of order
+  function automatic stream_t direct_stream(int count3, longint base, int tile_stride);
+    stream_t s;
+    s = idle_stream();
+    s.enable = 1;
+    s.streaming = 1;
+    s.elem = 8;
+    s.count1 = 4;
+    s.stride1 = 8;
+    s.count2 = 8;
+    s.stride2 = 32;
+    s.gstride2 = 4096;
+    s.count3 = count3;
+    s.stride3 = 256;
+    s.gstride3 = 2;
+    s.base = base;
+    s.tile_stride[0] = tile_stride;
     return s;
   endfunction
 
@@ -954,19 +960,7 @@ module tb_dma;
     clear_expected();
     set_pressure(100);
     for (int i = 0; i < 3; i++) s[i] = idle_stream();
-    s[0].enable = 1;
-    s[0].streaming = 1;
-    s[0].elem = 8;
-    s[0].count1 = 4;
-    s[0].stride1 = 8;
-    s[0].count2 = 8;
-    s[0].stride2 = 32;
-    s[0].gstride2 = 4096;
-    s[0].count3 = 128;
-    s[0].stride3 = 256;
-    s[0].gstride3 = 2;
-    s[0].base = 64'h80_0000;
-    s[0].tile_stride[0] = 32768;
+    s[0] = direct_stream(128, 64'h80_0000, 32768);
     st = idle_stream();
     configure(s, st, 1, 0);
     for (int t = 0; t < 8; t++) model_load_job(s, '{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 0});
@@ -1203,19 +1197,7 @@ module tb_dma;
     clear_expected();
     set_pressure(80);
     for (int i = 0; i < 3; i++) s[i] = idle_stream();
-    s[0].enable = 1;
-    s[0].streaming = 1;
-    s[0].elem = 8;
-    s[0].count1 = 4;
-    s[0].stride1 = 8;
-    s[0].count2 = 8;
-    s[0].stride2 = 32;
-    s[0].gstride2 = 4096;
-    s[0].count3 = 4;
-    s[0].stride3 = 256;
-    s[0].gstride3 = 2;
-    s[0].base = 64'hC0_0000;
-    s[0].tile_stride[0] = 4096;
+    s[0] = direct_stream(4, 64'hC0_0000, 4096);
     s[1] = random_load(1);
     s[1].is_static = 0;
     s[1].gstride2 = (s[1].count1 * s[1].elem + 15) / 16 + 1;
