@@ -40,9 +40,9 @@ exist yet, the row says so.
        layer (``three-pointer tile loop``). The early load commit of a
        preempting layer is not built, so the new layer loads only after
        the old context has ended. ``preempt_latency_tile`` (21 doorbells
-       across a tile, worst 5,321 cycles) and ``preempt_latency`` (20
+       across a tile, worst 4,950 cycles) and ``preempt_latency`` (20
        doorbells with live psums, during saves and restores too, worst
-       5,372 cycles) measure the bound of 6,144 cycles.
+       5,269 cycles) measure the bound of 6,144 cycles.
    * - R3
      - Held reorder-buffer data of a new layer drains into a region that
        overlaps an output half still being stored, and the old layer's
@@ -51,7 +51,10 @@ exist yet, the row says so.
      - A context's first GLB write and first compute tile wait until the
        previous context's stores and save have read every row.
      - In this release the new layer is taken only after the old context
-       has ended, its stores acknowledged, so the overlap cannot arise.
+       has ended, its stores and save having read every GLB row, so the
+       overlap cannot arise. ``preempt_overwrite_save`` has a new layer
+       whose regions cover every row of a psum layer preempt it at four
+       points, both outputs checked.
        Instance case ``preempt_store_overlap`` rings the doorbell at the
        first output write of the old layer, with the new layer's input
        rows over the output half being stored, and checks both outputs.
@@ -188,9 +191,10 @@ exist yet, the row says so.
        rejected at decode.
      - Both rules are built. ``unit-cmd`` checks TILE_ABORTED and the save
        bound at decode. ``perf_depthwise3x3_28`` splits its store over two
-       tiles to stay under it. The first GLB write of the new job is not
-       visible at the ports, and ``preempt_latency_tile`` reports the new
-       job's first weight data instead (worst 5,440 cycles).
+       tiles to stay under it. ``preempt_latency_tile`` reads
+       PERF_FIRST_WRITE_MAX, the worst time from a doorbell to the new
+       job's first GLB write (FIRSTWRITE cycles), and checks it against
+       TILE_LIMIT + 4,096 cycles.
    * - S2
      - Skipping the second save after a resume loses a whole layer when the
        ring has moved to the next entry.
@@ -215,6 +219,8 @@ exist yet, the row says so.
      - serious
      - FENCE waits only for its own ring's earlier writes. Rings are ordered
        with each other only through semaphores.
-     - Built as specified. Instance case ``sem_fence`` (FENCE alone and
-       after a layer), ``unit-cmd`` (FENCE waits for its own ring's B
-       responses only).
+     - Built as specified, with a count of outstanding writes per ring.
+       Instance cases ``sem_fence`` (FENCE alone and after a layer) and
+       ``sem_fence_ring_order`` (a FENCE on ring 0 completes while the B
+       responses of ring 3's psum save are held), ``unit-cmd`` (SIGNAL and
+       FENCE of ring 0 pass the outstanding save of ring 3).
