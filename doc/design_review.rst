@@ -193,7 +193,7 @@ exist yet, the row says so.
        bound at decode. ``perf_depthwise3x3_28`` splits its store over two
        tiles to stay under it. ``preempt_latency_tile`` reads
        PERF_FIRST_WRITE_MAX, the worst time from a doorbell to the new
-       job's first GLB write (FIRSTWRITE cycles), and checks it against
+       job's first GLB write (5,156 cycles), and checks it against
        TILE_LIMIT + 4,096 cycles.
    * - S2
      - Skipping the second save after a resume loses a whole layer when the
