@@ -7,7 +7,7 @@ module cn_cluster
     parameter int unsigned IACT_DEPTH  = IACT_RF_DEPTH,
     parameter int unsigned WGT_DEPTH   = WGT_RF_DEPTH,
     parameter int unsigned PSUM_DEPTH  = PSUM_RF_DEPTH,
-    parameter int unsigned DRAIN_DEPTH = 4                 // drain queue words per PE
+    parameter int unsigned DRAIN_DEPTH = DRAIN_QUEUE_DEPTH
 ) (
     input logic clk,
     input logic rst_n,

@@ -118,6 +118,7 @@ package cn_pkg;
   localparam int unsigned IACT_RF_DEPTH = 32;
   localparam int unsigned WGT_RF_DEPTH = 32;
   localparam int unsigned PSUM_RF_DEPTH = 16;
+  localparam int unsigned DRAIN_QUEUE_DEPTH = 4;  // drain queue words per PE
   localparam int unsigned SEQ_LEVELS = 6;
   localparam int unsigned TILE_LEVELS = 4;
   localparam int unsigned NEST_LEVELS = 4;  // network sources, PPU and psum streams

@@ -4,7 +4,7 @@ module cn_dma
   import cn_dma_pkg::*;
 #(
     parameter int unsigned ROB_SLOTS = AXI_LOAD_SLOTS,  // at most 62
-    parameter int unsigned ROB_ORDER_DEPTH = 64,
+    parameter int unsigned ROB_ORDER_DEPTH = ROB_ORDER_ENTRIES,
     parameter int unsigned WRITE_BURSTS = AXI_MAX_WRITES  // write bursts awaiting B
 ) (
     input logic             clk,

@@ -11,6 +11,7 @@ package cn_dma_pkg;
   localparam int unsigned BEAT_W = 3;
   localparam int unsigned ROB_BANKS = 8;
   localparam int unsigned ROB_BANK_W = 3;
+  localparam int unsigned ROB_ORDER_ENTRIES = 64;  // default depth of the reorder buffer's issue-order queue
   localparam int unsigned WALK_W = 40;  // loop-nest arithmetic width
   localparam int unsigned PAGE_BLOCKS_W = 7;  // 4 KiB page is 128 blocks
 

@@ -4,7 +4,7 @@ module cn_dma_rob
   import cn_dma_pkg::*;
 #(
     parameter int unsigned SLOTS = AXI_LOAD_SLOTS,
-    parameter int unsigned ORDER_DEPTH = 64,
+    parameter int unsigned ORDER_DEPTH = ROB_ORDER_ENTRIES,
     localparam int unsigned SKID_DEPTH = 3,
     localparam int unsigned OUT_DEPTH = 4,
     localparam int unsigned DIRECT_DEPTH = 4,

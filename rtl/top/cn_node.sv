@@ -9,7 +9,7 @@ module cn_node
     parameter int unsigned IACT_DEPTH = IACT_RF_DEPTH,
     parameter int unsigned WGT_DEPTH = WGT_RF_DEPTH,
     parameter int unsigned PSUM_DEPTH = PSUM_RF_DEPTH,
-    parameter int unsigned DRAIN_DEPTH = 4,  // drain queue words per PE
+    parameter int unsigned DRAIN_DEPTH = DRAIN_QUEUE_DEPTH,
     parameter int unsigned PPU_LANE_WORDS = cn_ppu_pkg::OUT_WORDS
 ) (
     input logic clk,

@@ -8,10 +8,10 @@ module cn_top
     parameter int unsigned IACT_DEPTH = IACT_RF_DEPTH,
     parameter int unsigned WGT_DEPTH = WGT_RF_DEPTH,
     parameter int unsigned PSUM_DEPTH = PSUM_RF_DEPTH,
-    parameter int unsigned DRAIN_DEPTH = 4,  // drain queue words per PE
+    parameter int unsigned DRAIN_DEPTH = DRAIN_QUEUE_DEPTH,
     parameter int unsigned PPU_LANE_WORDS = cn_ppu_pkg::OUT_WORDS,
     parameter int unsigned ROB_SLOTS = AXI_LOAD_SLOTS,
-    parameter int unsigned ROB_ORDER_DEPTH = 64,
+    parameter int unsigned ROB_ORDER_DEPTH = cn_dma_pkg::ROB_ORDER_ENTRIES,
     parameter int unsigned WRITE_BURSTS = AXI_MAX_WRITES
 ) (
     input logic       clk,
