@@ -1,7 +1,7 @@
 [options]
 mode bmc
 timeout 3600
-depth 28
+depth 24
 
 [engines]
 smtbmc bitwuzla

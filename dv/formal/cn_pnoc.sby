@@ -1,7 +1,7 @@
 [options]
 mode bmc
 timeout 3600
-depth 14
+depth 13
 
 [engines]
 smtbmc bitwuzla

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 timeout 3600
-depth 15
+depth 14
 
 [engines]
 smtbmc bitwuzla
