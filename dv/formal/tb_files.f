@@ -28,4 +28,5 @@ dv/formal/cn_noc_credit_props.sv
 dv/formal/cn_noc_formal_route.sv
 dv/formal/cn_noc_formal.sv
 dv/formal/cn_pnoc_formal.sv
+dv/formal/cn_chain_formal.sv
 dv/formal/tb_noc_props.sv

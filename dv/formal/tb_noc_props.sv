@@ -5,6 +5,8 @@ module tb_noc_props;
   localparam int unsigned NETWORKS = 2;
   localparam int unsigned PROPS = 9;
   localparam int unsigned PSUM_PROPS = 11;
+  localparam int unsigned CHAIN_PROPS = 4;
+  localparam int unsigned CHAIN_SEQ_W = 6;
   localparam int unsigned NODES = 4;
   localparam int unsigned PLANES = 2;
 
@@ -50,6 +52,14 @@ module tb_noc_props;
   logic [3:0][1:0] psum_grant;
   logic [3:0] psum_pop;
   logic psum_legal;
+
+  logic [31:0] chain_table;
+  logic [3:0] chain_mask;
+  logic [CHAIN_SEQ_W-1:0] chain_track_seq;
+  logic [3:0] chain_drain_valid;
+  logic [3:0] chain_drain_pair;
+  logic chain_legal;
+  int unsigned chain_rate[NODES];
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -103,6 +113,19 @@ module tb_noc_props;
       .buffer_pop   (psum_pop),
       .psum_in_ready(psum_in_ready),
       .legal        (psum_legal)
+  );
+
+  cn_chain_formal #(
+      .SEQ_W(CHAIN_SEQ_W)
+  ) u_chain (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .table_word (chain_table),
+      .node_mask  (chain_mask),
+      .track_seq  (chain_track_seq),
+      .drain_valid(chain_drain_valid),
+      .drain_pair (chain_drain_pair),
+      .legal      (chain_legal)
   );
 
   // ==========================================================================
@@ -186,6 +209,32 @@ module tb_noc_props;
     for (int i = 0; i < PSUM_WORD_W / 32; i++) psum_track_data[32*i+:32] = $urandom;
   endtask
 
+  // Chains follow a random order of the nodes, and each link is kept or cut
+  // at random. Each node drains at its own rate, so that a slow member
+  // backs its chain up.
+  task automatic draw_chain_layer();
+    int unsigned tries;
+    int unsigned order[NODES];
+    tries = 0;
+    do begin
+      chain_mask  = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
+      chain_table = '0;
+      for (int n = 0; n < NODES; n++) order[n] = n;
+      order.shuffle();
+      for (int i = 1; i < NODES; i++) begin
+        if (chain_mask[order[i]] && chain_mask[order[i-1]] && $urandom_range(3) != 0) begin
+          chain_table[4*order[i]+:4] = {1'b1, 3'(order[i-1])};
+        end
+      end
+      #1;
+      tries++;
+    end while (!chain_legal && tries < 1000);
+    if (!chain_legal) chain_table = '0;
+
+    chain_track_seq = CHAIN_SEQ_W'($urandom_range((1 << CHAIN_SEQ_W) - 3));
+    for (int n = 0; n < NODES; n++) chain_rate[n] = $urandom_range(5, 100);
+  endtask
+
   int unsigned pop_rate;
   int unsigned grant_rate;
 
@@ -202,6 +251,10 @@ module tb_noc_props;
       psum_grant[n] = 2'($urandom);
       psum_pop[n] = ($urandom_range(99) < pop_rate);
       psum_in_ready[n] = ($urandom_range(99) < pop_rate);
+    end
+    for (int n = 0; n < NODES; n++) begin
+      chain_drain_valid[n] = ($urandom_range(99) < chain_rate[n]);
+      chain_drain_pair[n]  = 1'($urandom);
     end
     for (int k = 0; k < NETWORKS; k++) begin
       tile_request[k] = ($urandom_range(3) == 0);
@@ -237,6 +290,7 @@ module tb_noc_props;
       rst_n = 1'b0;
       for (int k = 0; k < NETWORKS; k++) draw_layer(k);
       draw_psum_layer();
+      draw_chain_layer();
       pop_rate   = ($urandom_range(1) == 0) ? 90 : $urandom_range(5, 60);
       grant_rate = $urandom_range(30, 100);
       repeat (2) @(negedge clk);
@@ -274,6 +328,15 @@ module tb_noc_props;
       failed_total += u_psum.failed[i];
       if (u_psum.fired[i] == 0) begin
         $display("psum network property %0d never exercised", i);
+        failed_total++;
+      end
+    end
+    for (int i = 0; i < CHAIN_PROPS; i++) begin
+      $display("psum chain property %0d: %0d checked, %0d failed", i, u_chain.fired[i], u_chain.failed[i]);
+      passed_total += u_chain.fired[i] - u_chain.failed[i];
+      failed_total += u_chain.failed[i];
+      if (u_chain.fired[i] == 0) begin
+        $display("psum chain property %0d never exercised", i);
         failed_total++;
       end
     end
