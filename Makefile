@@ -160,7 +160,7 @@ coverage: $(addprefix cov-unit-,$(UNITS)) cov-top
 # FORMAL
 # bounded proofs at 2 x 2 of exactly-once in-order delivery and of the psum GLB ports, and the same properties
 # as SVA in simulation
-FORMAL_PROOFS := cn_wnoc cn_inoc cn_pnoc cn_pnoc_glb cn_chain
+FORMAL_PROOFS := cn_wnoc cn_inoc cn_pnoc cn_pnoc_glb cn_chain cn_flush
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
 
