@@ -158,8 +158,8 @@ coverage: $(addprefix cov-unit-,$(UNITS)) cov-top
 		status=$$?; cat $(COV)/report.txt; exit $$status
 
 # FORMAL
-# bounded proofs at 2 x 2 of exactly-once in-order delivery and of the psum GLB ports, and the same properties
-# as SVA in simulation
+# bounded proofs at 2 x 2 of exactly-once in-order delivery, of the psum GLB ports and of psum chain sums, the
+# unbounded proof of the abort credit hold, and the bounded properties as SVA in simulation
 FORMAL_PROOFS := cn_wnoc cn_inoc cn_pnoc cn_pnoc_glb cn_chain cn_flush
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
