@@ -14,7 +14,7 @@ module cn_chain_formal
 
     // environment, free in every cycle
     input logic [3:0] drain_valid,
-    input logic [3:0] drain_pair,  // two words in one transfer, chain starts only
+    input logic [3:0] drain_pair,   // two words in one transfer, chain starts only
 
     output logic legal
 );

@@ -173,7 +173,7 @@ module cn_flush_formal
     end
   end
 
-  assign flushing = state == TILE_FLUSH || (state == TILE_IDLE && !tile_start);
+  assign flushing   = state == TILE_FLUSH || (state == TILE_IDLE && !tile_start);
   assign port_valid = {3'b000, destination_out_valid[DIR_L]};
 
   // No PE is enabled, so a word leaves when the tile lets the PEs take it or

@@ -214,7 +214,7 @@ module tb_noc_props;
   // backs its chain up.
   task automatic draw_chain_layer();
     int unsigned tries;
-    int unsigned order[NODES];
+    int unsigned order [NODES];
     tries = 0;
     do begin
       chain_mask  = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
