@@ -6,17 +6,16 @@ timeout 3600
 abc pdr
 
 [script]
-read_slang -DFORMAL --top cn_flush_formal cn_pkg.sv cn_tile_if.sv cn_noc_port_if.sv cn_fifo.sv cn_noc_router.sv cn_noc_credit.sv cn_noc_tile_ctrl.sv cn_cluster_fill.sv cn_noc_credit_props.sv cn_flush_formal.sv
+read_slang -DFORMAL --top cn_flush_formal cn_pkg.sv cn_fifo.sv cn_noc_router.sv cn_noc_credit.sv cn_noc_tile_ctrl.sv cn_cluster_fill.sv cn_cluster_drain.sv cn_noc_credit_props.sv cn_flush_formal.sv
 prep -top cn_flush_formal
 
 [files]
 rtl/common/cn_pkg.sv
-rtl/common/cn_tile_if.sv
-rtl/common/cn_noc_port_if.sv
 rtl/common/cn_fifo.sv
 rtl/noc/cn_noc_router.sv
 rtl/noc/cn_noc_credit.sv
 rtl/noc/cn_noc_tile_ctrl.sv
 rtl/cluster/cn_cluster_fill.sv
+rtl/cluster/cn_cluster_drain.sv
 dv/formal/cn_noc_credit_props.sv
 dv/formal/cn_flush_formal.sv
