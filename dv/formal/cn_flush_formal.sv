@@ -34,12 +34,12 @@ module cn_flush_formal
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  logic [NETWORKS-1:0] source_flush;
-  logic [NETWORKS-1:0] destination_flush;
-  logic [NETWORKS-1:0] arrive;  // a word enters the cluster buffer
-  logic [NETWORKS-1:0] cluster_credit;
-  logic [NETWORKS-1:0] credit_in;
-  logic [NETWORKS-1:0] credit_full;
+  logic   [NETWORKS-1:0] source_flush;
+  logic   [NETWORKS-1:0] destination_flush;
+  logic   [NETWORKS-1:0] arrive;  // a word enters the cluster buffer
+  logic   [NETWORKS-1:0] cluster_credit;
+  logic   [NETWORKS-1:0] credit_in;
+  logic   [NETWORKS-1:0] credit_full;
   count_t [NETWORKS-1:0] outstanding;  // arrived words whose credit has not reached the counter
   count_t [NETWORKS-1:0] outstanding_next;
   count_t [NETWORKS-1:0] stale;  // credits of words that arrived before the last abort, still on their way
