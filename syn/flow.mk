@@ -99,13 +99,23 @@ synth-layout:
 # sign-off step then reports the global-route timing and fails.
 PNR_UNITS ?= cn_noc_router cn_csr cn_glb cn_pe cn_cmd
 
-# Routing 60,000 ASAP7 cells takes 18 GB, so a larger netlist is refused
-# before floorplanning rather than left to exhaust the machine.
+# Routing 60,000 ASAP7 cells takes 18 GB, so a larger netlist stops after
+# global routing and is signed off on its global routes: timing at both
+# corners with global-route parasitics, utilization and routing overflow.
 PNR_MAX_CELLS ?= 60000
-pnr_size_check = @cells=$$(awk '$$1 == "cells" { print $$2 }' $(SYN_BUILD)/reports/asap7/$(1)/base/synth_sta.rpt); \
-	if [ -z "$$cells" ] || [ "$$cells" -gt $(PNR_MAX_CELLS) ]; then \
-	  echo "FAIL pnr $(1): $${cells:-no count of} cells after synthesis, limit $(PNR_MAX_CELLS)"; exit 1; \
-	fi
+
+# $(call pnr_build,flow command,nickname)
+define pnr_build
+	@cells=$$(awk '$$1 == "cells" { print $$2 }' $(SYN_BUILD)/reports/asap7/$(2)/base/synth_sta.rpt); \
+	if [ -z "$$cells" ]; then echo "FAIL pnr $(2): no cell count after synthesis"; exit 1; fi; \
+	if [ "$$cells" -gt $(PNR_MAX_CELLS) ]; then \
+	  echo "pnr $(2): $$cells cells, over the $(PNR_MAX_CELLS)-cell limit of detailed routing, stopping after global route"; \
+	  stage=grt; scope=global; \
+	else \
+	  stage=$(PNR_STAGE); scope=detailed; \
+	fi; \
+	$(1) $$stage && $(1) PNR_SIGNOFF_SCOPE=$$scope $(syn_signoff)
+endef
 
 pnr:
 	status=0; \
@@ -116,16 +126,12 @@ pnr:
 pnr-layout:
 	$(orfs_layout) $(call syn_netlist,cn_top_1x2)
 	$(orfs_layout) $(syn_sta)
-	$(call pnr_size_check,cn_top_1x2)
-	$(orfs_layout) $(PNR_STAGE)
-	$(orfs_layout) $(syn_signoff)
+	$(call pnr_build,$(orfs_layout),cn_top_1x2)
 
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
 	$(call orfs_pnr_unit,$*) $(call syn_netlist,$(call pnr_nickname,$*))
 	$(call orfs_pnr_unit,$*) $(syn_sta)
-	$(call pnr_size_check,$(call pnr_nickname,$*))
-	$(call orfs_pnr_unit,$*) $(PNR_STAGE)
-	$(call orfs_pnr_unit,$*) $(syn_signoff)
+	$(call pnr_build,$(call orfs_pnr_unit,$*),$(call pnr_nickname,$*))
 
 syn-clean:
 	rm -rf $(SYN_BUILD)
