@@ -26,7 +26,10 @@ class cn_tb_script;
   localparam bit [11:0] RING_TAIL = 12'h010;
   localparam bit [11:0] RING_STATE = 12'h014;
   localparam int unsigned STATE_IDLE = 0;
+  localparam int unsigned STATE_RUNNING = 1;
+  localparam int unsigned STATE_PREEMPTED = 3;
   localparam int unsigned STATE_FAULTED = 4;
+  localparam int unsigned STATE_YIELDING = 5;
 
   virtual cn_tb_clock_if cvif;
   cn_tb_dram dram;
@@ -180,6 +183,30 @@ class cn_tb_script;
                   ));
     end
     check(1'b1, where);
+  endtask
+
+  // Polls RING_STATE until the ring reads PREEMPTED. It must have read
+  // YIELDING on the way and never RUNNING again after it.
+  task automatic wait_yield(input int unsigned ring, input longint unsigned timeout);
+    longint unsigned start;
+    bit [31:0] state;
+    int unsigned yielding;
+    int unsigned running_after;
+    start = cycle;
+    yielding = 0;
+    running_after = 0;
+    forever begin
+      reg_read(ring_reg(ring, RING_STATE), state);
+      if (32'(state[2:0]) == STATE_PREEMPTED) break;
+      if (32'(state[2:0]) == STATE_YIELDING) yielding++;
+      else if (32'(state[2:0]) == STATE_RUNNING && yielding != 0) running_after++;
+      if (32'(state[2:0]) == STATE_FAULTED || cycle - start > timeout)
+        abort_run($sformatf("%s: ring %0d state %0d, waited %0d cycles for PREEMPTED", where, ring, state[2:0],
+                            cycle - start));
+    end
+    $display("yield ring %0d read YIELDING %0d times", ring, yielding);
+    check(yielding != 0 && running_after == 0, $sformatf(
+          "%s: ring %0d read YIELDING %0d times and RUNNING %0d times after it", where, ring, yielding, running_after));
   endtask
 
   task automatic do_reset(input longint unsigned cycles);
@@ -858,6 +885,14 @@ class cn_tb_script;
         ring = ring_arg(1);
         timeout = dec_arg(2);
         if (syntax_ok) wait_ring(ring, timeout);
+      end
+
+      "wait_yield": begin
+        int unsigned ring;
+        longint unsigned timeout;
+        ring = ring_arg(1);
+        timeout = dec_arg(2);
+        if (syntax_ok) wait_yield(ring, timeout);
       end
 
       "wait_ring_state": begin

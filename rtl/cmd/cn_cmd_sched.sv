@@ -101,13 +101,12 @@ module cn_cmd_sched
           ring_tail[r] <= tail_next[r];
         end
 
-        // A ring that gave way stays RUNNING until its writes are acknowledged.
         if (completes && complete_fault) begin
           ring_state[r] <= RING_FAULTED;
         end else if (completes && complete_wait) begin
           ring_state[r] <= RING_WAITING;
         end else if (completes && complete_preempt) begin
-          ring_state[r] <= RING_RUNNING;
+          ring_state[r] <= RING_YIELDING;
         end else if (settles) begin
           ring_state[r] <= settle_fault ? RING_FAULTED : RING_PREEMPTED;
         end else if (ring_clear[r] && ring_state[r] == RING_FAULTED) begin

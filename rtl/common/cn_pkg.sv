@@ -144,7 +144,8 @@ package cn_pkg;
     RING_RUNNING   = 3'd1,
     RING_WAITING   = 3'd2,
     RING_PREEMPTED = 3'd3,
-    RING_FAULTED   = 3'd4
+    RING_FAULTED   = 3'd4,
+    RING_YIELDING  = 3'd5   // gave way, its stores and save wait for B responses
   } cn_ring_state_e;
 
   typedef enum logic [3:0] {

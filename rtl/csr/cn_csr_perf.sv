@@ -121,6 +121,8 @@ module cn_csr_perf
   logic [NUM_RINGS-1:0]       higher_work;
   logic [NUM_RINGS-1:0]       was_preempted;
   logic [NUM_RINGS-1:0]       was_running;
+  logic [NUM_RINGS-1:0]       giving_way;  // RUNNING, or YIELDING after it
+  logic [NUM_RINGS-1:0]       was_giving_way;
   logic [NUM_RINGS-1:0]       enters_preempted;
   logic [NUM_RINGS-1:0][31:0] latency;
   logic [          2:0]       preempt_count;
@@ -132,6 +134,7 @@ module cn_csr_perf
       has_work[r] = ring_head[r] != ring_tail[r] && ring_state[r] != RING_WAITING && ring_state[r] != RING_FAULTED;
       higher_work[r] = 1'b0;
       for (int q = 0; q < r; q++) higher_work[r] |= has_work[q];
+      giving_way[r] = ring_state[r] inside {RING_RUNNING, RING_YIELDING};
       enters_preempted[r] = ring_state[r] == RING_PREEMPTED && !was_preempted[r];
       preempt_count += 3'(enters_preempted[r]);
     end
@@ -140,13 +143,15 @@ module cn_csr_perf
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        was_preempted[r] <= 1'b0;
-        was_running[r]   <= 1'b0;
-        latency[r]       <= '0;
+        was_preempted[r]  <= 1'b0;
+        was_running[r]    <= 1'b0;
+        was_giving_way[r] <= 1'b0;
+        latency[r]        <= '0;
       end else begin
-        was_preempted[r] <= ring_state[r] == RING_PREEMPTED;
-        was_running[r]   <= ring_state[r] == RING_RUNNING;
-        if (ring_state[r] != RING_RUNNING) latency[r] <= '0;
+        was_preempted[r]  <= ring_state[r] == RING_PREEMPTED;
+        was_running[r]    <= ring_state[r] == RING_RUNNING;
+        was_giving_way[r] <= giving_way[r];
+        if (!giving_way[r]) latency[r] <= '0;
         else if ((higher_work[r] || latency[r] != '0) && latency[r] != '1) latency[r] <= latency[r] + 1'b1;
       end
     end
@@ -157,7 +162,7 @@ module cn_csr_perf
       latency_max <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        if (enters_preempted[r] && was_running[r] && latency[r] > latency_max) latency_max <= latency[r];
+        if (enters_preempted[r] && was_giving_way[r] && latency[r] > latency_max) latency_max <= latency[r];
       end
     end
   end

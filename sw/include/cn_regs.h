@@ -213,6 +213,7 @@
 #define CN_RING_WAITING           2u
 #define CN_RING_PREEMPTED         3u
 #define CN_RING_FAULTED           4u
+#define CN_RING_YIELDING          5u
 
 /* CTX_STATE */
 #define CN_CTX_INDEX_SHIFT        0u

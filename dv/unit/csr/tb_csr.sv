@@ -1043,8 +1043,12 @@ module tb_csr;
         tb_preemptions++;
         if (tb_latency > tb_latency_max) tb_latency_max = tb_latency;
       end
-      if (ctl.ring_state[2] == RING_RUNNING && ctl.ring_head[0] != ctl.ring_tail[0]) tb_latency++;
-      else if (ctl.ring_state[2] != RING_RUNNING) tb_latency = 0;
+      if (ctl.ring_state[2] == RING_YIELDING || (ctl.ring_state[2] == RING_RUNNING &&
+                                                  (ctl.ring_head[0] != ctl.ring_tail[0] || tb_latency != 0))) begin
+        tb_latency++;
+      end else if (!(ctl.ring_state[2] inside {RING_RUNNING, RING_YIELDING})) begin
+        tb_latency = 0;
+      end
       tb_preempted = ctl.ring_state[2] == RING_PREEMPTED;
     end
   end
@@ -1139,6 +1143,8 @@ module tb_csr;
     repeat (10) @(negedge clk);
     write(reg_at("RING0_HEAD"), 32'h3);
     repeat (37) @(negedge clk);
+    ctl.ring_state = '{RING_IDLE, RING_YIELDING, RING_RUNNING, RING_IDLE};
+    repeat (6) @(negedge clk);
     ctl.ring_state = '{RING_IDLE, RING_PREEMPTED, RING_RUNNING, RING_IDLE};
     repeat (5) @(negedge clk);
     ctl.ring_state = '{RING_IDLE, RING_RUNNING, RING_IDLE, RING_IDLE};
@@ -1151,7 +1157,7 @@ module tb_csr;
     read_perf(19, value);
     check(value == 2 && tb_preemptions == 2, $sformatf("PERF_PREEMPTIONS %0d", value));
     read_perf(20, value);
-    check(value == 64'(tb_latency_max) && tb_latency_max > 30, $sformatf(
+    check(value == 64'(tb_latency_max) && tb_latency_max > 40, $sformatf(
           "PERF_PREEMPT_MAX %0d expected %0d", value, tb_latency_max));
 
     // first GLB write of the preempting layer; a commit of ring 2 itself and a
