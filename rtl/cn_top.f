@@ -30,11 +30,13 @@ rtl/csr/cn_csr_counters.sv
 rtl/csr/cn_csr_perf.sv
 rtl/csr/cn_csr_sem.sv
 rtl/cmd/cn_cmd.sv
+rtl/cmd/cn_cmd_early.sv
 rtl/cmd/cn_cmd_front.sv
 rtl/cmd/cn_cmd_layer.sv
 rtl/cmd/cn_cmd_route.sv
 rtl/cmd/cn_cmd_save.sv
 rtl/cmd/cn_cmd_sched.sv
+rtl/cmd/cn_cmd_store.sv
 rtl/dma/cn_dma.sv
 rtl/dma/cn_dma_cfg.sv
 rtl/dma/cn_dma_load_ctrl.sv

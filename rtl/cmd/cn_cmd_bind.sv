@@ -15,6 +15,7 @@ bind cn_cmd cn_cmd_checker #(
     .load_job_tile    (load.job_tile),
     .load_job_half    (load.job_half),
     .load_idle        (load.idle),
+    .load_write_hold  (load.write_hold),
     .store_job_valid  (store.job_valid),
     .store_job_ready  (store.job_ready),
     .store_job_tile   (store.job_tile),
@@ -28,6 +29,7 @@ bind cn_cmd cn_cmd_checker #(
     .commit_load      (cfg.commit_load),
     .commit_compute   (cfg.commit_compute),
     .commit_store     (cfg.commit_store),
+    .ring_state       (csr.ring_state),
     .fault_valid      (csr.fault_valid),
     .fault_code       (csr.fault_code)
 );

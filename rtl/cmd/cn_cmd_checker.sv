@@ -19,6 +19,7 @@ module cn_cmd_checker
     input logic      [          31:0] load_job_tile,
     input logic                       load_job_half,
     input logic                       load_idle,
+    input logic      [ NUM_RINGS-1:0] load_write_hold,
     // store
     input logic                       store_job_valid,
     input logic                       store_job_ready,
@@ -36,6 +37,7 @@ module cn_cmd_checker
     input logic                       commit_compute,
     input logic                       commit_store,
     // status
+    input cn_ring_state_e [NUM_RINGS-1:0] ring_state,
     input logic                       fault_valid,
     input cn_fault_e                  fault_code
 );
@@ -99,6 +101,31 @@ module cn_cmd_checker
   else $error("tile started on an absent node");
   assert property (@(posedge clk) disable iff (!rst_n) tile_start != '0 |-> !commit_compute)
   else $error("compute commit in the cycle of a tile start");
+
+  // EARLY LOAD COMMIT
+  // Held rows go to the GLB only once the old tile has ended, so no tile of
+  // the new layer can start or commit before that.
+  assert property (@(posedge clk) disable iff (!rst_n) load_write_hold != '0 |-> tile_start == '0 && !commit_compute)
+  else $error("tile start or compute commit while a context's loads are held");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load_write_hold))
+  else $error("loads of two contexts held at once");
+
+  // RING STATES
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
+    assert property (@(posedge clk) disable iff (!rst_n) ring_state[r] inside {RING_IDLE, RING_RUNNING,
+        RING_WAITING, RING_PREEMPTED, RING_FAULTED, RING_YIELDING})
+    else $error("ring %0d in an undefined state", r);
+    assert property (@(posedge clk) disable iff (!rst_n) ring_state[r] == RING_YIELDING && $past(
+        ring_state[r]
+    ) != RING_YIELDING |-> $past(
+        ring_state[r]
+    ) == RING_RUNNING)
+    else $error("ring %0d YIELDING without RUNNING before it", r);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        ring_state[r]
+    ) == RING_YIELDING |-> ring_state[r] inside {RING_YIELDING, RING_PREEMPTED, RING_FAULTED})
+    else $error("ring %0d left YIELDING other than to PREEMPTED or FAULTED", r);
+  end
 
   // FAULTS
   assert property (@(posedge clk) disable iff (!rst_n) fault_valid |-> fault_code != FAULT_NONE)

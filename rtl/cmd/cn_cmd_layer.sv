@@ -113,11 +113,6 @@ module cn_cmd_layer
 
   typedef logic [TILE_LEVELS-1:0][7:0] tile_index_t;
 
-  localparam int unsigned STORE_QUEUE = 2;
-  localparam int unsigned ACK_QUEUE = 16;  // more than the DMA holds
-  localparam int unsigned UNREAD_W = 4;  // two tile stores or eight save jobs
-  localparam int unsigned STORE_JOB_W = TILE_LEVELS * 8 + 1;
-  localparam int unsigned ACK_W = 8;
   localparam logic [MAX_NODES-1:0] NODE_PRESENT = MAX_NODES'((1 << NODES) - 1);
   localparam int unsigned FLUSH_GUARD = 16;  // longer than the network flush window
 
@@ -129,7 +124,6 @@ module cn_cmd_layer
   tile_index_t                      count_m1;
   logic                             has_static;
   logic                             has_tile_load;
-  logic                             has_plain_load;  // a per-tile stream with one copy
   logic                             has_store;
   logic           [ AXI_ADDR_W-1:0] desc_addr;
   cn_entry_type_e                   kind;
@@ -165,17 +159,19 @@ module cn_cmd_layer
   logic                             released;  // shadow handed back to the front end
   logic                             yielded;  // the layer gave way to a higher ring
   logic                             store_commit_open;
-  logic                             settle_take;
-  logic           [  NUM_RINGS-1:0] settle_ready;
-  logic           [  NUM_RINGS-1:0] settle_error;  // a write failed after the context ended
-  cn_fault_e      [  NUM_RINGS-1:0] settle_code;
-  logic           [  NUM_RINGS-1:0][AXI_ADDR_W-1:0] settle_addr;
-  logic           [  RING_ID_W-1:0] settle_next;
   logic                             nodes_empty;
+  logic                             early;  // the load pointer belongs to the next entry
+  logic                             early_start;
+  logic                             early_issue;
+  logic                             early_issue_tiles;
+  logic                             early_discard;
+  logic                             early_taken;
+  logic                             early_busy;
+  logic           [  RING_ID_W-1:0] early_ring;
 
   assign exec_valid   = state != B_IDLE || complete;
   assign exec_ring    = ring;
-  assign entry_accept = state == B_IDLE && entry_ready && !complete;
+  assign entry_accept = state == B_IDLE && entry_ready && !complete && !early_busy;
   assign nodes_empty  = &(tile_empty | ~NODE_PRESENT);
   assign store_commit_open = is_layer && !(state inside {B_IDLE, B_SYNC, B_END});
 
@@ -220,6 +216,15 @@ module cn_cmd_layer
   // ==========================================================================
   // LOAD POINTER
   // ==========================================================================
+  // The pointer has its own copy of the layer fields, because the next layer
+  // can take it over while the layer that gave way is still ending.
+  logic           [RING_ID_W-1:0] load_ring;
+  logic                           load_static;
+  logic                           load_tile;
+  logic                           load_plain;
+  tile_index_t                    load_count_m1;
+  logic                           load_begin;
+  logic                           entry_resume;  // the entry matches the record of its ring
   tile_index_t          load_index;
   logic                 load_half;
   logic                 loads_issued_all;
@@ -238,12 +243,31 @@ module cn_cmd_layer
   logic                 load_open;  // a job may go to the load port after the prologue
 
   assign load_fire = load.job_valid && load.job_ready;
-  assign load_done_here = load.done && load.done_ctx == ring && state != B_IDLE;
+  assign load_done_here = load.done && load.done_ctx == load_ring && (state != B_IDLE || early);
   assign running = state == B_RUN && !faulted && !new_fault;
-  assign load_open = running && !load.job_valid && (!has_static || prologue_issued);
-  assign load_issue = load_open && !restoring && has_tile_load && !loads_issued_all &&
-      load_lead != (has_plain_load ? 2'd1 : 2'd2);
-  assign restore_issue = load_open && move_restore && move_offer;
+  assign load_open = (running || early_issue) && !load.job_valid && (!load_static || prologue_issued);
+  assign load_issue = load_open && (running ? !restoring : early_issue_tiles) && load_tile && !loads_issued_all &&
+      load_lead != (load_plain ? 2'd1 : 2'd2);
+  assign restore_issue = load_open && running && move_restore && move_offer;
+  assign entry_resume = ctx_valid[entry_ring] && ctx_index[entry_ring] == entry_index &&
+      ctx_desc[entry_ring] == entry_desc_addr;
+  assign load_begin = early_start || (entry_accept && !early_taken);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_ring     <= '0;
+      load_static   <= 1'b0;
+      load_tile     <= 1'b0;
+      load_plain    <= 1'b0;
+      load_count_m1 <= '0;
+    end else if (load_begin) begin
+      load_ring     <= entry_ring;
+      load_static   <= entry_static_load && entry_layer && !entry_fault;
+      load_tile     <= entry_tile_load && entry_layer && !entry_fault;
+      load_plain    <= entry_plain_load;
+      load_count_m1 <= entry_tile_count_m1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -260,17 +284,17 @@ module cn_cmd_layer
     end else begin
       if (load_fire) load.job_valid <= 1'b0;
 
-      if (state == B_COMMIT) begin
-        load_index       <= start_index;
-        load_half        <= start_half;
+      if (load_begin) begin
+        load_index       <= entry_resume ? ctx_tile[entry_ring] : '0;
+        load_half        <= entry_resume && ctx_half[entry_ring];
         loads_issued_all <= 1'b0;
         prologue_issued  <= 1'b0;
-      end else if (running && !load.job_valid && has_static && !prologue_issued) begin
+      end else if ((running || early_issue) && !load.job_valid && load_static && !prologue_issued) begin
         load.job_valid    <= 1'b1;
         load.job_prologue <= 1'b1;
         load.job_tile     <= '0;
         load.job_half     <= 1'b0;
-        load.job_ctx      <= ring;
+        load.job_ctx      <= load_ring;
         load.job_restore  <= 1'b0;
         prologue_issued   <= 1'b1;
       end else if (restore_issue) begin
@@ -278,7 +302,7 @@ module cn_cmd_layer
         load.job_prologue <= 1'b0;
         load.job_tile     <= '0;
         load.job_half     <= 1'b0;
-        load.job_ctx      <= ring;
+        load.job_ctx      <= load_ring;
         load.job_restore  <= 1'b1;
       end else if (load_issue) begin
         load.job_valid    <= 1'b1;
@@ -286,10 +310,10 @@ module cn_cmd_layer
         load.job_restore  <= 1'b0;
         load.job_tile     <= load_index;
         load.job_half     <= load_half;
-        load.job_ctx      <= ring;
-        load_index        <= next_index(load_index, count_m1);
+        load.job_ctx      <= load_ring;
+        load_index        <= next_index(load_index, load_count_m1);
         load_half         <= !load_half;
-        loads_issued_all  <= is_final(load_index, count_m1);
+        loads_issued_all  <= is_final(load_index, load_count_m1);
       end
     end
   end
@@ -300,13 +324,14 @@ module cn_cmd_layer
       prologue_done <= 1'b0;
       load_lead     <= '0;
       loads_ready   <= '0;
-    end else if (state == B_COMMIT) begin
+    end else if (load_begin) begin
       prologue_done <= 1'b0;
       load_lead     <= '0;
       loads_ready   <= '0;
     end else begin
-      load_lead <= load_lead + 2'(load_issue) - 2'(compute_end && has_tile_load);
-      if ((load_done_here && has_static && !prologue_done) || restore_done) begin
+      // the tile that ends during an early load is the old context's
+      load_lead <= load_lead + 2'(load_issue) - 2'(compute_end && has_tile_load && !early);
+      if ((load_done_here && load_static && !prologue_done) || restore_done) begin
         prologue_done <= prologue_done || !restore_done;
         loads_ready   <= loads_ready - 2'(compute_start && has_tile_load);
       end else begin
@@ -315,98 +340,17 @@ module cn_cmd_layer
     end
   end
 
-  // ==========================================================================
-  // STORE POINTER
-  // ==========================================================================
-  logic                   store_push;
-  logic [STORE_JOB_W-1:0] store_push_data;
-  logic [STORE_JOB_W-1:0] store_head;
-  logic                   store_queue_empty;
-  // Two entries cover every store job that can wait, so the queue never fills.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                   store_queue_full;
-  logic [            1:0] store_queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  store_fire;
-  logic [   UNREAD_W-1:0]                  stores_unread;
-  logic [  NUM_RINGS-1:0][      ACK_W-1:0] ring_unacked;  // store and save jobs without every B response
-  logic [  RING_ID_W-1:0]                  ack_ring;  // ring of the oldest job without its B responses
-  logic                                  ack_own;  // that job belongs to the running context
-  logic                                  ack_error_late;  // a write of a context that already ended failed
-  // The DMA holds fewer jobs than the queue, so it never fills or underflows.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  ack_queue_full;
-  logic                                  ack_queue_empty;
-  logic [$clog2(ACK_QUEUE+1)-1:0]        ack_queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign store_fire = store.job_valid && store.job_ready;
-
-  cn_fifo #(
-      .WIDTH(STORE_JOB_W),
-      .DEPTH(STORE_QUEUE)
-  ) u_store_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (store_push),
-      .push_data(store_push_data),
-      .full     (store_queue_full),
-      .pop      (store_fire && !store_queue_empty),
-      .pop_data (store_head),
-      .empty    (store_queue_empty),
-      .count    (store_queue_count)
-  );
-
-  // a save is offered only once the queue is empty
-  assign store.job_valid = (!store_queue_empty && committed_store) || save_offer;
-  assign store.job_tile  = store_queue_empty ? '0 : store_head[STORE_JOB_W-1:1];
-  assign store.job_half  = !store_queue_empty && store_head[0];
-  assign store.job_ctx   = ring;
-  assign store.job_save  = store_queue_empty;
-  assign store.save_cfg  = move_cfg;
-  assign save_fire       = save_offer && store.job_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) stores_unread <= '0;
-    else if (state == B_COMMIT) stores_unread <= '0;
-    else stores_unread <= stores_unread + UNREAD_W'(store_push || save_fire) - UNREAD_W'(store.read_done);
-  end
-
-  // PER-RING WRITE ACCOUNTING
-  // The DMA acknowledges store jobs in the order it took them, so the ring of
-  // each taken job is queued and the oldest one names the ring of ack_done.
-  cn_fifo #(
-      .WIDTH(RING_ID_W),
-      .DEPTH(ACK_QUEUE)
-  ) u_ack_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (store_fire),
-      .push_data(store.job_ctx),
-      .full     (ack_queue_full),
-      .pop      (store.ack_done),
-      .pop_data (ack_ring),
-      .empty    (ack_queue_empty),
-      .count    (ack_queue_count)
-  );
-
-  assign ack_own = ack_ring == ring && state inside {B_RUN, B_YIELD};
-  // An error of a faulted context is dropped, as its fault is already recorded.
-  assign ack_error_late = store.ack_done && store.ack_error &&
-      (settling[ack_ring] || (state == B_END && yielded && !faulted && ack_ring == ring));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ring_unacked <= '0;
-    end else begin
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        ring_unacked[r] <= ring_unacked[r] + ACK_W'((store_push || save_fire) && ring == RING_ID_W'(r)) -
-            ACK_W'(store.ack_done && ack_ring == RING_ID_W'(r));
-      end
-    end
-  end
+  // store pointer
+  logic store_push;
+  logic store_queue_empty;
+  logic unread_none;
+  logic unread_one;
+  logic ring_acked;
+  logic ack_own;
+  logic late_fault;  // a write of a context that gave way failed
+  logic [RING_ID_W-1:0] late_ring;
+  cn_fault_e late_code;
+  logic [AXI_ADDR_W-1:0] late_addr;
 
   // ==========================================================================
   // COMPUTE POINTER
@@ -431,7 +375,7 @@ module cn_cmd_layer
   logic                        tile_last_next;
 
   assign inputs_ready = (!has_static || prologue_done) && !restoring && (!has_tile_load || loads_ready != '0);
-  assign store_clear = stores_unread <= UNREAD_W'(previous_last);
+  assign store_clear = previous_last ? unread_one : unread_none;
   assign compute_start = running && !tile_running && !computes_started_all && inputs_ready && store_clear;
   assign compute_blocked_by_load = state == B_RUN && !faulted && !tile_running && !computes_started_all &&
       store_clear && !inputs_ready;
@@ -493,7 +437,6 @@ module cn_cmd_layer
   end
 
   assign store_push = compute_end && tile_last && has_store;
-  assign store_push_data = {run_index, tile_half};
   assign cluster_busy = busy;
   assign stall_load = compute_blocked_by_load;
   assign stall_store     = state == B_RUN && !faulted && !tile_running && !computes_started_all && !store_clear;
@@ -533,6 +476,40 @@ module cn_cmd_layer
   end
 
   // ==========================================================================
+  // STORE POINTER
+  // ==========================================================================
+  cn_cmd_store u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ring        (ring),
+      .clear       (state == B_COMMIT),
+      .push        (store_push),
+      .push_tile   (run_index),
+      .push_half   (tile_half),
+      .committed   (committed_store),
+      .save_offer  (save_offer),
+      .save_cfg    (move_cfg),
+      .own_active  (state inside {B_RUN, B_YIELD}),
+      .yield_end   (state == B_END && yielded && !faulted),
+      .record_busy (state == B_END),
+      .store       (store),
+      .save_fire   (save_fire),
+      .queue_empty (store_queue_empty),
+      .unread_none (unread_none),
+      .unread_one  (unread_one),
+      .ring_acked  (ring_acked),
+      .ack_own     (ack_own),
+      .settling    (settling),
+      .settle_valid(settle_valid),
+      .settle_ring (settle_ring),
+      .settle_fault(settle_fault),
+      .late_fault  (late_fault),
+      .late_ring   (late_ring),
+      .late_code   (late_code),
+      .late_addr   (late_addr)
+  );
+
+  // ==========================================================================
   // FAULT DETECTION
   // ==========================================================================
   always_comb begin
@@ -543,10 +520,15 @@ module cn_cmd_layer
       new_fault      = 1'b1;
       new_fault_code = state == B_YIELD ? FAULT_DISCARD_ERROR : FAULT_LOAD_ERROR;
       new_fault_addr = load.error_addr;
-    end else if (load_done_here && load.done_error) begin
+    end else if (load.done && load.done_ctx == ring && load.done_error && !early) begin
       new_fault      = 1'b1;
       new_fault_code = state == B_YIELD ? FAULT_DISCARD_ERROR : FAULT_LOAD_ERROR;
       new_fault_addr = load_error_seen ? load_error_addr : '0;
+    end else if (load_error_seen && state == B_RUN) begin
+      // a read of an early load failed before the layer was taken
+      new_fault      = 1'b1;
+      new_fault_code = FAULT_LOAD_ERROR;
+      new_fault_addr = load_error_addr;
     end else if (store.ack_done && store.ack_error && ack_own) begin
       new_fault      = 1'b1;
       new_fault_code = store.error_code;
@@ -572,9 +554,9 @@ module cn_cmd_layer
     if (!rst_n) begin
       load_error_seen <= 1'b0;
       load_error_addr <= '0;
-    end else if (state == B_COMMIT) begin
+    end else if (load_begin) begin
       load_error_seen <= 1'b0;
-    end else if (load.error && load.error_ctx == ring && !load_error_seen) begin
+    end else if (load.error && load.error_ctx == load_ring && !load_error_seen) begin
       load_error_seen <= 1'b1;
       load_error_addr <= load.error_addr;
     end
@@ -583,7 +565,7 @@ module cn_cmd_layer
   // ==========================================================================
   // SIGNAL, WAIT AND FENCE
   // ==========================================================================
-  assign sync_ready       = ring_unacked[ring] == '0 && store_queue_empty;
+  assign sync_ready       = ring_acked && store_queue_empty;
   assign sem_signal_valid = state == B_SYNC && kind == ENTRY_SIGNAL && sync_ready;
   assign sem_signal_dest  = sem_dest;
   assign sem_signal_index = sem_index;
@@ -604,7 +586,7 @@ module cn_cmd_layer
   logic [  GUARD_W-1:0] flush_guard;
   logic                 discard_sent;
 
-  assign layer_complete = computes_started_all && !tile_running && store_queue_empty && ring_unacked[ring] == '0 &&
+  assign layer_complete = computes_started_all && !tile_running && store_queue_empty && ring_acked &&
       !load.job_valid && committed_store;
   assign flush_clear = flush_wait == '0 && flush_guard == '0 && load.idle && store.idle && store_queue_empty;
 
@@ -641,11 +623,11 @@ module cn_cmd_layer
       (running && !layer_complete && preempt_now && save_needed);
   assign move_clear = entry_accept && !restore_needed;
   assign restoring = move_restore && move_pending;
-  assign restore_done = restoring && load_done_here && !(has_static && !prologue_done);
+  assign restore_done = restoring && !early && load_done_here && !(load_static && !prologue_done);
   // Every tile store has read the GLB before the first save job, so each
   // read_done after it belongs to the save.
   assign save_offer = state == B_YIELD && !move_restore && move_offer && !faulted && !new_fault &&
-      !tile_running && store_queue_empty && (stores_unread == '0 || save_started);
+      !tile_running && store_queue_empty && (unread_none || save_started);
   assign move_finished = move_restore ? restore_done : store.read_done && !move_restore && move_pending;
 
   always_ff @(posedge clk) begin
@@ -699,9 +681,9 @@ module cn_cmd_layer
         ctx_half[ring]  <= compute_half;
         ctx_index[ring] <= entry_position;
       end
-    end else if (settle_take && settle_error[settle_next]) begin
-      ctx_valid[settle_next] <= 1'b0;
-      ctx_saved[settle_next] <= 1'b0;
+    end else if (late_fault) begin
+      ctx_valid[late_ring] <= 1'b0;
+      ctx_saved[late_ring] <= 1'b0;
     end
   end
 
@@ -716,7 +698,6 @@ module cn_cmd_layer
       count_m1          <= '0;
       has_static        <= 1'b0;
       has_tile_load     <= 1'b0;
-      has_plain_load    <= 1'b0;
       has_store         <= 1'b0;
       desc_addr         <= '0;
       kind              <= ENTRY_NOP;
@@ -780,6 +761,13 @@ module cn_cmd_layer
         fault_addr_q <= new_fault_addr;
       end
 
+      // EARLY LOAD COMMIT
+      if (early_start) commit_load <= 1'b1;
+      if (early_discard) begin
+        load.discard     <= 1'b1;
+        load.discard_ctx <= early_ring;
+      end
+
       // STORE GROUP COMMIT
       // The shadow is released only once all three groups have taken it.
       if (store_commit_open && !committed_store && store.idle) begin
@@ -803,7 +791,6 @@ module cn_cmd_layer
             count_m1       <= entry_tile_count_m1;
             has_static     <= entry_static_load;
             has_tile_load  <= entry_tile_load;
-            has_plain_load <= entry_plain_load;
             has_store      <= entry_store;
             desc_addr      <= entry_desc_addr;
             kind           <= entry_type;
@@ -821,8 +808,7 @@ module cn_cmd_layer
             discard_sent   <= 1'b0;
             start_index    <= '0;
             start_half     <= 1'b0;
-            if (ctx_valid[entry_ring] && ctx_index[entry_ring] == entry_index &&
-                ctx_desc[entry_ring] == entry_desc_addr) begin
+            if (entry_resume) begin
               start_index <= ctx_tile[entry_ring];
               start_half  <= ctx_half[entry_ring];
               resumed     <= 1'b1;
@@ -830,7 +816,7 @@ module cn_cmd_layer
             faulted           <= entry_fault;
             fault_code_q      <= entry_fault_code;
             fault_addr_q      <= entry_fault_addr;
-            committed_load    <= 1'b0;
+            committed_load    <= early_taken;
             committed_compute <= 1'b0;
             committed_store   <= 1'b0;
             released          <= 1'b0;
@@ -892,16 +878,17 @@ module cn_cmd_layer
           end
           if (faulted || new_fault) begin
             state <= B_FLUSH;
-          end else if (discard_sent && !load.discard && load.idle && !tile_running && store_queue_empty &&
-                       stores_unread == '0 && committed_store && !(move_pending && !move_restore)) begin
+          end else if (discard_sent && !load.discard && (load.idle || early) && !tile_running && store_queue_empty &&
+                       unread_none && committed_store && !(move_pending && !move_restore)) begin
             yielded <= 1'b1;
             state   <= B_END;
           end
         end
 
-        // Wait for a load job on offer to be taken, then flush the tile and the loads.
+        // Wait for a load job on offer to be taken and for an early load to be
+        // dropped, then flush the tile and the loads.
         B_FLUSH: begin
-          if (!load.job_valid) begin
+          if (!load.job_valid && !early) begin
             tile_abort       <= NODE_PRESENT;
             load.discard     <= 1'b1;
             load.discard_ctx <= ring;
@@ -931,62 +918,45 @@ module cn_cmd_layer
         default: state <= B_IDLE;
       endcase
 
-      if (settle_take && settle_error[settle_next]) begin
+      if (late_fault) begin
         fault_valid <= 1'b1;
-        fault_code  <= settle_code[settle_next];
-        fault_ring  <= settle_next;
-        fault_desc  <= ctx_desc[settle_next];
-        fault_addr  <= settle_addr[settle_next];
+        fault_code  <= late_code;
+        fault_ring  <= late_ring;
+        fault_desc  <= ctx_desc[late_ring];
+        fault_addr  <= late_addr;
       end
     end
   end
+
+  assign idle = state == B_IDLE && !complete && settling == '0 && !settle_valid && !early;
 
   // ==========================================================================
-  // SETTLING CONTEXTS
+  // EARLY LOAD COMMIT
   // ==========================================================================
-  // A context that gave way ends once its stores and save have read the GLB.
-  // Its ring stays RUNNING and is not picked until every one of its writes
-  // has a B response, and then reads PREEMPTED, or FAULTED on a write error.
-  always_comb begin
-    settle_next = '0;
-    for (int r = 0; r < NUM_RINGS; r++) settle_ready[r] = settling[r] && ring_unacked[r] == '0;
-    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
-      if (settle_ready[r]) settle_next = RING_ID_W'(r);
-    end
-  end
-
-  // The fault record outputs are busy in B_END, so a settle waits a cycle.
-  assign settle_take = settle_ready != '0 && state != B_END;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settling     <= '0;
-      settle_valid <= 1'b0;
-      settle_ring  <= '0;
-      settle_fault <= 1'b0;
-      settle_error <= '0;
-      settle_code  <= {NUM_RINGS{FAULT_NONE}};
-      settle_addr  <= '0;
-    end else begin
-      settle_valid <= settle_take;
-      if (settle_take) begin
-        settle_ring                <= settle_next;
-        settle_fault               <= settle_error[settle_next];
-        settling[settle_next]      <= 1'b0;
-        settle_error[settle_next]  <= 1'b0;
-      end
-      if (state == B_END && yielded && !faulted) settling[ring] <= 1'b1;
-      if (ack_error_late && !settle_error[ack_ring]) begin
-        settle_error[ack_ring] <= 1'b1;
-        settle_code[ack_ring]  <= store.error_code;
-        settle_addr[ack_ring]  <= store.error_addr;
-      end
-    end
-  end
-
-  assign idle = state == B_IDLE && !complete && settling == '0 && !settle_valid;
-
-  // The load group commits only after the old context has ended, so no context's GLB writes are held.
-  assign load.write_hold = '0;
+  cn_cmd_early u_early (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .open         (state == B_YIELD && discard_sent && !faulted && !new_fault),
+      .old_ring     (ring),
+      .old_ended    (state == B_END),
+      .old_faulted  (faulted || new_fault || state inside {B_FLUSH, B_DRAIN}),
+      .entry_ready  (entry_ready),
+      .entry_ring   (entry_ring),
+      .entry_layer  (entry_layer && !entry_fault),
+      .entry_restore(restore_needed),
+      .entry_accept (entry_accept),
+      .job_valid    (load.job_valid),
+      .load_idle    (load.idle),
+      .load_discard (load.discard),
+      .start        (early_start),
+      .active       (early),
+      .ring         (early_ring),
+      .issue        (early_issue),
+      .issue_tiles  (early_issue_tiles),
+      .discard      (early_discard),
+      .taken        (early_taken),
+      .busy         (early_busy),
+      .write_hold   (load.write_hold)
+  );
 
 endmodule

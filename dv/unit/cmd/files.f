@@ -10,6 +10,8 @@ rtl/common/cn_fifo.sv
 rtl/cmd/cn_cmd_sched.sv
 rtl/cmd/cn_cmd_route.sv
 rtl/cmd/cn_cmd_save.sv
+rtl/cmd/cn_cmd_early.sv
+rtl/cmd/cn_cmd_store.sv
 rtl/cmd/cn_cmd_front.sv
 rtl/cmd/cn_cmd_layer.sv
 rtl/cmd/cn_cmd.sv

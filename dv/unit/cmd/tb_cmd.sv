@@ -333,7 +333,8 @@ module tb_cmd;
         load_log[i].error_sent = 1'b1;
         load_log[i].due        = cycle + 4;
         load_error_at          = cycle + 1;
-      end else begin
+      end else if (!load.write_hold[load_log[i].ctx]) begin
+        // the DMA keeps a held job's rows, discarded or not, until the hold drops
         load.done        = !load_log[i].discarded;
         load.done_error  = load_log[i].error;
         load.done_ctx    = load_log[i].ctx;
@@ -939,7 +940,10 @@ module tb_cmd;
     logic [31:0] counts;
     int last_ack;
     int ring_done_at;
+    int commits_before[3];
     start_test("three-pointer tile loop");
+    // an early load commit of a dropped entry commits the load group alone, so only this layer's commits count
+    commits_before = '{commits_load, commits_compute, commits_store};
     tile_min = 5;
     tile_max = 60;
     load_latency = 60;
@@ -957,7 +961,8 @@ module tb_cmd;
     last_ack = 0;
     foreach (store_log[s]) if (store_log[s].acked > last_ack) last_ack = store_log[s].acked;
     check(store_log.size() == 4 && last_ack > 0, "four stores acknowledged");
-    check(commits_load == commits_compute && commits_store == commits_compute, "three commit groups");
+    check(commits_load - commits_before[0] == 1 && commits_compute - commits_before[1] == 1 &&
+          commits_store - commits_before[2] == 1, "three commit groups");
     check(cfg_incomplete == 0, "every shadow word written before each commit");
     begin
       int expected_overruns;
@@ -1707,6 +1712,8 @@ module tb_cmd;
     int fence_done_at;
     int preempted_at;
     int running_before;
+    int yielding;
+    int running_after;
     int limit;
     start_test("SIGNAL and FENCE of ring 0 pass the outstanding save of ring 3");
     put_psum_layers();
@@ -1721,6 +1728,8 @@ module tb_cmd;
     fence_done_at  = -1;
     preempted_at   = -1;
     running_before = 0;
+    yielding       = 0;
+    running_after  = 0;
     limit          = 40000;
     while (preempted_at < 0 && limit > 0) begin
       @(negedge clk);
@@ -1728,6 +1737,8 @@ module tb_cmd;
       if (csr.ring_done[0] && signal_done_at < 0) signal_done_at = cycle;
       else if (csr.ring_done[0]) fence_done_at = cycle;
       if (csr.ring_state[3] == RING_PREEMPTED) preempted_at = cycle;
+      else if (csr.ring_state[3] == RING_YIELDING) yielding++;
+      else if (csr.ring_state[3] == RING_RUNNING && yielding != 0) running_after++;
       else if (csr.ring_state[3] == RING_RUNNING) running_before++;
     end
     wait_idle(40000, "ring 3 resumes after ring 0");
@@ -1738,6 +1749,8 @@ module tb_cmd;
                                                    save_last_ack));
     check(preempted_at > save_last_ack, $sformatf("ring 3 PREEMPTED at %0d, after the last save B response at %0d",
                                                   preempted_at, save_last_ack));
+    check(yielding > 0 && running_after == 0, $sformatf(
+          "ring 3 YIELDING for %0d cycles, then PREEMPTED without reading RUNNING", yielding));
     check(fault_log.size() == 0 && layers_done == 1, "ring 3 resumes and completes");
     store_latency = 20;
   endtask
@@ -1802,6 +1815,134 @@ module tb_cmd;
     check(fault_log.size() == 0 && layers_done == 3, "three layers complete");
     check(ring_done_log.size() == 3 && ring_done_log[2] == 3, "ring 3 completes last");
     check_reduce_stores(3, "layer preempted twice");
+  endtask
+
+  // EARLY LOAD COMMIT
+  function automatic bit load_of(input int ring);
+    foreach (load_log[i]) if (load_log[i].ctx == 2'(ring)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Tiles of 600 cycles outlast the entry fetch, the checks and the 168
+  // configuration words of the new layer, so its loads start inside the old tile.
+  task automatic test_early_commit();
+    int tiles_before;
+    int old_end;
+    int save_read;
+    int first_load;
+    int first_done;
+    int first_tile;
+    start_test("preempting layer loads while the old tile and save finish");
+    put_psum_layers();
+    tile_min = 600;
+    tile_max = 650;
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    tiles_before = tile_log.size();
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    wait_idle(60000, "early commit");
+    old_end = tile_log[tiles_before-1].ended;
+    save_read = -1;
+    foreach (store_log[i]) if (store_log[i].save && store_log[i].read > save_read) save_read = store_log[i].read;
+    first_load = -1;
+    first_done = -1;
+    foreach (load_log[i]) begin
+      if (load_log[i].ctx == 2'd0 && first_load < 0) first_load = load_log[i].accepted;
+      if (load_log[i].ctx == 2'd0 && first_done < 0) first_done = load_log[i].done;
+    end
+    first_tile = -1;
+    foreach (tile_log[i]) if (tile_log[i].ring == 2'd0 && first_tile < 0) first_tile = tile_log[i].started;
+    check(first_load > 0 && first_load < old_end, $sformatf("ring 0 load taken at %0d, before the old tile ended at %0d",
+                                                            first_load, old_end));
+    check(first_done > old_end && first_done > save_read, $sformatf(
+          "ring 0 load done at %0d, after the old tile (%0d) and the save reads (%0d)", first_done, old_end, save_read));
+    check(first_tile > first_done, "ring 0 tile after its load");
+    check(fault_log.size() == 0 && layers_done == 2, "both layers complete");
+    check(ring_done_log.size() == 2 && ring_done_log[0] == 0 && ring_done_log[1] == 3, "ring 0 done, then ring 3");
+    check_reduce_stores(3, "layer that gave way to an early load");
+
+    start_test("second preemption while the early loads are held");
+    put_psum_layers();
+    tile_min = 600;
+    tile_max = 650;
+    put_desc(DESC_AREA + 40'h4C00, base_desc(8'h0F, 4'h0, 32'h0000_0001));
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    push_entry(1, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4C00);
+    ring_doorbell(1);
+    begin
+      int limit;
+      limit = 4000;
+      while (!load.write_hold[1] && limit > 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      check(load.write_hold[1], "ring 1 loads held");
+      while (!load_of(1) && limit > 0) begin
+        @(negedge clk);
+        limit--;
+      end
+    end
+    first_load = load_log.size();
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    wait_idle(60000, "second preemption while held");
+    first_done = 0;
+    for (int i = 0; i < first_load; i++) begin
+      if (load_log[i].ctx == 2'd1) begin
+        first_done++;
+        check(load_log[i].discarded, $sformatf("held ring 1 load %0d discarded", i));
+      end
+    end
+    check(first_done > 0, "ring 1 loads were issued early");
+    check(fault_log.size() == 0 && layers_done == 3, "three layers complete");
+    check(ring_done_log.size() == 3 && ring_done_log[0] == 0 && ring_done_log[1] == 1 && ring_done_log[2] == 3,
+          "rings 0, 1 and 3 complete in that order");
+    check_tiles_once(1, 2, "ring 1 layer");
+    check_reduce_stores(3, "layer preempted with a held load dropped");
+
+    start_test("old tile faults while the early loads are held");
+    put_psum_layers();
+    tile_min = 600;
+    tile_max = 650;
+    fault_node = 1;
+    fault_tile = 1;
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    begin
+      int limit;
+      limit = 4000;
+      while (!load.write_hold[0] && fault_log.size() == 0 && limit > 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      check(load.write_hold[0] && fault_log.size() == 0, "ring 0 loads held before the fault");
+      while (!load_of(0) && limit > 0) begin
+        @(negedge clk);
+        limit--;
+      end
+    end
+    first_load = load_log.size();
+    wait_idle(60000, "old fault while held");
+    first_done = 0;
+    for (int i = 0; i < first_load; i++) begin
+      if (load_log[i].ctx == 2'd0) begin
+        first_done++;
+        check(load_log[i].discarded, $sformatf("held ring 0 load %0d discarded", i));
+      end
+    end
+    check(first_done > 0, "ring 0 loads were issued early");
+    check(fault_log.size() == 1 && fault_log[0].ring == 2'd3 && fault_log[0].code == FAULT_WATCHDOG,
+          "ring 3 faults, ring 0 does not");
+    check(csr.ring_state[3] == RING_FAULTED && !csr.ctx_valid[3], "ring 3 FAULTED with no record");
+    check(layers_done == 1 && ring_done_log.size() == 1 && ring_done_log[0] == 0, "ring 0 layer completes");
+    clear_ring(3);
   endtask
 
   // cycles a ring showed RUNNING while none of its entries executed
@@ -2009,6 +2150,7 @@ module tb_cmd;
     test_tile_aborted();
     test_discard_error();
     test_prologue_doorbell();
+    test_early_commit();
     ready_percent = 100;
     test_three_pointer();
     ready_percent = 40;
