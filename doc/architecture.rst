@@ -310,8 +310,15 @@ faults, and the entry is read once more.
 A ring above the running layer's ring with work asks the layer to give way.
 The layer sequencer stops issuing loads, discards those in flight, lets the
 running tile and its stores finish and then ends the entry as preempted:
-TAIL stays, the ring shows PREEMPTED and its context record (descriptor,
-entry index, next tile and half) is kept in the command processor. The
+TAIL stays, the ring shows YIELDING until the B responses of its stores
+and save are in and PREEMPTED after that, and its context record
+(descriptor, entry index, next tile and half) is kept in the command
+processor. The new layer does not wait for this. Its entry is fetched and
+checked at once, and as soon as the discarded reads are back its load group
+commits and its loads start (``cn_cmd_early``). The DMA keeps their rows in
+the reorder buffer (``write_hold``) until the old tile has ended and the old
+stores and save have read the GLB, so the two contexts never meet in the
+GLB. The
 resume is an ordinary pick of that ring; the record turns the refetched
 layer into a start at the recorded tile, after its prologue. A layer with
 live partial sums in the GLB saves them to its ring's save area, one DMA

@@ -364,8 +364,8 @@ commits, so a layer always runs under one setting. Both copies can be read.
      - RING_STATE
      - RO, W
      - 0
-     - [2:0] state: 0 IDLE, 1 RUNNING, 2 WAITING, 3 PREEMPTED, 4 FAULTED.
-       Writing 1 to bit [31] clears FAULTED to IDLE
+     - [2:0] state: 0 IDLE, 1 RUNNING, 2 WAITING, 3 PREEMPTED, 4 FAULTED,
+       5 YIELDING. Writing 1 to bit [31] clears FAULTED to IDLE
    * - 0x118 + 0x20 r
      - RING_SAVE_LO
      - RW
@@ -494,8 +494,8 @@ Counters that add several events in one cycle add them all. Offsets from
      - PERF_PREEMPT_MAX
      - not an event count. The longest preemption latency since the last
        clear, in cycles from the first cycle in which a ring of higher
-       priority than a RUNNING ring has work to the cycle in which the
-       RUNNING ring reads PREEMPTED
+       priority than a RUNNING ring has work to the cycle in which that
+       ring reads PREEMPTED, the YIELDING cycles included
    * - 21
      - 0x3A8
      - PERF_ECC_CORRECTED
@@ -547,7 +547,8 @@ its semaphore condition holds.
 
 A ring reads RUNNING from the cycle its entry starts to execute. An entry
 that is only fetched ahead, and may still be dropped for a higher ring,
-leaves RING_STATE as it was.
+leaves RING_STATE as it was. A ring whose layer gave way reads YIELDING
+until the writes of that layer have their B responses (Preemption).
 
 Entry format (little-endian 32-bit words):
 
@@ -1755,22 +1756,77 @@ new one. From the start of the preemption:
   tiles, then writes the save (below) with ordinary store bursts (AWID 0).
 * The new layer's load group commits as soon as its descriptor is checked
   and the discarded reads have returned, so its first weight read overlaps
-  the old tile and the save.
+  the old tile and the save. This early commit is made for a LAYER entry
+  that passed its checks. The load jobs it issues are the prologue and the
+  first two tile loads. A resume with saved psums issues only its prologue
+  early, and its restore and tile loads follow once the entry is taken.
 * The new context's first GLB write (load data, psum restore or compute)
   and its first compute tile wait until the old tile has ended and the old
   stores and save have read every GLB row. This holds between any two
   contexts, of one ring or of different rings. The DMA keeps the new
-  context's rows in its reorder buffer until then.
+  context's rows in its reorder buffer until then (``write_hold`` of the
+  new ring), and the entry is taken once the old context has ended.
 * The old context ends when its tile has ended, its stores and save have
   read every GLB row and its discarded reads have returned. The context
   record is written then. The B responses of its stores and save need not
   have arrived, so the new layer does not wait for them.
-* While writes of the old context are outstanding, its ring keeps reading
-  RUNNING and is not picked. When the last of them has its B response, TAIL
-  of the old ring stays on the preempted entry and RING_STATE shows
+* The old ring reads RUNNING until the old context ends and YIELDING (5)
+  from then on, while writes of the old context are outstanding. A YIELDING
+  ring is not picked. When the last of those writes has its B response,
+  TAIL of the old ring stays on the preempted entry and RING_STATE shows
   PREEMPTED (3). The preempted entry sets no RING_DONE and no interrupt. The
   new ring shows RUNNING once its entry starts, which can be before or after
   the old ring reads PREEMPTED.
+
+The ring states of a preemption are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - when
+   * - RUNNING
+     - YIELDING
+     - the old context ends
+   * - RUNNING
+     - FAULTED
+     - the old context faults before it ends
+   * - YIELDING
+     - PREEMPTED
+     - the last store or save write of the old context has its B response
+   * - YIELDING
+     - FAULTED
+     - a store or save write of the old context fails (Errors and the tile
+       limit)
+   * - PREEMPTED
+     - RUNNING
+     - the resumed layer starts
+
+Held loads
+~~~~~~~~~~
+
+A held context keeps its reorder-buffer slots. No other load needs one
+while it is held, because the discarded reads of the old context have
+returned before the early commit and the save uses the store engine only.
+At most three jobs are held, fewer than the DMA's eight job entries, so a
+job on offer is always taken. The following cases end a hold other than
+by the end of the old context:
+
+* A ring above the new one gets work. The front end drops the new entry,
+  its loads are discarded and the hold stays on until the DMA has marked
+  them, so none of their rows reaches the GLB. The higher ring's entry then
+  commits early in the same way. The dropped entry is read again later and
+  its ring never read RUNNING for it.
+* The old context faults (a tile fault, TILE_ABORTED or an error on a
+  store write). The new loads are discarded in the same
+  way before the flush, and the new entry is taken after the old context
+  has ended, as an entry that did not commit early.
+* A read of a held load returns an error. The hold continues, and the new
+  layer faults with LOAD_ERROR once it is taken, before its first tile.
+  The old context is not affected.
+* Reset clears the hold with the rest of the command processor and the
+  DMA.
 
 Save area
 ~~~~~~~~~
@@ -1889,7 +1945,7 @@ ring, its descriptor and the failing ARADDR, with RING_FAULT of that ring.
 The running layer is not affected. An error on a store or save write of the
 old context faults that context in the same way with STORE_ERROR, also when
 the B response arrives after the new layer has started. The old ring then
-goes from RUNNING to FAULTED without reading PREEMPTED.
+goes from YIELDING to FAULTED without reading PREEMPTED.
 
 When a higher ring has work while a compute tile of a lower ring's layer
 has run for TILE_LIMIT_ACTIVE cycles or more (and TILE_LIMIT_ACTIVE is not
@@ -1939,17 +1995,20 @@ TILE_LIMIT + 4,096 cycles.
 Release status
 ~~~~~~~~~~~~~~
 
-This release builds preemption with the psum save, the restore and the skip
-rule, and without the early load commit. Built and covered by ``unit-cmd``,
-``unit-dma`` and the instance cases ``preempt_resume_static``,
+This release builds preemption as specified above. Built and covered by
+``unit-cmd``, ``unit-dma`` and the instance cases ``preempt_resume_static``,
 ``preempt_nest``, ``preempt_resume_psum``, ``preempt_during_restore``,
-``preempt_restore_error``, ``preempt_restore_watchdog``, ``reset_mid_save``
+``preempt_restore_error``, ``preempt_restore_watchdog``,
+``preempt_latency_early``, ``preempt_overwrite_save``, ``reset_mid_save``
 and ``reset_mid_restore``:
 
 * the preemption request at a tile boundary, the stop and discard of the old
   loads, the running tile finishing and no further tile starting;
-* the PREEMPTED state with TAIL on the entry, the CTX_* registers with VALID
-  and SAVED, and no RING_DONE for the preempted entry;
+* the early load commit of the new layer, with its GLB writes held in the
+  DMA until the old context has ended, and the ends of a hold listed under
+  Held loads;
+* the YIELDING and PREEMPTED states with TAIL on the entry, the CTX_*
+  registers with VALID and SAVED, and no RING_DONE for the preempted entry;
 * the save of the psum writer's rows to the save area and their restore
   after the rerun prologue, with one store or load job per node of the mask
   in node order and the jobs issued back to back, so a layer with live psums
@@ -1959,19 +2018,14 @@ and ``reset_mid_restore``:
   and the tile loop continued at the recorded tile and half;
 * nesting of three contexts and resume in priority order;
 * TILE_ABORTED, DISCARD_ERROR and the decode check of the save bound and the
-  save rows.
+  save rows;
+* the per-ring write counts of SIGNAL and FENCE, the end of the old context
+  before its B responses, the late STORE_ERROR of the old ring, and
+  PERF_FIRST_WRITE_MAX.
 
-Also built are the per-ring write counts of SIGNAL and FENCE, the end of
-the old context before its B responses, the late PREEMPTED state and late
-STORE_ERROR of the old ring, and PERF_FIRST_WRITE_MAX.
-
-Not built is the early load commit of the new layer. The DMA has the
-``write_hold`` input it needs, and the command processor holds it at 0. The new layer's entry
-is taken only after the old context has ended (its tile finished, its
-stores and save have read every GLB row and its discarded reads have
-returned). The first weight read of the new job then follows the old tile,
-the old stores, the save and the load commit, so the latency target holds
-only while these end within about 2,000 cycles of the old tile.
+The second preemption and the fault of the old context while loads are
+held are covered by ``unit-cmd`` only. A read error on a held load and a
+reset during a hold are built as specified and not yet covered by a test.
 
 Ordering and concurrent requests
 --------------------------------
