@@ -37,12 +37,16 @@ exist yet, the row says so.
      - Configuration commits in three groups (load, compute, store) and the
        DMA has separate load and store engines.
      - The three commit groups are built; ``unit-cmd`` checks them on every
-       layer (``three-pointer tile loop``). The early load commit of a
-       preempting layer is not built, so the new layer loads only after
-       the old context has ended. ``preempt_latency_tile`` (21 doorbells
-       across a tile, worst 4,950 cycles) and ``preempt_latency`` (20
-       doorbells with live psums, during saves and restores too, worst
-       5,269 cycles) measure the bound of 6,144 cycles.
+       layer (``three-pointer tile loop``). The load group of a preempting
+       layer commits as soon as the discarded reads are back, and
+       ``unit-cmd`` (``preempting layer loads while the old tile and save
+       finish``) checks that its first load is taken inside the old tile.
+       ``preempt_latency_early`` requires a first weight AR before the last
+       AW of the old save (15 of its 17 points). ``preempt_latency_tile``
+       (21 doorbells across a tile, worst 1,397 cycles) and
+       ``preempt_latency`` (20 doorbells with live psums, during saves and
+       restores too, worst 2,042 cycles) measure the bound of 6,144
+       cycles.
    * - R3
      - Held reorder-buffer data of a new layer drains into a region that
        overlaps an output half still being stored, and the old layer's
@@ -50,11 +54,15 @@ exist yet, the row says so.
      - serious
      - A context's first GLB write and first compute tile wait until the
        previous context's stores and save have read every row.
-     - In this release the new layer is taken only after the old context
-       has ended, its stores and save having read every GLB row, so the
-       overlap cannot arise. ``preempt_overwrite_save`` has a new layer
+     - The DMA holds the rows of the new context (``write_hold``) until the
+       old context has ended. ``preempt_overwrite_save`` has a new layer
        whose regions cover every row of a psum layer preempt it at four
-       points, both outputs checked.
+       points inside a tile. At each point the new load data returns
+       before the last AW of the old save, and both outputs are checked.
+       ``unit-cmd`` (``preempting layer loads while the old tile and save
+       finish``) checks that a held load completes only after the old tile
+       and the save reads, and the command-processor checker asserts that
+       no tile starts and no compute group commits while a load is held.
        Instance case ``preempt_store_overlap`` rings the doorbell at the
        first output write of the old layer, with the new layer's input
        rows over the output half being stored, and checks both outputs.
@@ -82,7 +90,11 @@ exist yet, the row says so.
        completes. Instance case ``preempt_reads_in_flight_error``: at least
        60 reads in flight at the doorbell and SLVERR on one old read; the old
        context faults with DISCARD_ERROR and the new layer's output is
-       correct.
+       correct. With the early load commit the new loads start only after
+       the discarded reads have returned. ``unit-cmd`` (``second preemption
+       while the early loads are held``, ``old tile faults while the early
+       loads are held``) checks that the held loads are discarded and that
+       the other layers complete.
    * - R6
      - After a reset in mid-traffic, stale beats and responses of the
        interconnect corrupt new transactions.
