@@ -2023,9 +2023,9 @@ and ``reset_mid_restore``:
   before its B responses, the late STORE_ERROR of the old ring, and
   PERF_FIRST_WRITE_MAX.
 
-The second preemption and the fault of the old context while loads are
-held are covered by ``unit-cmd`` only. A read error on a held load and a
-reset during a hold are built as specified and not yet covered by a test.
+The second preemption, a fault of the old context and a read error on a
+held load are covered by ``unit-cmd`` only. A reset during a hold is built
+as specified and not covered by a test.
 
 Ordering and concurrent requests
 --------------------------------

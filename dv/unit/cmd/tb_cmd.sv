@@ -124,6 +124,7 @@ module tb_cmd;
   int store_unread[$];
   int store_unacked[$];
   int load_error_job = -1;  // index of the load job that returns an error
+  int load_error_ctx = -1;  // or the first load job of this context
   int store_error_job = -1;
   int discards;
   int load_error_at;
@@ -316,7 +317,8 @@ module tb_cmd;
       job.due        = cycle + $urandom_range(load_min, load_latency);
       job.error_sent = 1'b0;
       job.done       = -1;
-      job.error      = load_log.size() == load_error_job;
+      job.error      = load_log.size() == load_error_job || 32'(job.ctx) == load_error_ctx;
+      if (32'(job.ctx) == load_error_ctx) load_error_ctx = -1;
       job.discarded  = 1'b0;
       job.restore    = load.job_restore;
       job.cfg        = load.restore_cfg;
@@ -620,6 +622,7 @@ module tb_cmd;
     fetch_log.delete();
     fetch_time.delete();
     load_error_job  = -1;
+    load_error_ctx  = -1;
     store_error_job = -1;
     fault_node      = -1;
     fault_tile      = -1;
@@ -1943,6 +1946,37 @@ module tb_cmd;
     check(csr.ring_state[3] == RING_FAULTED && !csr.ctx_valid[3], "ring 3 FAULTED with no record");
     check(layers_done == 1 && ring_done_log.size() == 1 && ring_done_log[0] == 0, "ring 0 layer completes");
     clear_ring(3);
+
+    start_test("read error on a held load faults the new layer once it is taken");
+    put_psum_layers();
+    tile_min = 600;
+    tile_max = 650;
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    load_error_ctx = 0;
+    load_error_at = -1;
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    begin
+      int limit;
+      limit = 8000;
+      while (load_error_at < 0 && limit > 0) begin
+        @(negedge clk);
+        limit--;
+      end
+      check(load_error_at >= 0 && load.write_hold[0], "ring 0 read error while its loads are held");
+      check(fault_log.size() == 0, "no fault while the old layer gives way");
+    end
+    wait_idle(60000, "held load error");
+    check(fault_log.size() == 1 && fault_log[0].ring == 2'd0 && fault_log[0].code == FAULT_LOAD_ERROR &&
+          fault_log[0].addr == LOAD_ERROR_ADDR && fault_log[0].desc == DESC_AREA + 40'h3E00,
+          "LOAD_ERROR record of ring 0");
+    check(tiles_of(0) == 0, "no tile of the faulted layer");
+    check(csr.ring_state[0] == RING_FAULTED, "ring 0 FAULTED");
+    check(layers_done == 1 && ring_done_log.size() == 1 && ring_done_log[0] == 3, "ring 3 resumes and completes");
+    check_reduce_stores(3, "layer that gave way to a faulting layer");
+    clear_ring(0);
   endtask
 
   // cycles a ring showed RUNNING while none of its entries executed
