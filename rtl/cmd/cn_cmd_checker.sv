@@ -4,42 +4,42 @@ module cn_cmd_checker
 #(
     parameter int unsigned NODES = 8
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
+    input logic                            clk,
+    input logic                            rst_n,
     // fetch
-    input logic                       fetch_req_valid,
-    input logic                       fetch_req_ready,
-    input logic      [AXI_ADDR_W-1:0] fetch_req_addr,
-    input logic      [           3:0] fetch_req_beats,
-    input logic                       fetch_req_id,
+    input logic                            fetch_req_valid,
+    input logic                            fetch_req_ready,
+    input logic           [AXI_ADDR_W-1:0] fetch_req_addr,
+    input logic           [           3:0] fetch_req_beats,
+    input logic                            fetch_req_id,
     // load
-    input logic                       load_job_valid,
-    input logic                       load_job_ready,
-    input logic                       load_job_prologue,
-    input logic      [          31:0] load_job_tile,
-    input logic                       load_job_half,
-    input logic                       load_idle,
-    input logic      [ NUM_RINGS-1:0] load_write_hold,
+    input logic                            load_job_valid,
+    input logic                            load_job_ready,
+    input logic                            load_job_prologue,
+    input logic           [          31:0] load_job_tile,
+    input logic                            load_job_half,
+    input logic                            load_idle,
+    input logic           [ NUM_RINGS-1:0] load_write_hold,
     // store
-    input logic                       store_job_valid,
-    input logic                       store_job_ready,
-    input logic      [          31:0] store_job_tile,
-    input logic                       store_job_half,
-    input logic                       store_idle,
+    input logic                            store_job_valid,
+    input logic                            store_job_ready,
+    input logic           [          31:0] store_job_tile,
+    input logic                            store_job_half,
+    input logic                            store_idle,
     // nodes
-    input logic      [ MAX_NODES-1:0] tile_start,
-    input logic      [ MAX_NODES-1:0] tile_abort,
-    input logic      [ MAX_NODES-1:0] tile_done,
-    input logic      [ MAX_NODES-1:0] tile_empty,
+    input logic           [ MAX_NODES-1:0] tile_start,
+    input logic           [ MAX_NODES-1:0] tile_abort,
+    input logic           [ MAX_NODES-1:0] tile_done,
+    input logic           [ MAX_NODES-1:0] tile_empty,
     // configuration
-    input logic                       cfg_valid,
-    input logic                       commit_load,
-    input logic                       commit_compute,
-    input logic                       commit_store,
+    input logic                            cfg_valid,
+    input logic                            commit_load,
+    input logic                            commit_compute,
+    input logic                            commit_store,
     // status
-    input cn_ring_state_e [NUM_RINGS-1:0] ring_state,
-    input logic                       fault_valid,
-    input cn_fault_e                  fault_code
+    input cn_ring_state_e [ NUM_RINGS-1:0] ring_state,
+    input logic                            fault_valid,
+    input cn_fault_e                       fault_code
 );
 
   localparam logic [MAX_NODES-1:0] NODE_PRESENT = MAX_NODES'((1 << NODES) - 1);

@@ -2,34 +2,34 @@
 module cn_cmd_store
   import cn_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic           [        RING_ID_W-1:0]   ring,
-    input  logic                                     clear,         // a new layer starts its tile loop
-    input  logic                                     push,          // a last tile with a store ended
-    input  logic           [      TILE_LEVELS-1:0][7:0] push_tile,
-    input  logic                                     push_half,
-    input  logic                                     committed,     // store group of the layer committed
-    input  logic                                     save_offer,
-    input  cn_stream_cfg_t                           save_cfg,
-    input  logic                                     own_active,    // the layer runs or gives way
-    input  logic                                     yield_end,     // pulse, the layer gave way and ended
-    input  logic                                     record_busy,   // the fault record outputs are in use
-           cn_store_if.cmd                           store,
-    output logic                                     save_fire,
-    output logic                                     queue_empty,
-    output logic                                     unread_none,   // every taken job has read the GLB
-    output logic                                     unread_one,    // at most one has not
-    output logic                                     ring_acked,    // every write of ring has its B response
-    output logic                                     ack_own,       // the oldest unacknowledged job is ring's
-    output logic           [        NUM_RINGS-1:0]   settling,      // gave way, writes still without B response
-    output logic                                     settle_valid,  // pulse, the writes of settle_ring are all acknowledged
-    output logic           [        RING_ID_W-1:0]   settle_ring,
-    output logic                                     settle_fault,  // one of them failed, the ring faults
-    output logic                                     late_fault,    // pulse, record the failure of late_ring
-    output logic           [        RING_ID_W-1:0]   late_ring,
-    output cn_fault_e                                late_code,
-    output logic           [       AXI_ADDR_W-1:0]   late_addr
+    input logic clk,
+    input logic rst_n,
+    input logic [RING_ID_W-1:0] ring,
+    input logic clear,  // a new layer starts its tile loop
+    input logic push,  // a last tile with a store ended
+    input logic [TILE_LEVELS-1:0][7:0] push_tile,
+    input logic push_half,
+    input logic committed,  // store group of the layer committed
+    input logic save_offer,
+    input cn_stream_cfg_t save_cfg,
+    input logic own_active,  // the layer runs or gives way
+    input logic yield_end,  // pulse, the layer gave way and ended
+    input logic record_busy,  // the fault record outputs are in use
+    cn_store_if.cmd store,
+    output logic save_fire,
+    output logic queue_empty,
+    output logic unread_none,  // every taken job has read the GLB
+    output logic unread_one,  // at most one has not
+    output logic ring_acked,  // every write of ring has its B response
+    output logic ack_own,  // the oldest unacknowledged job is ring's
+    output logic [NUM_RINGS-1:0] settling,  // gave way, writes still without B response
+    output logic settle_valid,  // pulse, the writes of settle_ring are all acknowledged
+    output logic [RING_ID_W-1:0] settle_ring,
+    output logic settle_fault,  // one of them failed, the ring faults
+    output logic late_fault,  // pulse, record the failure of late_ring
+    output logic [RING_ID_W-1:0] late_ring,
+    output cn_fault_e late_code,
+    output logic [AXI_ADDR_W-1:0] late_addr
 );
 
   localparam int unsigned STORE_QUEUE = 2;
@@ -41,22 +41,22 @@ module cn_cmd_store
   // ==========================================================================
   // STORE POINTER
   // ==========================================================================
-  logic [STORE_JOB_W-1:0] store_head;
+  logic [        STORE_JOB_W-1:0]            store_head;
   // Two entries cover every store job that can wait, so the queue never fills.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   store_queue_full;
-  logic [            1:0] store_queue_count;
+  logic                                      store_queue_full;
+  logic [                    1:0]            store_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  store_fire;
-  logic [   UNREAD_W-1:0]                  stores_unread;
-  logic [  NUM_RINGS-1:0][      ACK_W-1:0] ring_unacked;  // store and save jobs without every B response
-  logic [  RING_ID_W-1:0]                  ack_ring;  // ring of the oldest job without its B responses
-  logic                                  ack_error_late;  // a write of a context that already ended failed
+  logic                                      store_fire;
+  logic [           UNREAD_W-1:0]            stores_unread;
+  logic [          NUM_RINGS-1:0][ACK_W-1:0] ring_unacked;  // store and save jobs without every B response
+  logic [          RING_ID_W-1:0]            ack_ring;  // ring of the oldest job without its B responses
+  logic                                      ack_error_late;  // a write of a context that already ended failed
   // The DMA holds fewer jobs than the queue, so it never fills or underflows.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  ack_queue_full;
-  logic                                  ack_queue_empty;
-  logic [$clog2(ACK_QUEUE+1)-1:0]        ack_queue_count;
+  logic                                      ack_queue_full;
+  logic                                      ack_queue_empty;
+  logic [$clog2(ACK_QUEUE+1)-1:0]            ack_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign store_fire = store.job_valid && store.job_ready;
@@ -136,12 +136,12 @@ module cn_cmd_store
   // A context that gave way ends once its stores and save have read the GLB.
   // Its ring reads YIELDING and is not picked until every one of its writes
   // has a B response, and then reads PREEMPTED, or FAULTED on a write error.
-  logic                                  settle_take;
-  logic [NUM_RINGS-1:0]                  settle_ready;
-  logic [NUM_RINGS-1:0]                  settle_error;  // a write failed after the context ended
-  cn_fault_e [NUM_RINGS-1:0]             settle_code;
-  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0]  settle_addr;
-  logic [RING_ID_W-1:0]                  settle_next;
+  logic                                      settle_take;
+  logic      [NUM_RINGS-1:0]                 settle_ready;
+  logic      [NUM_RINGS-1:0]                 settle_error;  // a write failed after the context ended
+  cn_fault_e [NUM_RINGS-1:0]                 settle_code;
+  logic      [NUM_RINGS-1:0][AXI_ADDR_W-1:0] settle_addr;
+  logic      [RING_ID_W-1:0]                 settle_next;
 
   always_comb begin
     settle_next = '0;
@@ -170,10 +170,10 @@ module cn_cmd_store
     end else begin
       settle_valid <= settle_take;
       if (settle_take) begin
-        settle_ring                <= settle_next;
-        settle_fault               <= settle_error[settle_next];
-        settling[settle_next]      <= 1'b0;
-        settle_error[settle_next]  <= 1'b0;
+        settle_ring               <= settle_next;
+        settle_fault              <= settle_error[settle_next];
+        settling[settle_next]     <= 1'b0;
+        settle_error[settle_next] <= 1'b0;
       end
       if (yield_end) settling[ring] <= 1'b1;
       if (ack_error_late && !settle_error[ack_ring]) begin
