@@ -4,40 +4,42 @@ module cn_cmd_checker
 #(
     parameter int unsigned NODES = 8
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
+    input logic                            clk,
+    input logic                            rst_n,
     // fetch
-    input logic                       fetch_req_valid,
-    input logic                       fetch_req_ready,
-    input logic      [AXI_ADDR_W-1:0] fetch_req_addr,
-    input logic      [           3:0] fetch_req_beats,
-    input logic                       fetch_req_id,
+    input logic                            fetch_req_valid,
+    input logic                            fetch_req_ready,
+    input logic           [AXI_ADDR_W-1:0] fetch_req_addr,
+    input logic           [           3:0] fetch_req_beats,
+    input logic                            fetch_req_id,
     // load
-    input logic                       load_job_valid,
-    input logic                       load_job_ready,
-    input logic                       load_job_prologue,
-    input logic      [          31:0] load_job_tile,
-    input logic                       load_job_half,
-    input logic                       load_idle,
+    input logic                            load_job_valid,
+    input logic                            load_job_ready,
+    input logic                            load_job_prologue,
+    input logic           [          31:0] load_job_tile,
+    input logic                            load_job_half,
+    input logic                            load_idle,
+    input logic           [ NUM_RINGS-1:0] load_write_hold,
     // store
-    input logic                       store_job_valid,
-    input logic                       store_job_ready,
-    input logic      [          31:0] store_job_tile,
-    input logic                       store_job_half,
-    input logic                       store_idle,
+    input logic                            store_job_valid,
+    input logic                            store_job_ready,
+    input logic           [          31:0] store_job_tile,
+    input logic                            store_job_half,
+    input logic                            store_idle,
     // nodes
-    input logic      [ MAX_NODES-1:0] tile_start,
-    input logic      [ MAX_NODES-1:0] tile_abort,
-    input logic      [ MAX_NODES-1:0] tile_done,
-    input logic      [ MAX_NODES-1:0] tile_empty,
+    input logic           [ MAX_NODES-1:0] tile_start,
+    input logic           [ MAX_NODES-1:0] tile_abort,
+    input logic           [ MAX_NODES-1:0] tile_done,
+    input logic           [ MAX_NODES-1:0] tile_empty,
     // configuration
-    input logic                       cfg_valid,
-    input logic                       commit_load,
-    input logic                       commit_compute,
-    input logic                       commit_store,
+    input logic                            cfg_valid,
+    input logic                            commit_load,
+    input logic                            commit_compute,
+    input logic                            commit_store,
     // status
-    input logic                       fault_valid,
-    input cn_fault_e                  fault_code
+    input cn_ring_state_e [ NUM_RINGS-1:0] ring_state,
+    input logic                            fault_valid,
+    input cn_fault_e                       fault_code
 );
 
   localparam logic [MAX_NODES-1:0] NODE_PRESENT = MAX_NODES'((1 << NODES) - 1);
@@ -99,6 +101,31 @@ module cn_cmd_checker
   else $error("tile started on an absent node");
   assert property (@(posedge clk) disable iff (!rst_n) tile_start != '0 |-> !commit_compute)
   else $error("compute commit in the cycle of a tile start");
+
+  // EARLY LOAD COMMIT
+  // Held rows go to the GLB only once the old tile has ended, so no tile of
+  // the new layer can start or commit before that.
+  assert property (@(posedge clk) disable iff (!rst_n) load_write_hold != '0 |-> tile_start == '0 && !commit_compute)
+  else $error("tile start or compute commit while a context's loads are held");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load_write_hold))
+  else $error("loads of two contexts held at once");
+
+  // RING STATES
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
+    assert property (@(posedge clk) disable iff (!rst_n) ring_state[r] inside {RING_IDLE, RING_RUNNING,
+        RING_WAITING, RING_PREEMPTED, RING_FAULTED, RING_YIELDING})
+    else $error("ring %0d in an undefined state", r);
+    assert property (@(posedge clk) disable iff (!rst_n) ring_state[r] == RING_YIELDING && $past(
+        ring_state[r]
+    ) != RING_YIELDING |-> $past(
+        ring_state[r]
+    ) == RING_RUNNING)
+    else $error("ring %0d YIELDING without RUNNING before it", r);
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        ring_state[r]
+    ) == RING_YIELDING |-> ring_state[r] inside {RING_YIELDING, RING_PREEMPTED, RING_FAULTED})
+    else $error("ring %0d left YIELDING other than to PREEMPTED or FAULTED", r);
+  end
 
   // FAULTS
   assert property (@(posedge clk) disable iff (!rst_n) fault_valid |-> fault_code != FAULT_NONE)
