@@ -285,6 +285,18 @@ tensor loaded in channel slices, one per node, is then read pixel by pixel
 in full bursts. Every slice passes the realigner as one chunk, so 16-byte
 slices are written at 16 bytes per cycle.
 
+A store in slice mode walks the same order. The GLB reader steps through the
+slices of each element as runs of their own, one row pair each, and the
+write side merges the pieces of consecutive slices into beats and bursts. A
+depthwise output of 16-byte slices is read at one row per cycle, so it
+leaves at half a W beat per cycle in 8-beat bursts.
+
+The walker compares every data span with the stream's read limit. A span at
+or above the limit becomes padding, and a span across it is cut at the limit
+and followed by a padding span of the bytes above it. A run with a limit
+still goes out as one span when its elements are contiguous, so the limit
+costs a cycle only at the one span that crosses it.
+
 Command processor
 -----------------
 

@@ -707,7 +707,7 @@ stream is 16 words:
      - field
    * - 0
      - [0], [1], [2], [3]
-     - enable, static, streaming, slice (load streams only)
+     - enable, static, streaming, slice
    * - 0
      - [15:8]
      - pad value
@@ -792,9 +792,14 @@ The row wraps and changes bank for half 1 as above. When E is a multiple of
 the DRAM reads changes. We use this for a tensor loaded in channel slices,
 one slice per node (E the slice bytes, stride3 the slice offset, count3 the
 slices), so that every pixel is read once and the reads form full bursts.
-The store stream ignores the bit.
 
-A padded element is never read from DRAM. A store of the same stream
+A store stream with slice = 1 walks the same loops and writes element
+(i1, i2, i3) from byte 0 of its row to ``DRAM[a .. a+E-1]``. A channel-sliced
+output (one slice per node, stride3 = E) then leaves pixel by pixel, and the
+slices of the nodes fill whole beats and bursts.
+
+A padded element is never read from DRAM, and neither is a byte at or above
+the read limit of its stream (below). A store of the same stream
 format walks the same loops with padding off (``pad`` is always false) and
 writes each element's E bytes from the GLB run to ``DRAM[a .. a+E-1]``,
 where the run is read starting at byte 0 of ``row``. Elements of one store
@@ -814,6 +819,39 @@ The DMA reads only the 32-byte blocks that hold non-padded element bytes.
 Blocks are requested in walk order; a block equal to the previously
 requested block is not requested again, and consecutive blocks are merged
 into bursts of up to 8 beats that do not cross 4 KiB.
+
+Read limits
+^^^^^^^^^^^
+
+Each load stream has a read limit, a 40-bit DRAM byte address. A store has
+no padding and does not use words 9 to 12 of its stream, so they hold the
+limits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 65, 66, 67
+     - [31:0]
+     - read limit [31:0] of load streams 0, 1 and 2
+   * - 68
+     - [7:0], [15:8], [23:16]
+     - read limit [39:32] of load streams 0, 1 and 2
+
+When the limit L is not zero, every byte of a non-padded element at an
+address of L or above is taken as the pad value, as if the element were
+padded, so the stream reads no block that lies wholly at or above L. The
+block that holds byte L - 1 is still read whole. A limit of zero reads every
+element in full. The limits are taken with the load streams at the load
+commit, and the store stream ignores them.
+
+We set the limit to the first byte after the tensor that the stream reads.
+A layer whose elements are wider than the tensor's own (input channels
+rounded up to 16 on one node, or fully connected K padded to a multiple of
+8) then reads nothing past the tensor, and the bytes that would lie past it
+meet zero weights as before.
 
 Cluster
 ~~~~~~~

@@ -257,6 +257,7 @@ package cn_pkg;
     logic signed [TILE_LEVELS-1:0][7:0] tile_coord1;
     logic signed [TILE_LEVELS-1:0][7:0] tile_coord2;
     logic signed [TILE_LEVELS-1:0][31:0] tile_stride;
+    logic [AXI_ADDR_W-1:0] limit;  // loads read no byte at or above it, 0 for none
   } cn_stream_cfg_t;
 
   // The outermost tile level's DRAM stride is held in 256-byte units so that
@@ -271,6 +272,7 @@ package cn_pkg;
     s.elem_bytes = w[0][31:16];
     s.dram_base = {w[2][7:0], w[1]};
     s.glb_base = w[2][8+:GLB_GROW_W];
+    s.limit = '0;
     s.count1 = w[3][15:0];
     s.count2 = w[3][31:16];
     s.count3 = w[4][15:0];

@@ -14,10 +14,13 @@ module cn_dma_cfg
   localparam int unsigned FIRST_WORD = DW_LOAD_W;
   localparam int unsigned LOAD_WORDS = LOAD_STREAMS * STREAM_WORDS;
   localparam int unsigned SHADOW_WORDS = LOAD_WORDS + STREAM_WORDS;
+  localparam int unsigned LIMIT_FIRST = LOAD_WORDS + 9;  // store words 9 to 12, unused by a store
+  localparam int unsigned LIMIT_WORDS = 4;
 
   logic [SHADOW_WORDS-1:0][31:0] shadow;
   logic [LOAD_WORDS-1:0][31:0] active_load;
   logic [STREAM_WORDS-1:0][31:0] active_store;
+  logic [LIMIT_WORDS-1:0][31:0] active_limit;
   logic in_range;
   logic [5:0] word;
 
@@ -30,16 +33,21 @@ module cn_dma_cfg
       shadow <= '0;
       active_load <= '0;
       active_store <= '0;
+      active_limit <= '0;
     end else begin
       if (cfg.valid && in_range) shadow[word] <= cfg.data;
       if (cfg.commit_load) active_load <= shadow[LOAD_WORDS-1:0];
+      if (cfg.commit_load) active_limit <= shadow[LIMIT_FIRST+:LIMIT_WORDS];
       if (cfg.commit_store) active_store <= shadow[SHADOW_WORDS-1:LOAD_WORDS];
     end
   end
 
   // DECODE
   always_comb begin
-    for (int s = 0; s < LOAD_STREAMS; s++) load_stream[s] = decode_stream(active_load[s*STREAM_WORDS+:STREAM_WORDS]);
+    for (int s = 0; s < LOAD_STREAMS; s++) begin
+      load_stream[s] = decode_stream(active_load[s*STREAM_WORDS+:STREAM_WORDS]);
+      load_stream[s].limit = {active_limit[LIMIT_WORDS-1][8*s+:8], active_limit[s]};
+    end
     store_stream = decode_stream(active_store);
   end
 

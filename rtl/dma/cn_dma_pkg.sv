@@ -52,6 +52,10 @@ package cn_dma_pkg;
     logic [31:0] tail_m1;
     logic [31:0] run_m1;
     logic [7:0] pad_value;
+    logic limit_on;
+    logic [AXI_ADDR_W-1:0] limit;
+    logic [AXI_ADDR_W-1:0] limit_m1;
+    logic [31:0] span_m1;  // bytes of a data span, minus one
   } cn_walk_t;
 
   typedef struct packed {

@@ -128,16 +128,20 @@ module cn_dma_store_read
   logic request_job_last;
   logic request_run_last;
   logic empty_job_done;
+  logic [15:0] slice_index;
+  logic [GLB_GROW_W-1:0] slice_offset;
+  logic slice_done;
 
   assign pairs_m1 = desc.run_m1[31:5];
   assign single_last = !desc.run_m1[4];
   assign pair_is_last = pair_index == pairs_m1;
   assign run_row = nest_value[0] ^ (GLB_GROW_W'(desc.row_flip) << GLB_BANK_BIT);
-  assign pair_row = run_row + GLB_GROW_W'({pair_index, 1'b0});
+  assign pair_row = run_row + slice_offset + GLB_GROW_W'({pair_index, 1'b0});
   assign request_free = !glb_rd_valid || glb_rd_ready;
   assign credit = 32'(track_count) + 32'(queue_count) + 32'(glb_rd_valid) < PAIR_DEPTH;
   assign request_load = walking && nest_valid && request_free && credit;
-  assign nest_advance = request_load && pair_is_last;
+  assign slice_done = !desc.slice || slice_index == desc.slices - 1'b1;
+  assign nest_advance = request_load && pair_is_last && slice_done;
   assign empty_job_done = !walking && !desc_empty && desc.last && track_empty && !glb_rd_valid;
   assign desc_pop = (nest_advance && nest_final) || empty_job_done;
 
@@ -150,18 +154,26 @@ module cn_dma_store_read
       glb_rd_addr <= '0;
       request_job_last <= 1'b0;
       request_run_last <= 1'b0;
+      slice_index <= '0;
+      slice_offset <= '0;
     end else begin
       if (nest_start) walking <= 1'b1;
       else if (nest_advance && nest_final) walking <= 1'b0;
 
       if (request_load) pair_index <= pair_is_last ? '0 : pair_index + 1'b1;
 
+      // slice mode reads the slices of each element as runs of their own
+      if (request_load && pair_is_last) begin
+        slice_index  <= slice_done ? '0 : slice_index + 1'b1;
+        slice_offset <= slice_done ? '0 : slice_offset + GLB_GROW_W'(desc.slice_row_step);
+      end
+
       if (request_load) begin
         glb_rd_valid <= 1'b1;
         glb_rd_addr[0] <= pair_row;
         glb_rd_addr[1] <= pair_row + 1'b1;
         glb_rd_row_valid <= {!(pair_is_last && single_last), 1'b1};
-        request_job_last <= pair_is_last && nest_final;
+        request_job_last <= pair_is_last && slice_done && nest_final;
         request_run_last <= pair_is_last;
       end else if (glb_rd_ready) begin
         glb_rd_valid <= 1'b0;

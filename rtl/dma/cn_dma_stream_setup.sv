@@ -57,8 +57,9 @@ module cn_dma_stream_setup
   logic contiguous;
   logic padding;
   logic slice;
+  logic [AXI_ADDR_W-1:0] limit_m1;
 
-  assign slice = pad_enable && cfg.slice;
+  assign slice = cfg.slice;
   assign contiguous = !slice && cfg.stride1 == 32'($unsigned(cfg.elem_bytes));
   assign padding = pad_enable && cfg.extent1 != '0;
 
@@ -126,6 +127,7 @@ module cn_dma_stream_setup
     span_m1 <= (contiguous ? data_bytes : 32'(cfg.elem_bytes)) - 1'b1;
     start_addr <= base_addr + (slice ? '0 : data_offset);
     stop_addr <= start_addr + AXI_ADDR_W'(span_m1);
+    limit_m1 <= cfg.limit - 1'b1;
   end
 
   // RESULT
@@ -171,6 +173,10 @@ module cn_dma_stream_setup
     walk.tail_m1 = tail_m1;
     walk.run_m1 = run_m1;
     walk.pad_value = cfg.pad_value;
+    walk.limit_on = pad_enable && cfg.limit != '0;
+    walk.limit = cfg.limit;
+    walk.limit_m1 = limit_m1;
+    walk.span_m1 = span_m1;
   end
 
   // enable and static select the stream upstream

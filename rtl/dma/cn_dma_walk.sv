@@ -28,6 +28,7 @@ module cn_dma_walk
     PHASE_PAD_RUN,
     PHASE_LEAD,
     PHASE_DATA,
+    PHASE_CUT,
     PHASE_TAIL
   } phase_e;
 
@@ -143,6 +144,10 @@ module cn_dma_walk
   logic [GLB_GROW_W-1:0] cur_row;
   logic [15:0] pixel;  // element index i1 within the run, slice mode
   logic pixel_pad;
+  logic limit_gone;  // the data span lies wholly at or above the limit
+  logic limit_cross;  // the data span reaches the limit
+  logic [31:0] cut_m1;
+  logic cut_last;  // the cut follows the run's last data span
   logic slice_last;
   logic run_pad;
   logic last_elem;
@@ -170,6 +175,19 @@ module cn_dma_walk
     cur_row = elem_index == '0 ? nest_value[2][GLB_GROW_W-1:0] : elem_row;
     pixel_pad = pixel - desc.lead_elems >= desc.data_elems;
     slice_last = elem_index == desc.slices - 1'b1;
+
+    // bytes at or above the limit are padding
+    limit_gone = desc.limit_on && cur_start >= desc.limit;
+    limit_cross = desc.limit_on && !limit_gone && cur_stop >= desc.limit;
+    if (desc.slice) begin
+      if (run_pad || pixel_pad || phase == PHASE_CUT) begin
+        limit_gone  = 1'b0;
+        limit_cross = 1'b0;
+      end
+    end else if (active_phase != PHASE_DATA) begin
+      limit_gone  = 1'b0;
+      limit_cross = 1'b0;
+    end
 
     span_in = '0;
     span_in.row = nest_value[2][GLB_GROW_W-1:0] ^ (GLB_GROW_W'(desc.row_flip) << GLB_BANK_BIT);
@@ -204,6 +222,13 @@ module cn_dma_walk
         if (!last_elem) next_phase = PHASE_DATA;
         else next_phase = PHASE_TAIL;
       end
+      PHASE_CUT: begin
+        span_in.stop = AXI_ADDR_W'(cut_m1);
+        span_in.run_last = cut_last && !desc.has_tail;
+        run_done = span_in.run_last;
+        if (!cut_last) next_phase = PHASE_DATA;
+        else next_phase = PHASE_TAIL;
+      end
       PHASE_TAIL: begin
         span_in.stop = AXI_ADDR_W'(desc.tail_m1);
         span_in.run_first = !desc.has_lead && desc.data_elems == '0;
@@ -223,6 +248,24 @@ module cn_dma_walk
       span_in.run_last = 1'b1;
       run_done = slice_last;
       next_phase = PHASE_START;
+      if (phase == PHASE_CUT) begin
+        span_in.kind = SPAN_PAD;
+        span_in.start = '0;
+        span_in.stop = AXI_ADDR_W'(cut_m1);
+        span_in.run_first = 1'b0;
+      end
+    end
+
+    // a span past the limit turns to padding, one across it ends at the limit and its rest follows as a cut
+    if (limit_gone) begin
+      span_in.kind  = SPAN_PAD;
+      span_in.start = '0;
+      span_in.stop  = AXI_ADDR_W'(desc.span_m1);
+    end else if (limit_cross) begin
+      span_in.stop = desc.limit_m1;
+      span_in.run_last = 1'b0;
+      run_done = 1'b0;
+      next_phase = PHASE_CUT;
     end
 
     // descriptors without a walk become job end markers
@@ -256,6 +299,8 @@ module cn_dma_walk
       elem_stop <= '0;
       elem_row <= '0;
       pixel <= '0;
+      cut_m1 <= '0;
+      cut_last <= 1'b0;
     end else begin
       if (nest_start) walking <= 1'b1;
       else if (abort || (nest_advance && nest_final)) walking <= 1'b0;
@@ -266,16 +311,22 @@ module cn_dma_walk
         pixel <= '0;
       end else if (span_push && walking) begin
         phase <= run_done ? PHASE_START : next_phase;
+        if (limit_cross) begin
+          cut_m1   <= 32'(cur_stop - desc.limit);
+          cut_last <= last_elem;
+        end
         if (desc.slice) begin
-          elem_index <= slice_last ? '0 : elem_index + 1'b1;
-          elem_start <= cur_start + AXI_ADDR_W'(desc.stride1);
-          elem_stop  <= cur_stop + AXI_ADDR_W'(desc.stride1);
-          elem_row   <= cur_row + GLB_GROW_W'(desc.slice_row_step);
-          if (slice_last) pixel <= pixel == nest_count_m1[1] ? '0 : pixel + 1'b1;
+          if (!limit_cross) begin
+            elem_index <= slice_last ? '0 : elem_index + 1'b1;
+            elem_start <= cur_start + AXI_ADDR_W'(desc.stride1);
+            elem_stop  <= cur_stop + AXI_ADDR_W'(desc.stride1);
+            elem_row   <= cur_row + GLB_GROW_W'(desc.slice_row_step);
+            if (slice_last) pixel <= pixel == nest_count_m1[1] ? '0 : pixel + 1'b1;
+          end
         end else if (active_phase == PHASE_DATA) begin
           elem_index <= last_elem ? '0 : elem_index + 1'b1;
-          elem_start <= span_in.start + AXI_ADDR_W'(desc.stride1);
-          elem_stop  <= span_in.stop + AXI_ADDR_W'(desc.stride1);
+          elem_start <= cur_start + AXI_ADDR_W'(desc.stride1);
+          elem_stop  <= cur_stop + AXI_ADDR_W'(desc.stride1);
         end
       end
     end

@@ -12,6 +12,7 @@ module tb_dma;
     int elem;
     longint base;
     int glb_base;
+    longint limit;
     int count1;
     int count2;
     int count3;
@@ -192,12 +193,18 @@ module tb_dma;
     int c2;
     bit pad;
     longint a;
-    c1 = s.origin1 + i1 + tc1;
-    c2 = s.origin2 + i2 + tc2;
+    c1  = s.origin1 + i1 + tc1;
+    c2  = s.origin2 + i2 + tc2;
     pad = (s.extent1 != 0 && !(c1 >= 0 && c1 < s.extent1)) || (s.extent2 != 0 && !(c2 >= 0 && c2 < s.extent2));
-    a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) & ADDR_MASK;
-    for (int k = 0; k < s.elem; k++) run.push_back(pad ? byte'(s.pad) : u_mem.read_byte(a + k));
-    if (!pad) for (longint b = a >> 5; b <= (a + s.elem - 1) >> 5; b++) note_block(b);
+    a   = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) & ADDR_MASK;
+
+    // bytes at or above the limit are padding
+    for (int k = 0; k < s.elem; k++) begin
+      bit past;
+      past = s.limit != 0 && a + k >= s.limit;
+      run.push_back(pad || past ? byte'(s.pad) : u_mem.read_byte(a + k));
+      if (!pad && !past) note_block((a + k) >> 5);
+    end
   endfunction
 
   // a run padded to whole rows from row on
@@ -260,6 +267,10 @@ module tb_dma;
   function automatic void model_store_job(stream_t s, job_t j);
     longint toff;
     if (!s.enable) return;
+    if (s.slice) begin
+      model_slice_store(s, j);
+      return;
+    end
     toff = tile_offset(s, j.tile);
     for (int i3 = 0; i3 < s.count3; i3++) begin
       for (int i2 = 0; i2 < s.count2; i2++) begin
@@ -275,6 +286,30 @@ module tb_dma;
             offset = i1 * s.elem + k;
             data = u_glb.read_row((row + offset / GLB_ROW_BYTES) & 32'h7fff);
             expected_dram[a+k] = data[8*(offset%GLB_ROW_BYTES)+:8];
+          end
+        end
+      end
+    end
+  endfunction
+
+  // level 3 innermost, every element from byte 0 of rows of its own
+  function automatic void model_slice_store(stream_t s, job_t j);
+    longint toff;
+    int elem_rows;
+    toff = tile_offset(s, j.tile);
+    elem_rows = (s.elem + GLB_ROW_BYTES - 1) / GLB_ROW_BYTES;
+    for (int i2 = 0; i2 < s.count2; i2++) begin
+      for (int i1 = 0; i1 < s.count1; i1++) begin
+        for (int i3 = 0; i3 < s.count3; i3++) begin
+          int row;
+          longint a;
+          row = run_row(s, i2, i3, j.half) + i1 * elem_rows;
+          a = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) &
+              ADDR_MASK;
+          for (int k = 0; k < s.elem; k++) begin
+            logic [GLB_ROW_BITS-1:0] data;
+            data = u_glb.read_row((row + k / GLB_ROW_BYTES) & 32'h7fff);
+            expected_dram[a+k] = data[8*(k%GLB_ROW_BYTES)+:8];
           end
         end
       end
@@ -364,6 +399,11 @@ module tb_dma;
     logic [15:0][31:0] w;
     for (int i = 0; i < 4; i++) begin
       w = encode(i < 3 ? loads[i] : st);
+      if (i == 3) begin
+        // the read limits of the load streams
+        for (int k = 0; k < 3; k++) w[9+k] = loads[k].limit[31:0];
+        w[12] = {8'b0, loads[2].limit[39:32], loads[1].limit[39:32], loads[0].limit[39:32]};
+      end
       for (int k = 0; k < 16; k++) begin
         @(negedge clk);
         cfg.valid = 1'b1;
@@ -1180,6 +1220,195 @@ module tb_dma;
     check_ars("slice rate");
   endtask
 
+  // READ LIMIT
+  task automatic test_random_limit_loads(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t jobs[$];
+      string name;
+      name = $sformatf("random limit load %0d", round);
+      clear_expected();
+      set_pressure(pressure);
+      for (int i = 0; i < 3; i++) begin
+        int rows;
+        s[i] = random_load(i);
+        if ($urandom_range(4) != 0) s[i].limit = s[i].base + longint'(range(-400, 2500));
+        s[i].slice = $urandom_range(2) == 0;
+        if (s[i].slice) begin
+          rows = s[i].count1 * ((s[i].elem + 15) / 16);
+          s[i].gstride2 = rows + range(0, 2);
+          s[i].gstride3 = s[i].count2 * (rows + 3) + range(0, 4);
+        end
+      end
+      st = idle_stream();
+      configure(s, st, 1, 0);
+      jobs.push_back(random_job(1, 1));
+      for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 1));
+      foreach (jobs[i]) model_load_job(s, jobs[i]);
+      foreach (jobs[i]) push_load(jobs[i]);
+      wait_loads(jobs.size(), 100000, name);
+      foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
+      wait_idle(5000, name);
+      check_rows(name);
+      check_no_stray_rows(name);
+      check_ars(name);
+    end
+  endtask
+
+  // the highest byte any tile read touched
+  function automatic longint last_read_byte();
+    longint top;
+    top = 0;
+    foreach (u_mem.tile_ars[i]) begin
+      longint end_byte;
+      end_byte = u_mem.tile_ars[i].addr + 32 * (u_mem.tile_ars[i].len + 1) - 1;
+      if (end_byte > top) top = end_byte;
+    end
+    return top;
+  endfunction
+
+  // Two tensors that end at a 4 KiB page end, each read with elements that reach past it: a 5 x 4 x 3 input in
+  // elements of 16 channels with one padded pixel around it, and five rows of K = 37 in 8-byte pieces.
+  task automatic test_limit_edge();
+    stream_t s[3];
+    stream_t st;
+    longint image_end;
+    longint fc_end;
+    clear_expected();
+    set_pressure(70);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    image_end = 64'h60_0000;
+    s[1].enable = 1;
+    s[1].pad = 8'h11;
+    s[1].elem = 16;
+    s[1].limit = image_end;
+    s[1].count1 = 6;
+    s[1].stride1 = 3;
+    s[1].origin1 = -1;
+    s[1].extent1 = 4;
+    s[1].count2 = 7;
+    s[1].stride2 = 12;
+    s[1].origin2 = -1;
+    s[1].extent2 = 5;
+    s[1].gstride2 = 6;
+    s[1].base = image_end - 60 - 3 - 12;
+    s[1].glb_base = 4096 + 40;
+    fc_end = 64'h62_0000;
+    s[2].enable = 1;
+    s[2].elem = 8;
+    s[2].limit = fc_end;
+    s[2].count1 = 6;
+    s[2].stride1 = 37;
+    s[2].extent1 = 5;
+    s[2].count2 = 6;
+    s[2].stride2 = 8;
+    s[2].extent2 = 5;
+    s[2].gstride2 = 3;
+    s[2].base = fc_end - 5 * 37;
+    s[2].glb_base = 2 * 4096 + 8;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    model_load_job(s, '{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 0});
+    push_load('{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 0});
+    wait_loads(1, 50000, "limit edge");
+    wait_idle(5000, "limit edge");
+    check(last_read_byte() < fc_end, $sformatf(
+          "limit edge: reads reach %h, past the tensor end %h", last_read_byte(), fc_end));
+    foreach (u_mem.tile_ars[i]) begin
+      longint first_byte;
+      first_byte = u_mem.tile_ars[i].addr;
+      check(first_byte >= image_end || first_byte + 32 * (u_mem.tile_ars[i].len + 1) <= image_end, $sformatf(
+            "limit edge: burst %h+%0d crosses the input end %h", first_byte, u_mem.tile_ars[i].len, image_end));
+    end
+    check_rows("limit edge");
+    check_no_stray_rows("limit edge");
+    check_ars("limit edge");
+  endtask
+
+  // SLICE STORES
+  task automatic test_random_slice_stores(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t jobs[$];
+      string name;
+      int rows;
+      name = $sformatf("random slice store %0d", round);
+      clear_expected();
+      set_pressure(pressure);
+      for (int i = 0; i < 3; i++) s[i] = idle_stream();
+      st = random_store();
+      st.slice = 1;
+      rows = st.count1 * ((st.elem + 15) / 16);
+      st.gstride2 = rows + range(0, 2);
+      st.gstride3 = st.count2 * st.gstride2 + range(0, 3);
+      if ($urandom_range(1)) begin
+        // the slices of one element side by side, as a channel-sliced tensor
+        st.stride3 = st.elem;
+        st.stride1 = st.count3 * st.elem + range(0, 1) * range(1, 9);
+        st.stride2 = st.count1 * st.stride1 + range(0, 70);
+        st.tile_stride[0] = st.count2 * st.stride2 + range(0, 100);
+        st.tile_stride[1] = 4 * st.tile_stride[0];
+        st.tile_stride[2] = 4 * st.tile_stride[1];
+      end
+      fill_glb(STORE_ROWS, 4096);
+      configure(s, st, 0, 1);
+      for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 2));
+      foreach (jobs[i]) model_store_job(st, jobs[i]);
+      foreach (jobs[i]) push_store(jobs[i]);
+      wait_acks(jobs.size(), 100000, name);
+      check(read_done_count == jobs.size(), $sformatf("%s: one read_done per job", name));
+      foreach (ack_log[i]) check(!ack_log[i].error, $sformatf("%s: no write error", name));
+      wait_idle(5000, name);
+      check_dram(name);
+    end
+  endtask
+
+  // Output of a depthwise layer with 128 channels, 16 per node and one pixel per GLB row: four rows of 28 pixels
+  // leave as whole 8-beat bursts.
+  task automatic test_slice_store_bursts();
+    stream_t s[3];
+    stream_t st;
+    int full;
+    int beats;
+    clear_expected();
+    set_pressure(100);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    st = idle_stream();
+    st.enable = 1;
+    st.streaming = 1;
+    st.slice = 1;
+    st.elem = 16;
+    st.count1 = 4 * 28;
+    st.stride1 = 128;
+    st.count3 = 8;
+    st.stride3 = 16;
+    st.gstride3 = 4096;
+    st.base = 64'hA0_0000;
+    st.tile_stride[0] = 4 * 28 * 128;
+    st.glb_base = 1 << GLB_BANK_BIT;
+    for (int n = 0; n < 8; n++) fill_glb(n * 4096 + (1 << GLB_BANK_BIT), 4 * 28);
+    configure(s, st, 0, 1);
+    model_store_job(st, '{prologue: 0, tile: '{1, 0, 0, 0}, half: 0, ctx: 0});
+    push_store('{prologue: 0, tile: '{1, 0, 0, 0}, half: 0, ctx: 0});
+    wait_acks(1, 100000, "slice store bursts");
+    wait_idle(5000, "slice store bursts");
+    full  = 0;
+    beats = 0;
+    foreach (u_mem.aw_log[i]) begin
+      beats += u_mem.aw_log[i].len + 1;
+      if (u_mem.aw_log[i].len == 7) full++;
+    end
+    $display("slice store bursts: %0d W beats in %0d bursts, %0d cycles", beats, u_mem.aw_log.size(),
+             u_mem.last_w_beat - u_mem.first_w_beat + 1);
+    check(beats == 4 * 28 * 4, $sformatf("slice store bursts: %0d beats, expected one per block", beats));
+    check(full == u_mem.aw_log.size(), $sformatf(
+          "slice store bursts: %0d of %0d bursts have 8 beats", full, u_mem.aw_log.size()));
+    check(ack_log.size() == 1 && !ack_log[0].error, "slice store bursts: store acknowledged without error");
+    check_dram("slice store bursts");
+  endtask
+
   // A held context's reads go out and return while a discarded context drains ahead of it, but none of its rows
   // reach the GLB and it does not complete until the hold is cleared. A context that is not held goes first. The
   // two streams write disjoint rows, because the order of rows written twice by one job is not specified.
@@ -1526,6 +1755,10 @@ module tb_dma;
     test_save_restore(8);
     test_random_slice_loads(10, 70);
     test_slice_rate();
+    test_random_limit_loads(10, 70);
+    test_limit_edge();
+    test_random_slice_stores(8, 70);
+    test_slice_store_bursts();
     test_reset();
 
     check(u_mem.fails == 0, $sformatf("memory model saw %0d protocol faults", u_mem.fails));
