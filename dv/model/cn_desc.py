@@ -76,6 +76,7 @@ class Stream:
     coord1: list = field(default_factory=lambda: [0] * TILE_LEVELS)
     coord2: list = field(default_factory=lambda: [0] * TILE_LEVELS)
     tile_stride: list = field(default_factory=lambda: [0] * TILE_LEVELS)
+    limit: int = 0                # load streams read no byte at or above it, 0 for none
 
 
 @dataclass
@@ -270,6 +271,12 @@ def pack(d):
                 w[3 + plane] |= (8 | field_bits(source, 3)) << (4 * node)
     for index, stream in enumerate(d.loads + [d.store]):
         w[W_LOAD_WEIGHT + 16 * index:W_LOAD_WEIGHT + 16 * index + 16] = pack_stream(stream)
+    # A store has no padding, so its words 9 to 12 hold the read limits of the loads.
+    if any(w[W_STORE + 9:W_STORE + 13]):
+        raise ValueError("the store stream's padding words hold the read limits")
+    for index, stream in enumerate(d.loads):
+        w[W_STORE + 9 + index] = stream.limit & 0xFFFFFFFF
+        w[W_STORE + 12] |= field_bits(stream.limit >> 32, 8) << (8 * index)
 
     for pe in range(PES):
         w[W_CLUSTER] |= field_bits(d.iact_plane[pe], 1) << pe
@@ -415,7 +422,9 @@ def unpack(w):
             table.append(entry & 7 if entry & 8 else None)
         d.routes.append(table)
     d.loads = [unpack_stream(w[W_LOAD_WEIGHT + 16 * i:W_LOAD_WEIGHT + 16 * i + 16]) for i in range(3)]
-    d.store = unpack_stream(w[W_STORE:W_STORE + 16])
+    d.store = unpack_stream(w[W_STORE:W_STORE + 9] + [0] * 4 + w[W_STORE + 13:W_STORE + 16])
+    for index, stream in enumerate(d.loads):
+        stream.limit = w[W_STORE + 9 + index] | get_bits(w[W_STORE + 12], 8 * index, 8) << 32
 
     d.iact_plane = [w[W_CLUSTER] >> pe & 1 for pe in range(PES)]
     d.weight_plane = [w[W_CLUSTER] >> (16 + pe) & 1 for pe in range(PES)]

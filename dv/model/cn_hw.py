@@ -246,10 +246,10 @@ def overlaps(ranges, address, length):
     return any(address < start + size and start < address + length for start, size in ranges)
 
 
-def slice_runs(s, t, half):
-    """Walk of a channel-slice load: level 3 innermost, each element from byte 0 of its own rows."""
+def slice_runs(s, t, half, padding=True):
+    """Walk of a channel-slice stream: level 3 innermost, each element from byte 0 of its own rows."""
     rows_per_element = (s.elem_bytes + 15) // 16
-    runs = [elements for _, elements in stream_runs(s, t, half)]
+    runs = [elements for _, elements in stream_runs(s, t, half, padding)]
     for i2 in range(s.count2):
         for i1 in range(s.count1):
             for i3 in range(s.count3):
@@ -265,20 +265,22 @@ def run_load(s, t, half, dram, glb, read_errors):
     previous = None
     size = s.elem_bytes
     pad_element = bytes([s.pad_value]) * size
-    walk = slice_runs(s, t, half) if getattr(s, "slice", False) else stream_runs(s, t, half)
+    walk = slice_runs(s, t, half) if s.slice else stream_runs(s, t, half)
     for row, elements in walk:
         run = bytearray()
         for a in elements:
-            if a is None:
+            # bytes at or above the read limit are padding
+            read = 0 if a is None else size if not s.limit else max(0, min(size, s.limit - a))
+            if read == 0:
                 run += pad_element
                 continue
-            for block in range(a >> 5, ((a + size - 1) >> 5) + 1):
+            for block in range(a >> 5, ((a + read - 1) >> 5) + 1):
                 if block != previous:
                     blocks.append(block << 5)
                     if overlaps(read_errors, block << 5, 32):
                         raise LayerFault(FAULT_LOAD_ERROR, block << 5)
                     previous = block
-            run += dram.read(a, size)
+            run += dram.read(a, read) + bytes([s.pad_value]) * (size - read)
         tail = (-len(run)) % 16
         run += bytes([s.pad_value]) * tail
         glb_write_run(glb, row, bytes(run))
@@ -288,7 +290,8 @@ def run_load(s, t, half, dram, glb, read_errors):
 def run_store(s, t, half, dram, glb, write_errors):
     size = s.elem_bytes
     written = 0
-    for row, elements in stream_runs(s, t, half, padding=False):
+    walk = slice_runs(s, t, half, padding=False) if s.slice else stream_runs(s, t, half, padding=False)
+    for row, elements in walk:
         run = glb_read_run(glb, row, size * len(elements))
         for k, a in enumerate(elements):
             if overlaps(write_errors, a & ~31, 32):

@@ -22,13 +22,15 @@ class MappingError(Exception):
 # MEMORY ALLOCATION
 
 class DramAllocator:
+    """Regions with a free block after each, so that a read past the end of one never lands in the next."""
+
     def __init__(self, base):
         self.next = base
 
     def take(self, size, align=4096):
         self.next = (self.next + align - 1) // align * align
         address = self.next
-        self.next += size
+        self.next += size + BEAT_BYTES
         return address
 
 
@@ -279,9 +281,10 @@ def count_traffic(m):
                         for i2 in range(s.count2)]
             for elements in runs:
                 for a in elements:
-                    if a is None:
+                    read = 0 if a is None else s.elem_bytes if not s.limit else min(s.elem_bytes, s.limit - a)
+                    if read <= 0:
                         continue
-                    for block in range(a >> 5, ((a + s.elem_bytes - 1) >> 5) + 1):
+                    for block in range(a >> 5, ((a + read - 1) >> 5) + 1):
                         if block != previous:
                             blocks += 1
                             previous = block
@@ -482,7 +485,7 @@ def map_conv(name, shape, mapping, tensors, dram):
                                "each inside one group")
     # A channel count below a multiple of 16 is rounded up on one node: each
     # pixel element then also reads the first channels of the next pixel,
-    # which meet zero weights.
+    # which meet zero weights. The read limit pads the bytes past the tensor.
     c_pad = -(-c // 16) * 16 if split == 1 and chain == 1 else c
     if conv_groups > 1:
         c_pad = c // conv_groups
@@ -642,6 +645,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     il.enable, il.streaming, il.elem_bytes = True, True, ct
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
+    il.limit = x_addr + h * w * c
     il.glb_base = i_base + place.slice_nodes[0] * NODE_ROW_STEP
     il.count1, il.stride1, il.origin1, il.extent1 = width_in, c, -left, w
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
@@ -895,6 +899,7 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     il.enable, il.streaming, il.elem_bytes = True, True, ct
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
+    il.limit = x_addr + h * w * c
     il.glb_base = i_base
     il.count1, il.stride1, il.origin1, il.extent1 = pixels, c, -left, w
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
@@ -1002,7 +1007,8 @@ def map_fc(name, shape, mapping, tensors, dram):
     # An odd batch gets one padded row and K is rounded up to 16 with zero
     # weights. Padded batch rows and K bytes come from the load's padding test,
     # except the last K element of a row when K is not a multiple of 8, which
-    # reads the next bytes of the input and meets zero weights.
+    # reads the next bytes of the input, or padding past the read limit, and
+    # meets zero weights.
     batch = batch_in + 1 if batch_in > 1 and batch_in % 2 else batch_in
     k_in = -(-k_true // 16) * 16
     if batch > 16:
@@ -1072,6 +1078,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     il = d.loads[1]
     il.enable, il.static = True, True
     il.dram_base, il.glb_base = x_addr, i_base
+    il.limit = x_addr + batch_in * k_true
     if batch == 1:
         il.elem_bytes = k_true
     else:
@@ -1291,6 +1298,7 @@ def map_depthwise(name, shape, mapping, tensors, dram):
         il.enable, il.streaming, il.elem_bytes = True, True, 16
         il.pad_value = tensors["pad_value"] & 0xFF
         il.dram_base = (x_addr + (offset - left) * c - top * w_in * c) & cn_hw.ADDR_MASK
+        il.limit = x_addr + h_in * w_in * c
         il.glb_base = base
         il.count1, il.stride1 = width1 if plane else width_in, c
         il.origin1, il.extent1 = offset - left, w_in
@@ -1306,6 +1314,7 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     st.glb_base, st.dram_base = o_base + (p_out * q_out if pool else 0), y_addr
     st.count1, st.stride1 = out_rows * out_cols if pool else band * q_out, c
     st.count3, st.stride3, st.glb_stride3 = nodes, 16, NODE_ROW_STEP
+    st.slice = nodes > 1
     st.tile_stride = [band * q_out * c, 0, 0, 0]
 
     # CLUSTER

@@ -92,6 +92,7 @@ def build_spec(name, spec, out_root, title):
     values = {f"ring{r}": f"{base + r * RING_BYTES:x}" for r in range(4)}
     reports = []
     writable = []
+    readable = [(base, 4 * RING_BYTES)]
 
     # Buffers the hardware writes outside any layer output, such as context save areas.
     for buffer_name, size in spec.get("buffers", {}).items():
@@ -99,6 +100,7 @@ def build_spec(name, spec, out_root, title):
         values[buffer_name] = f"{address:x}"
         values[f"{buffer_name}.range"] = f"{address:x} {size:x}"
         writable.append((address, size))
+        readable.append((address, size))
 
     for layer_name, layer in spec["layers"].items():
         source = layer.get("input_from")
@@ -119,6 +121,8 @@ def build_spec(name, spec, out_root, title):
         out_addr, out_len = mapping.regions["output"]
         image.write(out_addr, bytes([OUTPUT_FILL]) * out_len)
         writable.append((out_addr, out_len))
+        readable.append((desc_addr, cn_desc.DESC_WORDS * 4))
+        readable += [area for region, area in mapping.regions.items() if region != "output"]
         layers[layer_name] = {"mapping": mapping, "tensors": tensors, "desc": desc_addr, "spec": layer}
         values[f"{layer_name}.desc"] = f"{desc_addr:x}"
         for region, (address, length) in mapping.regions.items():
@@ -169,6 +173,10 @@ def build_spec(name, spec, out_root, title):
     with open(case_dir / "writable.txt", "w") as f:
         f.write(f"# {title}\n")
         for address, length in sorted(set(writable)):
+            f.write(f"{address:010x} {length:x}\n")
+    with open(case_dir / "readable.txt", "w") as f:
+        f.write(f"# {title}\n")
+        for address, length in sorted(set(readable)):
             f.write(f"{address:010x} {length:x}\n")
     (case_dir / "script.txt").write_text(f"# {title}\n" + "\n".join(script) + "\n")
     np.savez(case_dir / "tensors.npz", **{f"{n}.{k}": np.asarray(v) for n, e in layers.items()
