@@ -69,6 +69,7 @@ class cn_tb_dram;
   error_range_t read_errors[$];
   error_range_t write_errors[$];
   region_t writable[$];
+  region_t readable[$];
   region_t held_writes[$];  // B of a burst overlapping one of these waits, and every later B with it
 
   // OUTSTANDING TRAFFIC
@@ -84,6 +85,7 @@ class cn_tb_dram;
   longint unsigned write_beats;
   longint unsigned write_bytes;  // bytes with their strobe set
   int unsigned stray_writes;
+  int unsigned stray_reads;
 
   // DRIVEN VALUES
   bit ar_ready;
@@ -212,13 +214,30 @@ class cn_tb_dram;
   endfunction
 
   // ==========================================================================
-  // WRITABLE REGIONS
+  // WRITABLE AND READABLE REGIONS
   // ==========================================================================
   function automatic void add_writable(input bit [39:0] addr, input bit [40:0] len);
     region_t region;
     region.addr = addr;
     region.len  = len;
     writable.push_back(region);
+  endfunction
+
+  function automatic void add_readable(input bit [39:0] addr, input bit [40:0] len);
+    region_t region;
+    region.addr = addr;
+    region.len  = len;
+    readable.push_back(region);
+  endfunction
+
+  // A read moves whole 32-byte blocks, so a block is readable when any of its bytes lies in a region.
+  function automatic bit is_readable(input bit [39:0] block_addr);
+    foreach (readable[i]) begin
+      if ({1'b0, block_addr} + 41'd32 > 41'(readable[i].addr) &&
+          {1'b0, block_addr} < 41'(readable[i].addr) + readable[i].len)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit is_writable(input bit [39:0] addr);
@@ -228,8 +247,8 @@ class cn_tb_dram;
     return 1'b0;
   endfunction
 
-  // Lines "ADDR LEN" in hex; a case without the file may write nowhere.
-  function automatic void load_writable(input string path);
+  // Lines "ADDR LEN" in hex; a case without the file may write (or read) nowhere.
+  function automatic void load_regions(input string path, input bit for_reads);
     int fd;
     int line_no;
     string line;
@@ -249,7 +268,8 @@ class cn_tb_dram;
         fail($sformatf("%s line %0d: malformed", path, line_no));
         continue;
       end
-      add_writable(addr[39:0], len[40:0]);
+      if (for_reads) add_readable(addr[39:0], len[40:0]);
+      else add_writable(addr[39:0], len[40:0]);
     end
     $fclose(fd);
   endfunction
@@ -321,6 +341,14 @@ class cn_tb_dram;
     request.due = due_cycle();
     request.resp = error_for(read_errors, vif.ar_addr, request.beats * 32);
     request.log_index = ar_log.size();
+    for (int i = 0; i < request.beats; i++) begin
+      if (!is_readable(vif.ar_addr + 40'(32 * i))) begin
+        stray_reads++;
+        fail($sformatf("AR addr %010h len %0d: block %010h lies outside every readable region", vif.ar_addr,
+                       vif.ar_len, vif.ar_addr + 40'(32 * i)));
+        break;
+      end
+    end
     reads[vif.ar_id].push_back(request);
     reads_outstanding++;
     record.cycle = cycle;

@@ -606,6 +606,14 @@ class cn_tb_script;
         if (syntax_ok) dram.add_writable(addr, len);
       end
 
+      "readable": begin
+        bit [39:0] addr;
+        bit [40:0] len;
+        addr = addr_arg(1);
+        len  = 41'(hex_arg(2));
+        if (syntax_ok) dram.add_readable(addr, len);
+      end
+
       "backpressure_r": begin
         longint unsigned percent;
         percent = dec_arg(1);
@@ -1202,7 +1210,8 @@ class cn_tb_script;
     int line_no;
     string line;
     dram.load_hex({case_dir, "/dram.hex"});
-    dram.load_writable({case_dir, "/writable.txt"});
+    dram.load_regions({case_dir, "/writable.txt"}, 1'b0);
+    dram.load_regions({case_dir, "/readable.txt"}, 1'b1);
     load_expect({case_dir, "/expect.hex"});
     fd = $fopen({case_dir, "/script.txt"}, "r");
     host.next_cycle();
