@@ -287,9 +287,10 @@ slices are written at 16 bytes per cycle.
 
 A store in slice mode walks the same order. The GLB reader steps through the
 slices of each element as runs of their own, one row pair each, and the
-write side merges the pieces of consecutive slices into beats and bursts. A
-depthwise output of 16-byte slices is read at one row per cycle, so it
-leaves at half a W beat per cycle in 8-beat bursts.
+write side merges the pieces of consecutive slices into beats and bursts.
+Slices of 16 bytes that lie side by side in DRAM are taken two at a time,
+the two rows of a pair request coming from the two nodes, so a depthwise
+output of 16-byte slices leaves at one W beat per cycle in 8-beat bursts.
 
 The walker compares every data span with the stream's read limit. A span at
 or above the limit becomes padding, and a span across it is cut at the limit

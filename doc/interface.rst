@@ -796,7 +796,10 @@ slices), so that every pixel is read once and the reads form full bursts.
 A store stream with slice = 1 walks the same loops and writes element
 (i1, i2, i3) from byte 0 of its row to ``DRAM[a .. a+E-1]``. A channel-sliced
 output (one slice per node, stride3 = E) then leaves pixel by pixel, and the
-slices of the nodes fill whole beats and bursts.
+slices of the nodes fill whole beats and bursts. When E and stride3 are both
+16 and count3 is even, slices 2j and 2j + 1 of an element are read together
+and written as one 32-byte element, so such an output is written at one
+beat per cycle.
 
 A padded element is never read from DRAM, and neither is a byte at or above
 the read limit of its stream (below). A store of the same stream
@@ -1637,7 +1640,9 @@ bytes of one element that fall into one 32-byte DRAM block. When the
 elements of a run are contiguous in DRAM (DRAM stride 1 equals E), the run
 is one span and a piece is the bytes of the run that fall into one block.
 The pieces of a store are written in walk order (run by run, element by
-element).
+element). A store in slice mode reads each element as a run of its own, and
+two slices read together (Load and store streams) count as one element
+whose second row is the row of the second slice.
 
 When a row of a pair read by a store is uncorrectable, the first piece of
 that store holding a byte from the failing pair and every later piece of

@@ -35,6 +35,7 @@ module cn_dma_store_read
     logic job_last;
     logic run_last;
     logic [GLB_GROW_W-1:0] row;
+    logic [GLB_GROW_W-1:0] second_row;
   } track_t;
 
   // DESCRIPTOR QUEUE
@@ -171,7 +172,7 @@ module cn_dma_store_read
       if (request_load) begin
         glb_rd_valid <= 1'b1;
         glb_rd_addr[0] <= pair_row;
-        glb_rd_addr[1] <= pair_row + 1'b1;
+        glb_rd_addr[1] <= pair_row + desc.pair_step;
         glb_rd_row_valid <= {!(pair_is_last && single_last), 1'b1};
         request_job_last <= pair_is_last && slice_done && nest_final;
         request_run_last <= pair_is_last;
@@ -182,10 +183,11 @@ module cn_dma_store_read
   end
 
   // RESPONSE TRACKING
-  assign track_in.job_last = request_job_last;
-  assign track_in.run_last = request_run_last;
-  assign track_in.row      = glb_rd_addr[0];
-  assign track_pop         = glb_rsp_valid;
+  assign track_in.job_last   = request_job_last;
+  assign track_in.run_last   = request_run_last;
+  assign track_in.row        = glb_rd_addr[0];
+  assign track_in.second_row = glb_rd_addr[1];
+  assign track_pop           = glb_rsp_valid;
 
   cn_fifo #(
       .WIDTH($bits(track_t)),
@@ -224,7 +226,7 @@ module cn_dma_store_read
   // the lower row is reported when both fail
   assign queue_in.run_last  = track_head.run_last;
   assign queue_in.error     = |glb_rsp_err;
-  assign queue_in.error_row = glb_rsp_err[0] ? track_head.row : track_head.row + 1'b1;
+  assign queue_in.error_row = glb_rsp_err[0] ? track_head.row : track_head.second_row;
   assign queue_in.data      = {glb_rsp_data[1], glb_rsp_data[0]};
 
   cn_fifo #(

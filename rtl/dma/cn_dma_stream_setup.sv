@@ -58,6 +58,8 @@ module cn_dma_stream_setup
   logic padding;
   logic slice;
   logic [AXI_ADDR_W-1:0] limit_m1;
+  logic merge;  // store slices 2j and 2j + 1 as one 32-byte element
+  logic [31:0] elem_bytes;
 
   assign slice = cfg.slice;
   assign contiguous = !slice && cfg.stride1 == 32'($unsigned(cfg.elem_bytes));
@@ -73,6 +75,11 @@ module cn_dma_stream_setup
   // ARITHMETIC
   // The stages run freely on held inputs, so only the valid pipe needs a reset.
   always_ff @(posedge clk) begin
+    // Two 16-byte store slices side by side are read with one row-pair request, one row from each node, so a
+    // channel-sliced output leaves at a beat per cycle.
+    merge <= slice && !pad_enable && cfg.elem_bytes == 16'd16 && cfg.stride3 == 32'sd16 && !cfg.count3[0];
+    elem_bytes <= merge ? 32'd32 : 32'(cfg.elem_bytes);
+
     // tile products, from a registered copy of the job queue head
     tile_q <= tile;
     for (int l = 0; l < TILE_LEVELS; l++) begin
@@ -123,8 +130,8 @@ module cn_dma_stream_setup
     data_offset <= (AXI_ADDR_W'(offset_high) << 16) + AXI_ADDR_W'(offset_low);
     lead_m1 <= lead_bytes - 1'b1;
     tail_m1 <= tail_bytes - 1'b1;
-    run_m1 <= (slice ? 32'(cfg.elem_bytes) : run_bytes) - 1'b1;
-    span_m1 <= (contiguous ? data_bytes : 32'(cfg.elem_bytes)) - 1'b1;
+    run_m1 <= (slice ? elem_bytes : run_bytes) - 1'b1;
+    span_m1 <= (contiguous ? data_bytes : elem_bytes) - 1'b1;
     start_addr <= base_addr + (slice ? '0 : data_offset);
     stop_addr <= start_addr + AXI_ADDR_W'(span_m1);
     limit_m1 <= cfg.limit - 1'b1;
@@ -159,11 +166,16 @@ module cn_dma_stream_setup
 
     // slice mode: the nest walks (i2, i1) and the walker steps through the slices of each element
     if (slice) begin
-      walk.count3 = cfg.count2;
-      walk.count2 = cfg.count1;
+      walk.count3  = cfg.count2;
+      walk.count2  = cfg.count1;
       walk.stride3 = cfg.stride2;
       walk.stride2 = cfg.stride1;
       walk.stride1 = cfg.stride3;
+      if (merge) begin
+        walk.stride1 = 32'd32;
+        walk.slices = cfg.count3 >> 1;
+        walk.slice_row_step = cfg.glb_stride3 << 1;
+      end
       walk.glb_stride3 = cfg.glb_stride2;
       walk.glb_stride2 = 16'((17'(cfg.elem_bytes) + 17'd15) >> 4);
     end
@@ -177,6 +189,7 @@ module cn_dma_stream_setup
     walk.limit = cfg.limit;
     walk.limit_m1 = limit_m1;
     walk.span_m1 = span_m1;
+    walk.pair_step = merge ? GLB_GROW_W'(cfg.glb_stride3) : GLB_GROW_W'(1);
   end
 
   // enable and static select the stream upstream

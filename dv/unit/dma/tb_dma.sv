@@ -1340,11 +1340,10 @@ module tb_dma;
       for (int i = 0; i < 3; i++) s[i] = idle_stream();
       st = random_store();
       st.slice = 1;
-      rows = st.count1 * ((st.elem + 15) / 16);
-      st.gstride2 = rows + range(0, 2);
-      st.gstride3 = st.count2 * st.gstride2 + range(0, 3);
       if ($urandom_range(1)) begin
-        // the slices of one element side by side, as a channel-sliced tensor
+        // the slices of one element side by side, as a channel-sliced tensor, often 16 bytes each
+        if ($urandom_range(1)) st.elem = 16;
+        st.count3 = range(1, 4);
         st.stride3 = st.elem;
         st.stride1 = st.count3 * st.elem + range(0, 1) * range(1, 9);
         st.stride2 = st.count1 * st.stride1 + range(0, 70);
@@ -1352,6 +1351,9 @@ module tb_dma;
         st.tile_stride[1] = 4 * st.tile_stride[0];
         st.tile_stride[2] = 4 * st.tile_stride[1];
       end
+      rows = st.count1 * ((st.elem + 15) / 16);
+      st.gstride2 = rows + range(0, 2);
+      st.gstride3 = st.count2 * st.gstride2 + range(0, 3);
       fill_glb(STORE_ROWS, 4096);
       configure(s, st, 0, 1);
       for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 2));
@@ -1366,12 +1368,13 @@ module tb_dma;
   endtask
 
   // Output of a depthwise layer with 128 channels, 16 per node and one pixel per GLB row: four rows of 28 pixels
-  // leave as whole 8-beat bursts.
+  // leave as whole 8-beat bursts at a beat per cycle.
   task automatic test_slice_store_bursts();
     stream_t s[3];
     stream_t st;
     int full;
     int beats;
+    real w_rate;
     clear_expected();
     set_pressure(100);
     for (int i = 0; i < 3; i++) s[i] = idle_stream();
@@ -1400,8 +1403,9 @@ module tb_dma;
       beats += u_mem.aw_log[i].len + 1;
       if (u_mem.aw_log[i].len == 7) full++;
     end
-    $display("slice store bursts: %0d W beats in %0d bursts, %0d cycles", beats, u_mem.aw_log.size(),
-             u_mem.last_w_beat - u_mem.first_w_beat + 1);
+    w_rate = real'(u_mem.w_beats) / real'(u_mem.last_w_beat - u_mem.first_w_beat + 1);
+    $display("slice store bursts: %0d W beats in %0d bursts at %0.3f per cycle", beats, u_mem.aw_log.size(), w_rate);
+    check(w_rate >= 0.9, "slice store bursts: W beats per cycle at least 0.9");
     check(beats == 4 * 28 * 4, $sformatf("slice store bursts: %0d beats, expected one per block", beats));
     check(full == u_mem.aw_log.size(), $sformatf(
           "slice store bursts: %0d of %0d bursts have 8 beats", full, u_mem.aw_log.size()));
