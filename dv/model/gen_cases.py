@@ -129,6 +129,7 @@ def build_spec(name, spec, out_root, title):
             values[f"{layer_name}.{region}"] = f"{address:x} {length:x}"
         values[f"{layer_name}.macs"] = str(mapping.macs)
         values[f"{layer_name}.read_bytes"] = str(mapping.read_bytes)
+        values[f"{layer_name}.moved_bytes"] = str(mapping.read_bytes + mapping.write_bytes)
         d = mapping.descriptor
         nodes = bin(d.node_mask).count("1")
         values[f"{layer_name}.tiles"] = str(mapping.tiles)
