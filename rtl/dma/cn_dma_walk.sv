@@ -505,4 +505,9 @@ module cn_dma_walk
 
   assign block_valid = !block_empty;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_pair_step;
+  assign unused_pair_step = ^desc.pair_step;  // for the store's GLB reader
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule
