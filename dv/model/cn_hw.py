@@ -911,6 +911,7 @@ class Instance:
         self.watchdog = [0x10000, 0x10000]
         self.tile_overruns = 0
         self.bytes_read = 0
+        self.load_blocks = set()
         self.rings = [dict(base=0, size=0, head=0, tail=0, state=RING_IDLE) for _ in range(4)]
 
     # REGISTERS
@@ -1051,6 +1052,7 @@ class Instance:
                 if overruns:
                     self.irq_status |= 1 << 8
             self.bytes_read += 32 * len(layer.read_blocks)
+            self.load_blocks.update(layer.read_blocks)
         return 0, 0
 
 

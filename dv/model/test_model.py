@@ -34,6 +34,17 @@ def compare_dram(dram, expected):
     return errors
 
 
+def load_regions(path):
+    """Lines 'ADDR LEN' in hex. A case without the file may read nowhere."""
+    regions = []
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("#")[0].split()
+            if words:
+                regions.append((int(words[0], 16), int(words[1], 16)))
+    return regions
+
+
 class Host:
     """The testbench host commands, applied to the model."""
 
@@ -46,6 +57,7 @@ class Host:
         self.heads = [0] * 4
         self.errors = []
         self.checks = 0
+        self.readable = load_regions(case_dir / "readable.txt")
 
     def check(self, condition, message):
         self.checks += 1
@@ -117,10 +129,12 @@ class Host:
             npu.run()
             mismatches = compare_dram(self.dram, self.expected)
             self.check(not mismatches, f"{len(mismatches)} DRAM bytes differ, first {mismatches[:3]}")
+        elif op == "readable":
+            self.readable.append((int(args[0], 16), int(args[1], 16)))
         elif op in ("wait", "wait_reg", "latency", "backpressure", "mark", "mark_reg", "report_util", "report_bound",
                     "backpressure_r", "mark_reg64", "mark_count", "expect_delta", "expect_delta_equal",
                     "expect_counter_cycles", "wait_until", "wait_read_count", "wait_read_after",
-                    "wait_rdata_after", "wait_write_after", "expect_cycles", "report_worst", "writable", "readable",
+                    "wait_rdata_after", "wait_write_after", "expect_cycles", "report_worst", "writable",
                     "expect_psum_credit_out"):
             pass
         else:
@@ -132,6 +146,10 @@ class Host:
             if words:
                 self.command(words)
         self.check(self.checks > 0, "the script checks nothing")
+        # every block a tile load read lies in a readable region
+        outside = sorted(b for b in self.npu.load_blocks if not cn_hw.overlaps(self.readable, b, 32))
+        self.check(not outside, f"{len(outside)} blocks read outside the readable regions, first "
+                                f"{[f'{b:010x}' for b in outside[:3]]}")
         return self.errors
 
 
