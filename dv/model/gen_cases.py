@@ -158,7 +158,8 @@ def build_spec(name, spec, out_root, title):
             value = f"{int(value, 16) + int(match.group(2)[1:], 16):x}"
         return value
 
-    script = []
+    # the kind of every layer, for the testbench's cover points
+    script = [f"layer_kind {entry['desc']:x} {entry['spec']['kind']}" for entry in layers.values()]
     for line in spec["script"]:
         script.append(re.sub(r"\{([\w.]+)(\+[0-9a-fA-F]+)?\}", substitute, line))
 

@@ -330,11 +330,14 @@ class cn_tb_dram;
     record.first_beat = 0;
     record.last_beat = 0;
     ar_log.push_back(record);
+    points.read_issued(vif.ar_addr);
   endfunction
 
   function automatic void retire_r();
     if (!(vif.r_valid && vif.r_ready)) return;
     read_beats++;
+    if (reads[r_id][0].sent == 0 && reads[r_id][0].resp != RESP_OKAY)
+      points.read_error(reads[r_id][0].addr, ar_log[reads[r_id][0].log_index].cycle);
     if (reads[r_id][0].sent == 0) ar_log[reads[r_id][0].log_index].first_beat = cycle;
     reads[r_id][0].sent++;
     if (reads[r_id][0].sent == reads[r_id][0].beats) begin
@@ -453,6 +456,8 @@ class cn_tb_dram;
   function automatic void retire_b();
     if (!(vif.b_valid && vif.b_ready)) return;
     aw_log[bresps[0].log_index].b_cycle = cycle;
+    if (bresps[0].resp != RESP_OKAY)
+      points.write_error(aw_log[bresps[0].log_index].addr, aw_log[bresps[0].log_index].cycle);
     void'(bresps.pop_front());
     writes_outstanding--;
     b_valid = 1'b0;

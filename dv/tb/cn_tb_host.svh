@@ -60,7 +60,10 @@ class cn_tb_host;
       @(negedge vif.clk);
       if (vif.aw_valid && vif.aw_ready) aw_done = 1'b1;
       if (vif.w_valid && vif.w_ready) w_done = 1'b1;
-      if ((vif.aw_valid && vif.aw_ready || vif.w_valid && vif.w_ready) && aw_done && w_done) write_accepted = cycle;
+      if ((vif.aw_valid && vif.aw_ready || vif.w_valid && vif.w_ready) && aw_done && w_done) begin
+        write_accepted = cycle;
+        if (strb == 4'hF) points.csr_write(addr, data);
+      end
       if (vif.b_valid && vif.b_ready) begin
         check(aw_done && w_done, $sformatf("host write %03h: B before AW and W", addr));
         b_done = 1'b1;
@@ -100,6 +103,7 @@ class cn_tb_host;
         r_done = 1'b1;
         data   = vif.r_data;
         resp   = vif.r_resp;
+        if (resp == RESP_OKAY) points.csr_read(addr, data);
       end
       if (vif.r_valid && r_wait > 0) r_wait--;
       cycles++;
@@ -144,7 +148,10 @@ class cn_tb_host;
       @(negedge vif.clk);
       if (vif.aw_valid && vif.aw_ready) aw_done = 1'b1;
       if (vif.w_valid && vif.w_ready) w_done = 1'b1;
-      if ((vif.aw_valid && vif.aw_ready || vif.w_valid && vif.w_ready) && aw_done && w_done) write_cycle = cycle;
+      if ((vif.aw_valid && vif.aw_ready || vif.w_valid && vif.w_ready) && aw_done && w_done) begin
+        write_cycle = cycle;
+        points.csr_write(write_addr, write_data);
+      end
       if (vif.ar_valid && vif.ar_ready) begin
         ar_done = 1'b1;
         read_cycle = cycle;
@@ -157,6 +164,7 @@ class cn_tb_host;
         r_done = 1'b1;
         read_data = vif.r_data;
         read_resp = vif.r_resp;
+        if (read_resp == RESP_OKAY) points.csr_read(read_addr, read_data);
       end
       cycles++;
       if (cycles > timeout) abort_run($sformatf("host write %03h and read %03h: no response", write_addr, read_addr));

@@ -9,6 +9,10 @@ package cn_tb_pkg;
   longint unsigned cycle;  // rising edges since time zero
   int unsigned fail_messages_left = 200;
 
+  // Functional cover points, created by tb_top before the models.
+  typedef class cn_tb_cover;
+  cn_tb_cover points;
+
   localparam bit [1:0] RESP_OKAY = 2'd0;
   localparam bit [1:0] RESP_SLVERR = 2'd2;
   localparam bit [1:0] RESP_DECERR = 2'd3;
@@ -30,6 +34,7 @@ package cn_tb_pkg;
   endfunction
 
   function automatic void finish_run();
+    if (points != null) points.report();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   endfunction
@@ -98,6 +103,7 @@ package cn_tb_pkg;
   // ==========================================================================
   // MODELS
   // ==========================================================================
+  `include "cn_tb_cover.svh"
   `include "cn_tb_dram.svh"
   `include "cn_tb_host.svh"
   `include "cn_tb_peer.svh"

@@ -188,6 +188,7 @@ class cn_tb_script;
     wait_cycles(cycles);
     cvif.rst_n = 1'b1;
     foreach (host_head[r]) host_head[r] = 0;
+    points.reset_seen();
   endtask
 
   // ==========================================================================
@@ -1023,6 +1024,11 @@ class cn_tb_script;
       end
 
       "check_dram": check_dram();
+
+      "layer_kind": begin
+        if (words.size() != 3) syntax_ok = 1'b0;
+        else points.layer_kinds[addr_arg(1)] = words[2];
+      end
 
       "mark": begin
         if (words.size() < 2) syntax_ok = 1'b0;

@@ -137,6 +137,7 @@ module tb_top;
     if (!$value$plusargs("case=%s", case_dir)) case_dir = ".";
 
     dram = new(axi_if);
+    points = new(dram);
     host = new(axil_if);
     peer = new(sem_if);
     if ($value$plusargs("lat_min=%d", value)) dram.latency_min = value;
