@@ -43,7 +43,8 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint elab test unit cases model-check onnx-check modes-check top coverage mutants formal formal-sim clean FORCE
+.PHONY: all lint elab test unit cases model-check onnx-check modes-check top coverage cov-top cov-cases cov-report mutants \
+	formal formal-sim clean FORCE
 
 all: lint test elab
 
@@ -122,11 +123,13 @@ random: $(TB)
 
 # COVERAGE
 # Line and branch coverage of the RTL over every unit testbench and every
-# instance case, built apart from the normal models under $(COV).
+# instance case, built apart from the normal models under $(COV), and the
+# functional cover points the instance testbench counts in every case.
 COV := $(BUILD)/cov
 COV_FLAGS := --coverage-line
 COV_MIN ?= 90
 COV_EXCLUDE := dv/coverage/exclusions.txt
+COV_HOLES := dv/coverage/holes.txt
 
 $(COV)/unit/%/Vtb: FORCE
 	$(call verilate,tb_$*,dv/unit/$*/files.f,$(@D),$(COV_FLAGS))
@@ -141,21 +144,40 @@ $(COV)/tb/Vtb: FORCE
 	$(call verilate,tb_top,dv/tb/files.f,$(@D),$(COV_FLAGS))
 
 cov-top: cases $(COV)/tb/Vtb
+	$(cov_cases)
+
+# The model is built once. cov-cases and cov-report rerun the cases and the
+# merge on the model in place, so that a run can be split across sessions.
+define cov_cases
 	@rm -rf $(COV)/tb/logs
 	COVERAGE=1 CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(COV)/tb/Vtb $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
+endef
+
+cov-cases: cases
+	@test -x $(COV)/tb/Vtb || (echo "FAIL $(COV)/tb/Vtb: not built"; exit 1)
+	$(cov_cases)
 
 # The instance model is built after the unit models, so that it never shares
 # the machine with their compiles.
 $(COV)/tb/Vtb: | $(addprefix $(COV)/unit/,$(addsuffix /Vtb,$(UNITS)))
 
-coverage: $(addprefix cov-unit-,$(UNITS)) cov-top
+define cov_report
 	verilator_coverage --write $(COV)/merged.dat $(foreach unit,$(UNITS),$(COV)/unit/$(unit)/coverage.dat) \
 		$(COV)/tb/logs/*.dat \
 		> $(COV)/merge.log 2>&1 || (tail -20 $(COV)/merge.log; exit 1)
 	verilator_coverage --write-info $(COV)/merged.info $(COV)/merged.dat >> $(COV)/merge.log 2>&1 || \
 		(tail -20 $(COV)/merge.log; exit 1)
 	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclude $(COV_EXCLUDE) $(COV)/merged.info > $(COV)/report.txt; \
-		status=$$?; cat $(COV)/report.txt; exit $$status
+		status=$$?; cat $(COV)/report.txt; \
+		$(PYTHON) scripts/functional_coverage.py --holes $(COV_HOLES) $(COV)/tb/logs/*.log > $(COV)/functional.txt; \
+		functional=$$?; cat $(COV)/functional.txt; exit $$((status | functional))
+endef
+
+coverage: $(addprefix cov-unit-,$(UNITS)) cov-top
+	$(cov_report)
+
+cov-report:
+	$(cov_report)
 
 # FORMAL
 # bounded proofs at 2 x 2 of exactly-once in-order delivery and of the psum GLB ports, and the same properties
