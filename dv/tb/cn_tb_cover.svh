@@ -54,8 +54,13 @@ class cn_tb_cover;
     for (int average = 0; average < 2; average++)
       for (int window = 2; window <= 3; window++)
         for (int stride = 1; stride <= 2; stride++)
-          counts[$sformatf("pool.%s.%0dx%0d.stride%0d", average != 0 ? "avg" : "max", window, window, stride)] = 0;
+          counts[$sformatf("pool.%s.%0dx%0d.stride%0d", pick(average != 0, "avg", "max"), window, window, stride)] = 0;
     reset_seen();
+  endfunction
+
+  // A conditional operator on string literals pads the shorter one, so choices go through here.
+  function automatic string pick(input bit condition, input string chosen, input string other);
+    return condition ? chosen : other;
   endfunction
 
   function automatic void hit(input string point);
@@ -149,7 +154,7 @@ class cn_tb_cover;
     if (sources.size() == 0) return "";
     if (own) return "high_bandwidth";
     if (groups.num() == 1 && sources.size() > 1) return "broadcast";
-    if (groups.num() == sources.size()) return sources.size() == 1 ? "unicast" : "one_to_one";
+    if (groups.num() == sources.size()) return pick(sources.size() == 1, "unicast", "one_to_one");
     lines = 1'b1;
     foreach (groups[s]) begin
       bit same_row;
@@ -162,7 +167,7 @@ class cn_tb_cover;
       end
       if (!same_row && !same_column) lines = 1'b0;
     end
-    return lines ? "grouped_multicast" : "interleaved_multicast";
+    return pick(lines, "grouped_multicast", "interleaved_multicast");
   endfunction
 
   function automatic void count_layer(input bit [39:0] desc);
@@ -179,24 +184,23 @@ class cn_tb_cover;
     mode_word = word_at(desc + 40'd4);
 
     // layer kind, format and plane modes
-    if (layer_kinds.exists(desc)) kind = layer_kinds[desc];
-    else if (mode_word[2]) kind = "depthwise";
-    else kind = "unnamed";
+    if (!layer_kinds.exists(desc)) return;
+    kind = layer_kinds[desc];
     prefix = $sformatf("layer.%s.%s", kind, formats[mode_word[1:0]]);
     for (int plane = 0; plane < 4; plane++) begin
       string mode;
       string point;
       mode = route_mode(word_at(desc + 40'(12 + 4 * plane)));
       if (mode == "") continue;
-      point = $sformatf("%s.%s.%s", prefix, plane < 2 ? "weight" : "iact", mode);
+      point = $sformatf("%s.%s.%s", prefix, pick(plane < 2, "weight", "iact"), mode);
       if (!seen.exists(point)) hit(point);
       seen[point] = "";
     end
-    hit({prefix, route_mode(word_at(desc + 40'd28)) == "" ? ".psum.own" : ".psum.chain"});
+    hit({prefix, pick(route_mode(word_at(desc + 40'd28)) == "", ".psum.own", ".psum.chain")});
 
     // pooling
     if (mode_word[3])
-      hit($sformatf("pool.%s.%0dx%0d.stride%0d", mode_word[4] ? "avg" : "max", mode_word[5] ? 3 : 2,
+      hit($sformatf("pool.%s.%0dx%0d.stride%0d", pick(mode_word[4], "avg", "max"), mode_word[5] ? 3 : 2,
                     mode_word[5] ? 3 : 2, mode_word[6] ? 2 : 1));
   endfunction
 
@@ -325,12 +329,12 @@ class cn_tb_cover;
       int running;
       string where;
       running = running_ring();
-      if (running >= 0) where = was_preempted[running] ? "preempted" : "running";
+      if (running >= 0) where = pick(was_preempted[running], "preempted", "running");
       else if (held_above(0) > 0) where = "preempted";
       else where = "idle";
       if (data[13:8] > 6'd38) return;
-      hit($sformatf("error.%s.%s", data[1] && data[21:16] <= 6'd38 && data[21:16] != data[13:8] ? "ecc_double" :
-                    "ecc_single", where));
+      hit($sformatf("error.%s.%s", pick(data[1] && data[21:16] <= 6'd38 && data[21:16] != data[13:8], "ecc_double",
+                         "ecc_single"), where));
     end
     if (addr >= REG_RING && addr < REG_RING + 12'h080) begin
       int unsigned ring;
@@ -372,7 +376,7 @@ class cn_tb_cover;
       if (fault_seen && fault_record == data[9:0]) return;
       fault_seen = 1'b1;
       fault_record = data[9:0];
-      where = was_preempted[data[9:8]] ? "preempted" : "running";
+      where = pick(was_preempted[data[9:8]], "preempted", "running");
       if (data[7:0] == 8'd7 || data[7:0] == 8'd8) hit({"error.watchdog.", where});
       if (data[7:0] == 8'd2) hit({"error.desc_invalid.", where});
     end
