@@ -1,4 +1,3 @@
 `verilator_config
-// Line coverage is of the RTL only, and keeping the testbench out keeps the RTL's
-// point numbering, so the coverage model recompiles only the testbench after a change.
+// Line coverage is counted on the RTL only, so the testbench carries no points.
 coverage_off -file "*dv/tb/*"
