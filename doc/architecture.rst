@@ -232,9 +232,15 @@ and clamps to the activation range, which also saturates to INT8. The
 parameters of up to 64 channels are read from the GLB at tile start.
 
 FP8 layers go through a separate lane per channel (``cn_ppu_float_lane``):
-a binary32 bias add on the adder of the MAC, a binary32 scale multiply split
-into two 24 x 12 products, the clamp and the conversion to FP8 with
-saturation. It has seven stages against six for the integer lane, so the
+a binary32 bias add, a binary32 scale multiply split into two 24 x 12
+products, the clamp and the conversion to FP8 with saturation. The bias add
+(``cn_ppu_bias_add``) is the MAC's adder with a subnormal path, because a
+psum of the post-processor can be any binary32 pattern. A subnormal psum
+enters with exponent 1 and no hidden bit, and a sum below 2^-126 is exact,
+so it leaves normalized with an exponent of zero or below and the scale
+multiply needs no normalizing step. Taking a subnormal psum as zero, as the
+MAC's adder does, gave -0 plus +0 = +0 where the exact sum is the negative
+psum, and the wrong sign survived the scale into a zero output. It has seven stages against six for the integer lane, so the
 integer result takes one extra register and both kinds leave together. A
 scaled value that binary32 rounds to a non-zero subnormal is kept as the
 smallest normal of its sign, which converts and compares against FP8 bounds

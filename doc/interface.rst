@@ -1441,7 +1441,8 @@ Byte i of the 8-byte output is y. ReLU is clamp_min equal to the zero point.
 
 **FP8 output.** In the FP8 modes the psum lanes are FP32 and channel k's
 record holds bytes 0 to 3 bias and bytes 4 to 7 scale, both IEEE 754
-binary32. A subnormal bias or scale is read as zero of the same sign. The
+binary32. A subnormal bias or scale is read as zero of the same sign, and
+a subnormal psum keeps its value. The
 clamp fields are FP8 values of the layer's format, decoded as under MAC
 arithmetic and written ``lo`` and ``hi`` below. Lane i produces:
 

@@ -17,7 +17,7 @@ module cn_ppu_float_lane
   localparam int unsigned SIG_W = 24;
   localparam int unsigned HALF_SIG_W = SIG_W / 2;
   localparam int unsigned PRODUCT_W = 2 * SIG_W;
-  localparam int unsigned EXP_W = 10;  // signed working exponent
+  localparam int unsigned EXP_W = FLOAT_EXP_W;  // signed working exponent
   localparam int unsigned FP32_BIAS = 127;
   localparam int unsigned CODE_W = 12;
   localparam logic [31:0] QUIET_NAN = 32'h7FC0_0000;
@@ -40,13 +40,13 @@ module cn_ppu_float_lane
   // ==========================================================================
   // BIAS ADD
   // ==========================================================================
-  logic [31:0] scale_0;
-  logic [31:0] scale_1;
-  logic [31:0] scale_2;
-  logic [31:0] biased;
-  logic [31:0] biased_3;
+  logic          [31:0] scale_0;
+  logic          [31:0] scale_1;
+  logic          [31:0] scale_2;
+  cn_ppu_float_t        biased;
+  cn_ppu_float_t        biased_3;
 
-  cn_fp32_add u_bias (
+  cn_ppu_bias_add u_bias (
       .clk(clk),
       .a  (psum),
       .b  (flush_subnormal(param.bias)),
@@ -76,26 +76,20 @@ module cn_ppu_float_lane
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      logic a_zero;
       logic b_zero;
-      logic a_inf;
       logic b_inf;
-      logic [SIG_W-1:0] a_sig;
       logic [SIG_W-1:0] b_sig;
-      a_zero = biased_3[30:23] == '0;
       b_zero = scale_2[30:23] == '0;
-      a_inf  = biased_3[30:23] == '1;
       b_inf  = scale_2[30:23] == '1;
-      a_sig  = {1'b1, biased_3[22:0]};
       b_sig  = {1'b1, scale_2[22:0]};
-      sign_4 <= biased_3[31] ^ scale_2[31];
-      exp_4 <= EXP_W'(biased_3[30:23]) + EXP_W'(scale_2[30:23]) - EXP_W'(FP32_BIAS);
-      nan_4 <= (a_inf && biased_3[22:0] != '0) || (b_inf && scale_2[22:0] != '0) || (a_inf && b_zero)
-          || (a_zero && b_inf);
-      inf_4 <= a_inf || b_inf;
-      zero_4 <= a_zero || b_zero;
-      part_low_4 <= a_sig * b_sig[HALF_SIG_W-1:0];
-      part_high_4 <= a_sig * b_sig[SIG_W-1:HALF_SIG_W];
+      sign_4 <= biased_3.sign ^ scale_2[31];
+      exp_4 <= biased_3.exponent + EXP_W'(scale_2[30:23]) - EXP_W'(FP32_BIAS);
+      nan_4 <= biased_3.nan || (b_inf && scale_2[22:0] != '0) || (biased_3.inf && b_zero)
+          || (biased_3.zero && b_inf);
+      inf_4 <= biased_3.inf || b_inf;
+      zero_4 <= biased_3.zero || b_zero;
+      part_low_4 <= biased_3.significand * b_sig[HALF_SIG_W-1:0];
+      part_high_4 <= biased_3.significand * b_sig[SIG_W-1:HALF_SIG_W];
     end
   end
 

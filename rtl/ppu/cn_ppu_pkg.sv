@@ -35,6 +35,18 @@ package cn_ppu_pkg;
 
   localparam int unsigned PARAM_W = $bits(cn_ppu_param_t);
 
+  // binary32 value with a wider biased exponent, normalized below 2^-126 too
+  localparam int unsigned FLOAT_EXP_W = 10;
+
+  typedef struct packed {
+    logic                   sign;
+    logic                   nan;
+    logic                   inf;
+    logic                   zero;
+    logic [FLOAT_EXP_W-1:0] exponent;     // signed
+    logic [23:0]            significand;  // leading one at bit 23
+  } cn_ppu_float_t;
+
   // Levels with a count of one are removed and the others packed towards the
   // inner end, so the innermost level has a count of two or more whenever the
   // walk has more than one step.

@@ -318,7 +318,7 @@ module tb_ppu #(
     if (rst_n && tile.abort) aborts_seen++;
   end
 
-  // psum_mode 0 random, 1 exact ties, 2 large magnitudes, 3 binary32 values
+  // psum_mode 0 random, 1 exact ties, 2 large magnitudes, 3 binary32 patterns
   task automatic run_tile(input int psum_mode, input int abort_after, input bit expect_fault);
     psum_word_t words         [$];
     bit         active;
@@ -340,7 +340,7 @@ module tb_ppu #(
           case (psum_mode)
             1: w[i] = ($urandom % 4 == 0) ? random_psum() : tie_psum(ch);
             2: w[i] = ($urandom % 2 == 1) ? 32'h7FFF_0000 + $urandom % 65536 : 32'h8000_0000 + $urandom % 65536;
-            3: w[i] = random_float(1'b0);
+            3: w[i] = ($urandom % 4 == 0) ? random_psum() : random_psum_float(tc.mac_mode[0]);
             default: w[i] = random_psum();
           endcase
         end
@@ -422,6 +422,11 @@ module tb_ppu #(
     for (int k = 0; k < 64; k++) begin
       channels[k] = random_channel();
       if (tc.mac_mode[1] && $urandom % 4 != 0) channels[k].bias = random_float(1'b1);
+      // unit scale and zero bias put the psum's own boundaries at the output
+      if (tc.mac_mode[1] && $urandom % 3 == 0) begin
+        channels[k].scale = {1'($urandom), 31'h3F80_0000};
+        channels[k].bias  = {1'($urandom), 31'd0};
+      end
     end
   endtask
 

@@ -325,6 +325,54 @@ package tb_ppu_ref_pkg;
     return v;
   endfunction
 
+  // value at an FP8 rounding boundary of one binade: a tie, or one binary32 step either side
+  function automatic bit [31:0] fp8_boundary(input int exponent, input int frac_bits);
+    bit [31:0] v;
+    v = {1'b0, 8'(exponent + 127), 23'($urandom)};
+    v[22-frac_bits] = 1'b1;
+    v = v & ~((32'd1 << (22 - frac_bits)) - 1);
+    case ($urandom % 3)
+      0: v = v - 1;
+      1: v = v + 1;
+      default: ;
+    endcase
+    return v;
+  endfunction
+
+  // An arbitrary binary32 psum, weighted to the cases of the FP8 output.
+  function automatic bit [31:0] random_psum_float(input bit e5m2);
+    bit [31:0] v;
+    int frac_bits;
+    int min_exp;
+    int max_exp;
+    frac_bits = e5m2 ? 2 : 3;
+    min_exp = e5m2 ? -14 : -6;
+    max_exp = e5m2 ? 15 : 8;
+    case ($urandom % 14)
+      0: v = 32'h0;
+      1: v = {1'b0, 8'd0, 23'($urandom)};  // subnormal
+      2: v = {1'b0, 8'd0, 23'($urandom % 8)};
+      3: v = {1'b0, 8'(1 + $urandom % 40), 23'($urandom)};  // tiny
+      4: v = {1'b0, 8'hFF, 23'd0};
+      5: v = {1'b0, 8'hFF, 23'($urandom) | 23'd1};  // NaN
+      6: v = fp8_boundary(max_exp - int'($urandom % 2), frac_bits);  // largest finite values
+      7: v = fp8_boundary(max_exp + 1, frac_bits);  // first binade past the largest
+      // 448 or 57,344 and their neighbours in half steps
+      8: v = e5m2 ? 32'h4760_0000 + (32'($signed($urandom % 5) - 2) << 20) :
+          32'h43E0_0000 + (32'($signed($urandom % 5) - 2) << 19);
+      9: v = fp8_boundary(min_exp + int'($urandom % (max_exp - min_exp + 1)), frac_bits);
+      10: begin
+        // subnormal FP8 range, ties of its spacing included
+        v = {1'b0, 8'(min_exp - frac_bits - 1 + 127 + int'($urandom % (frac_bits + 2))), 23'($urandom)};
+        if ($urandom % 2 == 1) v = v & ~((32'd1 << (21 - $urandom % 3)) - 1);
+      end
+      11: v = random_float(1'b1);
+      default: v = random_float(1'b0);
+    endcase
+    v[31] = 1'($urandom);
+    return v;
+  endfunction
+
   function automatic channel_t random_channel();
     channel_t c;
     c.scale = random_float(1'b1);
