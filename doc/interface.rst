@@ -928,7 +928,9 @@ the version is not 1; the
 group size exceeds 16; the drain destination is 1 or 3; a routing-table
 entry names a destination or source node outside the node mask; a psum
 table names one source node twice or a node as its own source; clamp
-minimum exceeds clamp maximum; parameter channels exceed 64; an enabled
+minimum exceeds clamp maximum (as signed bytes in the integer modes, and as
+FP8 values of the layer's format in the FP8 modes, where -0 equals +0 and a
+NaN bound is never out of order); parameter channels exceed 64; an enabled
 stream has a zero count or element size; the store stream is static; or a
 sequencer release exceeds the register-file depth; the psum writer is
 enabled and its save rows wrap past row 2,047; or the save bound of the
@@ -939,9 +941,7 @@ integers only. It fails with
 ROUTE_CONFLICT when two different source nodes of one plane need the same
 router output.
 
-The clamp check compares the two bytes as signed integers in every mode, so
-an FP8 range whose bounds are both negative must also satisfy it. Average pooling
-in the FP8 modes also fails with DESC_INVALID.
+Average pooling in the FP8 modes also fails with DESC_INVALID.
 
 Tile loop
 ---------

@@ -147,6 +147,14 @@ def psum_mode(table):
 
 # DECODE CHECKS
 
+def clamp_inverted(d):
+    """The clamp bounds out of order, FP8 bounds by value (a NaN bound is never out of order)."""
+    if d.mac_mode in (MODE_E4M3, MODE_E5M2):
+        table = fp8_values("e4m3" if d.mac_mode == MODE_E4M3 else "e5m2")
+        return bool(table[d.ppu.clamp_min & 0xFF] > table[d.ppu.clamp_max & 0xFF])
+    return d.ppu.clamp_min > d.ppu.clamp_max
+
+
 def check_descriptor(d):
     """Fault code of the decode checks, 0 when the descriptor may run."""
     if d.version != cn_desc.DESC_VERSION:
@@ -170,7 +178,7 @@ def check_descriptor(d):
         return FAULT_DESC_INVALID
     if any(s == n for n, s in enumerate(d.routes[cn_desc.PLANE_PSUM])):
         return FAULT_DESC_INVALID
-    if d.ppu.clamp_min > d.ppu.clamp_max or d.ppu.param_channels > 64:
+    if clamp_inverted(d) or d.ppu.param_channels > 64:
         return FAULT_DESC_INVALID
     for stream in d.loads + [d.store]:
         if stream.enable and 0 in (stream.count1, stream.count2, stream.count3, stream.elem_bytes):

@@ -218,6 +218,10 @@ def decode_faults():
     variant("psum source is its own node", 2, lambda d: d.routes[4].__setitem__(1, 1))
     variant("clamp minimum above maximum", 2,
             lambda d: setattr(d.ppu, "clamp_min", 100) or setattr(d.ppu, "clamp_max", 99))
+    variant("E4M3 clamp -1 above -2", 2, lambda d: setattr(d, "mac_mode", 2) or setattr(d.ppu, "clamp_min", -72)
+            or setattr(d.ppu, "clamp_max", -64))
+    variant("E4M3 clamp -2 to -1 decodes", 0, lambda d: setattr(d, "mac_mode", 2) or setattr(d.ppu, "clamp_min", -64)
+            or setattr(d.ppu, "clamp_max", -72))
     variant("65 parameter channels", 2, lambda d: setattr(d.ppu, "param_channels", 65))
     variant("zero count", 2, lambda d: setattr(d.loads[1], "count2", 0))
     variant("zero element size", 2, lambda d: setattr(d.loads[0], "elem_bytes", 0))

@@ -190,7 +190,7 @@ module cn_cmd_front
     end
 
     // post-processor
-    if ($signed(desc[DW_PPU][31:24]) > $signed(desc[DW_PPU+5][31:24])) desc_invalid = 1'b1;
+    if (clamp_inverted(desc[DW_PPU][31:24], desc[DW_PPU+5][31:24], flags.mac_mode)) desc_invalid = 1'b1;
     if (desc[DW_PPU+5][22:16] > 7'd64) desc_invalid = 1'b1;
 
     // streams

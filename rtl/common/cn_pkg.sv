@@ -429,6 +429,23 @@ package cn_pkg;
     return p;
   endfunction
 
+  // Clamp bounds in the wrong order. FP8 bounds compare by value, with -0 equal
+  // to +0, and a NaN bound is never out of order.
+  function automatic logic clamp_inverted(input logic [7:0] low, input logic [7:0] high, input cn_mac_mode_e mode);
+    logic is_e5m2;
+    logic low_nan;
+    logic high_nan;
+    logic signed [8:0] low_key;
+    logic signed [8:0] high_key;
+    if (!mode[1]) return $signed(low) > $signed(high);
+    is_e5m2 = mode == MAC_E5M2;
+    low_nan = is_e5m2 ? low[6:2] == 5'h1F && low[1:0] != '0 : low[6:0] == 7'h7F;
+    high_nan = is_e5m2 ? high[6:2] == 5'h1F && high[1:0] != '0 : high[6:0] == 7'h7F;
+    low_key = low[7] ? -$signed({2'b00, low[6:0]}) : $signed({2'b00, low[6:0]});
+    high_key = high[7] ? -$signed({2'b00, high[6:0]}) : $signed({2'b00, high[6:0]});
+    return !low_nan && !high_nan && low_key > high_key;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -751,7 +751,7 @@ module tb_cmd;
     check(csr.ring_tail[1] == head[1] && csr.ring_state[1] == RING_IDLE, "cleared ring served again");
 
     // more checks at decode
-    for (int c = 0; c < 11; c++) begin
+    for (int c = 0; c < 12; c++) begin
       start_test($sformatf("descriptor check %0d", c));
       d = base_desc(8'h0F, 4'h0, 32'h0);
       case (c)
@@ -781,12 +781,37 @@ module tb_cmd;
           d[DW_PSUM_WR]   = 32'h0000_8708;
           d[DW_PSUM_WR+1] = 32'h0000_0195;
         end
+        11: begin  // E4M3 clamp -1 above -2, in order as signed bytes
+          d[DW_FLAGS][1:0]   = 2'd2;
+          d[DW_PPU][31:24]   = 8'hB8;
+          d[DW_PPU+5][31:24] = 8'hC0;
+        end
         default: ;
       endcase
       run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
       check_fault(FAULT_DESC_INVALID, 0, DESC_AREA + 40'h400, '0, $sformatf("check %0d", c));
       check(load_log.size() == 0 && tile_log.size() == 0, "no work for a bad descriptor");
       clear_ring(0);
+    end
+
+    // FP8 descriptors that pass
+    for (int c = 0; c < 2; c++) begin
+      start_test($sformatf("FP8 descriptor accepted %0d", c));
+      d = base_desc(8'h0F, 4'h0, 32'h0);
+      case (c)
+        0: begin  // E4M3 clamp -2 to -1, out of order as signed bytes
+          d[DW_FLAGS][1:0]   = 2'd2;
+          d[DW_PPU][31:24]   = 8'hC0;
+          d[DW_PPU+5][31:24] = 8'hB8;
+        end
+        default: begin  // E5M2 clamp +0 to -0
+          d[DW_FLAGS][1:0]   = 2'd3;
+          d[DW_PPU][31:24]   = 8'h00;
+          d[DW_PPU+5][31:24] = 8'h80;
+        end
+      endcase
+      run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
+      check(fault_log.size() == 0 && layers_done == 1, $sformatf("FP8 descriptor %0d accepted", c));
     end
 
     // just within the save bound
