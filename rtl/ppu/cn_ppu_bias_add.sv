@@ -50,9 +50,7 @@ module cn_ppu_bias_add
     if (distance > EXP_W'(SHIFT_LIMIT)) begin
       aligned = {{(EXT_W - 1) {1'b0}}, smaller_sig != '0};
     end else begin
-      aligned = {
-        smaller_wide[2*EXT_W-1:EXT_W+1], smaller_wide[EXT_W] | (smaller_wide[EXT_W-1:0] != '0)
-      };
+      aligned = {smaller_wide[2*EXT_W-1:EXT_W+1], smaller_wide[EXT_W] | (smaller_wide[EXT_W-1:0] != '0)};
     end
   end
 
@@ -111,14 +109,14 @@ module cn_ppu_bias_add
   // A sum below 2^-126 is a multiple of 2^-149 with at most 23 significant
   // bits, so it is exact here and is passed on normalized, with an exponent
   // of zero or below, instead of as a subnormal.
-  logic [     LZ_W-1:0] leading;
-  logic [    EXT_W-1:0] shifted;
-  logic [    SIG_W-1:0] kept;
-  logic                 guard;
-  logic                 sticky;
-  logic [      SIG_W:0] rounded;
+  logic [       LZ_W-1:0] leading;
+  logic [      EXT_W-1:0] shifted;
+  logic [      SIG_W-1:0] kept;
+  logic                   guard;
+  logic                   sticky;
+  logic [        SIG_W:0] rounded;
   logic [FLOAT_EXP_W-1:0] exponent;
-  logic                 result_sign;
+  logic                   result_sign;
 
   always_comb begin
     leading = '0;
@@ -145,7 +143,7 @@ module cn_ppu_bias_add
 
     sum.sign = result_sign;
     sum.nan = nan_2;
-    sum.inf = !nan_2 && (inf_2 || (total_2 != '0 && $signed(exponent) >= 255));
+    sum.infinite = !nan_2 && (inf_2 || (total_2 != '0 && $signed(exponent) >= 255));
     sum.zero = !nan_2 && !inf_2 && total_2 == '0;
     sum.exponent = exponent;
     sum.significand = rounded[SIG_W] ? rounded[SIG_W:1] : rounded[SIG_W-1:0];

@@ -84,9 +84,9 @@ module cn_ppu_float_lane
       b_sig  = {1'b1, scale_2[22:0]};
       sign_4 <= biased_3.sign ^ scale_2[31];
       exp_4 <= biased_3.exponent + EXP_W'(scale_2[30:23]) - EXP_W'(FP32_BIAS);
-      nan_4 <= biased_3.nan || (b_inf && scale_2[22:0] != '0) || (biased_3.inf && b_zero)
+      nan_4 <= biased_3.nan || (b_inf && scale_2[22:0] != '0) || (biased_3.infinite && b_zero)
           || (biased_3.zero && b_inf);
-      inf_4 <= biased_3.inf || b_inf;
+      inf_4 <= biased_3.infinite || b_inf;
       zero_4 <= biased_3.zero || b_zero;
       part_low_4 <= biased_3.significand * b_sig[HALF_SIG_W-1:0];
       part_high_4 <= biased_3.significand * b_sig[SIG_W-1:HALF_SIG_W];

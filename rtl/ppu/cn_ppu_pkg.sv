@@ -41,7 +41,7 @@ package cn_ppu_pkg;
   typedef struct packed {
     logic                   sign;
     logic                   nan;
-    logic                   inf;
+    logic                   infinite;
     logic                   zero;
     logic [FLOAT_EXP_W-1:0] exponent;     // signed
     logic [23:0]            significand;  // leading one at bit 23
