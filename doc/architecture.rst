@@ -253,12 +253,26 @@ the next cycle and the second word follows the first through word 0. This
 saves eight FP8 lanes per node and leaves every output unchanged.
 
 Pooling (``cn_ppu_pool``) runs after the last output write of a tile, on the
-same GLB port. It walks the pooled outputs in (row, column, group) order,
-reads the unpadded units of each window one per cycle, keeps a running
-maximum or sum per byte lane, and writes the pooled unit. Averages multiply
-by a fixed reciprocal table and round half to even in two more cycles. The
-pass is not pipelined across windows, so a 3 x 3 window costs about 14
-cycles per 8 channels.
+same GLB port. It walks the windows in (row, column, group) order and their
+elements in window order, one element per cycle, and issues a read for each
+unpadded one. Every element, read or padded, enters a delay line as long as
+the GLB read latency, so it meets its read data there and the windows stay
+in order without a tag. Eight byte lanes (``cn_ppu_pool_lane``) keep the
+running maximum or the sum, and a finished window goes through seven stages:
+decode, accumulate, the reciprocal product, integer rounding or the FP8
+magnitude, the leading one, the FP8 shift and the packing.
+
+The pooled units wait in an 8-entry queue and take the port ahead of the
+reads, so a window of k x k elements costs k*k + 1 port cycles and the
+windows overlap in the pipeline. At most 8 windows may be open between their
+last read and their write, so the queue never fills. A 3 x 3 window costs 10
+cycles per 8 channels, against about 14 before the pass was pipelined.
+
+The FP8 average sums exact element values in units of 2^-16 (37 bits hold
+nine E5M2 values), multiplies by the reciprocal and converts the product, a
+multiple of 2^-31, to FP8 in one rounding. The leading one picks the step of
+the result, which is never below the subnormal step of the format, so one
+right shift gives the code with its guard and sticky bits.
 
 DMA
 ---

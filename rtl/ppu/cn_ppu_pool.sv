@@ -1,4 +1,4 @@
-// Pooling pass over a tile's output block in the global buffer.
+// Pooling pass over a tile's output block in the global buffer, one window element per cycle.
 module cn_ppu_pool
   import cn_pkg::*;
   import cn_ppu_pkg::*;
@@ -16,73 +16,51 @@ module cn_ppu_pool
 );
 
   localparam int unsigned COORD_W = 10;  // signed input coordinates
-  localparam int unsigned SUM_W = 13;  // nine differences of up to 255
-  localparam int unsigned RECIPROCAL_W = 16;
-  localparam int unsigned RECIPROCAL_SHIFT = 15;
-  localparam int unsigned PRODUCT_W = SUM_W + RECIPROCAL_W + 1;
-  localparam int unsigned WINDOW_COUNT_W = 4;
+  localparam int unsigned WRITE_DEPTH = 8;  // pooled units between the lanes and the port
+  localparam int unsigned OPEN_W = $clog2(WRITE_DEPTH + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ST_IDLE,
-    ST_READ,
-    ST_WAIT,
-    ST_SCALE,
-    ST_ROUND,
-    ST_WRITE
+    ST_WALK,
+    ST_DRAIN
   } state_e;
 
-  // R[n] = round(2^15 / n), R[0] unused
-  function automatic logic [RECIPROCAL_W-1:0] reciprocal(input logic [WINDOW_COUNT_W-1:0] n);
-    case (n)
-      4'd1: return 16'd32768;
-      4'd2: return 16'd16384;
-      4'd3: return 16'd10923;
-      4'd4: return 16'd8192;
-      4'd5: return 16'd6554;
-      4'd6: return 16'd5461;
-      4'd7: return 16'd4681;
-      4'd8: return 16'd4096;
-      4'd9: return 16'd3641;
-      default: return 16'd0;
-    endcase
-  endfunction
-
-  state_e                      state;
+  state_e                  state;
 
   // ==========================================================================
   // WALK
   // ==========================================================================
-  logic   [               7:0] out_y;
-  logic   [               7:0] out_x;
-  logic   [               2:0] group;
-  logic   [               1:0] window_row;
-  logic   [               1:0] window_col;
-  logic   [       COORD_W-1:0] start_y;  // input row of window row 0
-  logic   [       COORD_W-1:0] start_x;
-  logic   [    OUT_ADDR_W-1:0] line_addr;  // unit of (start_y, 0, 0)
-  logic   [    OUT_ADDR_W-1:0] column_addr;  // unit of (start_y, start_x, 0)
-  logic   [    OUT_ADDR_W-1:0] row_addr;  // unit of (start_y + window_row, start_x, group)
-  logic   [    OUT_ADDR_W-1:0] element_addr;
-  logic   [    OUT_ADDR_W-1:0] write_addr;
-  logic   [       COORD_W-1:0] element_y;
-  logic   [       COORD_W-1:0] element_x;
-  logic                        row_outside;
-  logic                        column_outside;
-  logic                        padded;
-  logic                        last_col;
-  logic                        last_row;
-  logic                        last_group;
-  logic                        last_x;
-  logic                        last_y;
-  logic   [               1:0] window_last;
-  logic                        read_request;
-  logic                        read_granted;
-  logic                        element_step;
-  logic   [WINDOW_COUNT_W-1:0] reads_issued;
-  logic   [WINDOW_COUNT_W-1:0] reads_returned;
-  logic                        discard;
-  logic   [    OUT_ADDR_W-1:0] read_unit;
-  logic   [    OUT_ADDR_W-1:0] write_unit;
+  logic   [           7:0] out_y;
+  logic   [           7:0] out_x;
+  logic   [           2:0] group;
+  logic   [           1:0] window_row;
+  logic   [           1:0] window_col;
+  logic   [   COORD_W-1:0] start_y;  // input row of window row 0
+  logic   [   COORD_W-1:0] start_x;
+  logic   [OUT_ADDR_W-1:0] line_addr;  // unit of (start_y, 0, 0)
+  logic   [OUT_ADDR_W-1:0] column_addr;  // unit of (start_y, start_x, 0)
+  logic   [OUT_ADDR_W-1:0] row_addr;  // unit of (start_y + window_row, start_x, group)
+  logic   [OUT_ADDR_W-1:0] element_addr;
+  logic   [OUT_ADDR_W-1:0] write_addr;
+  logic   [   COORD_W-1:0] element_y;
+  logic   [   COORD_W-1:0] element_x;
+  logic                    row_outside;
+  logic                    column_outside;
+  logic                    padded;
+  logic                    last_col;
+  logic                    last_row;
+  logic                    last_element;
+  logic                    last_window;
+  logic   [           1:0] window_last;
+  logic                    stopping;
+  logic   [    OPEN_W-1:0] open_windows;  // last element issued, write not yet granted
+  logic                    room;
+  logic                    held;  // a request waits for its grant
+  logic                    held_write;
+  logic                    write_ready;
+  logic                    present_write;
+  logic                    present_read;
+  logic                    element_step;
 
   assign window_last = cfg.window3 ? 2'd2 : 2'd1;
   assign element_y = start_y + COORD_W'(window_row);
@@ -92,18 +70,28 @@ module cn_ppu_pool
   assign padded = row_outside || column_outside;
   assign last_col = window_col == window_last;
   assign last_row = window_row == window_last;
-  assign last_group = group == cfg.groups_m1;
-  assign last_x = out_x == cfg.out_width_m1;
-  assign last_y = out_y == cfg.out_height_m1;
+  assign last_element = last_row && last_col;
+  assign last_window = group == cfg.groups_m1 && out_x == cfg.out_width_m1 && out_y == cfg.out_height_m1;
+  assign room = open_windows < OPEN_W'(WRITE_DEPTH);
 
-  // A padded element takes a cycle without a request.
-  assign read_request = state == ST_READ && !padded;
-  assign read_granted = read_request && port.gnt;
-  assign element_step = state == ST_READ && (padded || port.gnt);
+  // PORT CHOICE
+  // A presented request is held until its grant. Otherwise a pooled unit
+  // waiting to be written goes first, and reads take the other cycles.
+  assign present_write = held ? held_write : write_ready && state != ST_IDLE && !stopping;
+  assign present_read = held ? !held_write : !write_ready && state == ST_WALK && !padded && room && !stopping;
+  assign element_step = state == ST_WALK && !stopping && (padded ? room && !held : present_read && port.gnt);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+      held_write <= 1'b0;
+    end else begin
+      held <= port.req && !port.gnt;
+      held_write <= port.we;
+    end
+  end
 
   // An abort still completes the request it has presented.
-  logic stopping;
-
   always_ff @(posedge clk) begin
     if (!rst_n) stopping <= 1'b0;
     else if (state == ST_IDLE) stopping <= 1'b0;
@@ -117,14 +105,9 @@ module cn_ppu_pool
       if (!port.req || port.gnt) state <= ST_IDLE;
     end else begin
       case (state)
-        ST_IDLE:  if (start) state <= ST_READ;
-        ST_READ:  if (element_step && last_row && last_col) state <= ST_WAIT;
-        ST_WAIT:  if (reads_returned == reads_issued) state <= ST_SCALE;
-        ST_SCALE: state <= ST_ROUND;
-        ST_ROUND: state <= ST_WRITE;
-        ST_WRITE: begin
-          if (port.gnt) state <= (last_group && last_x && last_y) ? ST_IDLE : ST_READ;
-        end
+        ST_IDLE:  if (start) state <= ST_WALK;
+        ST_WALK:  if (element_step && last_element && last_window) state <= ST_DRAIN;
+        ST_DRAIN: if (final_granted) state <= ST_IDLE;
         default:  state <= ST_IDLE;
       endcase
     end
@@ -143,24 +126,23 @@ module cn_ppu_pool
       column_addr <= cfg.first_addr;
       row_addr <= cfg.first_addr;
       element_addr <= cfg.first_addr;
-      write_addr <= cfg.pool_base;
+    end else if (element_step && !last_col) begin
+      window_col   <= window_col + 1'b1;
+      element_addr <= element_addr + OUT_ADDR_W'(cfg.groups_m1) + 1'b1;
+    end else if (element_step && !last_row) begin
+      window_col   <= '0;
+      window_row   <= window_row + 1'b1;
+      row_addr     <= row_addr + cfg.row_stride;
+      element_addr <= row_addr + cfg.row_stride;
     end else if (element_step) begin
-      if (last_col) begin
-        window_col <= '0;
-        window_row <= last_row ? 2'd0 : window_row + 1'b1;
-        row_addr <= last_row ? column_addr + OUT_ADDR_W'(group) : row_addr + cfg.row_stride;
-        element_addr <= last_row ? column_addr + OUT_ADDR_W'(group) : row_addr + cfg.row_stride;
-      end else begin
-        window_col   <= window_col + 1'b1;
-        element_addr <= element_addr + OUT_ADDR_W'(cfg.groups_m1) + 1'b1;
-      end
-    end else if (state == ST_WRITE && port.gnt) begin
-      write_addr <= write_addr + 1'b1;
-      if (!last_group) begin
+      // next window
+      window_col <= '0;
+      window_row <= '0;
+      if (group != cfg.groups_m1) begin
         group <= group + 1'b1;
         row_addr <= column_addr + OUT_ADDR_W'(group) + 1'b1;
         element_addr <= column_addr + OUT_ADDR_W'(group) + 1'b1;
-      end else if (!last_x) begin
+      end else if (out_x != cfg.out_width_m1) begin
         group <= '0;
         out_x <= out_x + 1'b1;
         start_x <= start_x + (cfg.stride2 ? COORD_W'(2) : COORD_W'(1));
@@ -182,119 +164,129 @@ module cn_ppu_pool
   end
 
   // ==========================================================================
-  // READ RETURN
+  // ELEMENT TOKENS
   // ==========================================================================
-  // Read data returns a fixed latency after the grant, so the half of each
-  // read travels down a matching delay line.
-  logic [GLB_RD_LATENCY-1:0] half_pipe;
-  logic [              63:0] unit_data;
-  logic                      first_value;
+  // Every element, read or padded, enters a delay line of the read latency,
+  // so a read's token meets its data and padded ones keep their place.
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic read;
+    logic final_window;
+    logic half;
+  } token_t;
+
+  token_t                      issued;
+  token_t [GLB_RD_LATENCY-1:0] token_pipe;
+  token_t                      returned;
+  logic                        discard;
+  logic   [    OUT_ADDR_W-1:0] read_unit;
+  logic   [    OUT_ADDR_W-1:0] write_unit;
+
+  assign issued = '{
+          valid: element_step,
+          first: window_row == '0 && window_col == '0,
+          last: last_element,
+          read: !padded,
+          final_window: last_window,
+          half: read_unit[0]
+      };
 
   always_ff @(posedge clk) begin
-    half_pipe <= {half_pipe[GLB_RD_LATENCY-2:0], read_unit[0]};
+    if (!rst_n) token_pipe <= '0;
+    else token_pipe <= {token_pipe[GLB_RD_LATENCY-2:0], issued};
   end
 
-  assign unit_data = half_pipe[GLB_RD_LATENCY-1] ? port.rdata[127:64] : port.rdata[63:0];
+  assign returned = token_pipe[GLB_RD_LATENCY-1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reads_issued <= '0;
-      reads_returned <= '0;
-      discard <= 1'b0;
-    end else if (state == ST_IDLE && start) begin
-      reads_issued <= '0;
-      reads_returned <= '0;
-      discard <= 1'b0;
+    if (!rst_n) discard <= 1'b0;
+    else if (state == ST_IDLE && start) discard <= 1'b0;
+    else if (abort) discard <= 1'b1;
+  end
+
+  // ==========================================================================
+  // LANES
+  // ==========================================================================
+  // Every lane keeps the same time, so lane 0 speaks for all of them.
+  logic [63:0] unit_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0] lane_final;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LANES-1:0][7:0] lane_byte;
+
+  assign unit_data = returned.half ? port.rdata[127:64] : port.rdata[63:0];
+
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    cn_ppu_pool_lane u_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (discard || abort),
+        .in_valid  (returned.valid && !discard),
+        .in_first  (returned.first),
+        .in_last   (returned.last),
+        .in_read   (returned.read),
+        .in_final  (returned.final_window),
+        .in_byte   (unit_data[8*i+:8]),
+        .float_mode(cfg.float_mode),
+        .e5m2      (cfg.e5m2),
+        .average   (cfg.average),
+        .count_pad (cfg.count_pad),
+        .window3   (cfg.window3),
+        .zero_point(cfg.zero_point),
+        .out_valid (lane_valid[i]),
+        .out_final (lane_final[i]),
+        .out_byte  (lane_byte[i])
+    );
+  end
+
+  // ==========================================================================
+  // WRITES
+  // ==========================================================================
+  logic                write_full;
+  logic                write_empty;
+  logic                write_granted;
+  logic [OUT_UNIT_W:0] write_head;  // final flag and pooled unit
+  logic [  OPEN_W-1:0] write_count;
+
+  cn_fifo #(
+      .WIDTH(OUT_UNIT_W + 1),
+      .DEPTH(WRITE_DEPTH)
+  ) u_writes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (state == ST_IDLE && start),
+      .push     (lane_valid[0]),
+      .push_data({lane_final[0], lane_byte}),
+      .full     (write_full),
+      .pop      (write_granted),
+      .pop_data (write_head),
+      .empty    (write_empty),
+      .count    (write_count)
+  );
+
+  assign write_ready   = !write_empty;
+  assign write_granted = port.req && port.we && port.gnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (state == ST_IDLE && start)) begin
+      open_windows <= '0;
     end else begin
-      if (state == ST_WRITE && port.gnt) begin
-        reads_issued   <= '0;
-        reads_returned <= '0;
-      end else begin
-        if (read_granted) reads_issued <= reads_issued + 1'b1;
-        if (port.rvalid) reads_returned <= reads_returned + 1'b1;
-      end
-      if (abort) discard <= 1'b1;
-    end
-  end
-
-  assign first_value = reads_returned == '0;
-
-  // ==========================================================================
-  // ACCUMULATE
-  // ==========================================================================
-  // FP8 bytes order by value through a sign-magnitude key, with -0 equal to
-  // +0, so the first element met wins a tie.
-  function automatic logic signed [8:0] float_key(input logic [7:0] code);
-    return code[7] ? -$signed({2'b00, code[6:0]}) : $signed({2'b00, code[6:0]});
-  endfunction
-
-  function automatic logic float_nan(input logic [6:0] code, input logic is_e5m2);
-    return is_e5m2 ? code[6:2] == 5'h1F && code[1:0] != '0 : code[6:0] == 7'h7F;
-  endfunction
-
-  logic [LANES-1:0][      7:0] best;
-  logic [LANES-1:0]            seen_nan;
-  logic [LANES-1:0][SUM_W-1:0] sum;
-
-  always_ff @(posedge clk) begin
-    if (port.rvalid && !discard && state != ST_IDLE) begin
-      for (int i = 0; i < LANES; i++) begin
-        logic [7:0] value;
-        logic larger;
-        value = unit_data[8*i+:8];
-        if (cfg.float_mode) larger = float_key(value) > float_key(best[i]);
-        else larger = $signed(value) > $signed(best[i]);
-        if (first_value || larger) best[i] <= value;
-        seen_nan[i] <= (first_value ? 1'b0 : seen_nan[i]) || (cfg.float_mode && float_nan(
-            value[6:0], cfg.e5m2
-        ));
-        sum[i] <= (first_value ? '0 : sum[i]) + SUM_W'($signed(
-            value
-        )) - SUM_W'($signed(
-            cfg.zero_point
-        ));
-      end
-    end else if (state == ST_READ && window_row == '0 && window_col == '0) begin
-      // a window of padded elements only averages to the zero point
-      sum <= '0;
-    end
-  end
-
-  // ==========================================================================
-  // AVERAGE
-  // ==========================================================================
-  logic [WINDOW_COUNT_W-1:0]                divisor;
-  logic [         LANES-1:0][PRODUCT_W-1:0] scaled;
-  logic [         LANES-1:0][          7:0] result;
-
-  assign divisor = cfg.count_pad ? (cfg.window3 ? 4'd9 : 4'd4) : reads_issued;
-
-  always_ff @(posedge clk) begin
-    if (state == ST_SCALE) begin
-      for (int i = 0; i < LANES; i++) begin
-        scaled[i] <= PRODUCT_W'($signed(sum[i]) * $signed({1'b0, reciprocal(divisor)}));
-      end
+      case ({
+        element_step && last_element, write_granted
+      })
+        2'b10:   open_windows <= open_windows + 1'b1;
+        2'b01:   open_windows <= open_windows - 1'b1;
+        default: ;
+      endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_ROUND) begin
-      for (int i = 0; i < LANES; i++) begin
-        logic signed [PRODUCT_W-1:0] floor_value;
-        logic [RECIPROCAL_SHIFT-1:0] below;
-        logic round_up;
-        logic signed [PRODUCT_W-1:0] rounded;
-        floor_value = $signed(scaled[i]) >>> RECIPROCAL_SHIFT;
-        below = scaled[i][RECIPROCAL_SHIFT-1:0];
-        round_up = below[RECIPROCAL_SHIFT-1] && (below[RECIPROCAL_SHIFT-2:0] != '0 || floor_value[0]);
-        rounded = floor_value + PRODUCT_W'(round_up) + PRODUCT_W'($signed(cfg.zero_point));
-        if (!cfg.average && reads_issued == '0) result[i] <= 8'h00;
-        else if (!cfg.average) result[i] <= seen_nan[i] ? 8'h7F : best[i];
-        else if (rounded > 127) result[i] <= 8'h7F;
-        else if (rounded < -128) result[i] <= 8'h80;
-        else result[i] <= rounded[7:0];
-      end
-    end
+    if (state == ST_IDLE && start) write_addr <= cfg.pool_base;
+    else if (write_granted) write_addr <= write_addr + 1'b1;
   end
 
   // ==========================================================================
@@ -303,18 +295,24 @@ module cn_ppu_pool
   assign read_unit = element_addr ^ (OUT_ADDR_W'(flip) << OUT_BANK_BIT);
   assign write_unit = write_addr ^ (OUT_ADDR_W'(flip) << OUT_BANK_BIT);
 
-  assign port.req = read_request || state == ST_WRITE;
-  assign port.we = state == ST_WRITE;
-  assign port.addr = state == ST_WRITE ? write_unit[OUT_ADDR_W-1:1] : read_unit[OUT_ADDR_W-1:1];
-  assign port.wdata = {result, result};
-  assign port.lane_we = state != ST_WRITE ? 4'b0000 : write_unit[0] ? 4'b1100 : 4'b0011;
+  assign port.req = present_write || present_read;
+  assign port.we = present_write;
+  assign port.addr = present_write ? write_unit[OUT_ADDR_W-1:1] : read_unit[OUT_ADDR_W-1:1];
+  assign port.wdata = present_write ? {2{write_head[OUT_UNIT_W-1:0]}} : '0;
+  assign port.lane_we = !present_write ? 4'b0000 : write_unit[0] ? 4'b1100 : 4'b0011;
 
-  assign busy = state != ST_IDLE || reads_issued != reads_returned;
-  assign final_granted = state == ST_WRITE && port.gnt && last_group && last_x && last_y;
+  always_comb begin
+    busy = state != ST_IDLE;
+    for (int k = 0; k < GLB_RD_LATENCY; k++) begin
+      if (token_pipe[k].valid) busy = 1'b1;
+    end
+  end
+  assign final_granted = write_granted && write_head[OUT_UNIT_W] && !stopping;
   assign ecc_error = port.rvalid && port.rerr && !discard;
 
-  // The enable is decided by the post-processor that starts the pass.
-  logic unused_enable;
-  assign unused_enable = cfg.enable;
+  // The enable is decided by the post-processor that starts the pass, and
+  // the queue never fills because open windows are limited to its depth.
+  logic unused_pool;
+  assign unused_pool = cfg.enable ^ write_full ^ (|write_count);
 
 endmodule

@@ -16,6 +16,7 @@ rtl/ppu/cn_ppu_float_lane.sv
 rtl/ppu/cn_ppu_word.sv
 rtl/ppu/cn_ppu_param.sv
 rtl/ppu/cn_ppu_out.sv
+rtl/ppu/cn_ppu_pool_lane.sv
 rtl/ppu/cn_ppu_pool.sv
 rtl/ppu/cn_ppu.sv
 rtl/ppu/cn_ppu_checker.sv

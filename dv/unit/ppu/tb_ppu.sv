@@ -659,6 +659,46 @@ module tb_ppu #(
     end
   endtask
 
+  // The pass takes one cycle per window element and one per pooled unit.
+  task automatic scenario_pool_rate(input bit float_mode);
+    int cycles;
+    int elements;
+    tc = random_pool_cfg(float_mode ? random_float_cfg(TB_NODE) : random_cfg(TB_NODE));
+    randomize_channels();
+    tc.pool_window3 = 1'b1;
+    tc.pool_stride2 = 1'b1;
+    tc.pad_top = 2'd1;
+    tc.pad_left = 2'd1;
+    tc.in_width_m1 = 8'd9;
+    tc.in_height_m1 = 8'd9;
+    tc.groups_m1 = 3'd1;
+    tc.out_width_m1 = 8'd4;
+    tc.out_height_m1 = 8'd4;
+    tc.count_m1 = {8'd1, 8'd9, 8'd9, 8'd0};
+    tc.out_stride = {16'd1, 16'd2, 16'd20, 16'd0};
+    tile_half = 1'b0;
+    tile_last = 1'b1;
+    commit_cfg();
+    param_grant_percent = 100;
+    out_grant_percent = 100;
+    elements = 9 * 25 * 2;
+    fork
+      run_tile(float_mode ? 3 : 0, -1, 1'b0);
+      begin
+        cycles = 0;
+        while (!(out_port.req && !out_port.we) && !tile.done) @(posedge clk);
+        while (!tile.done && cycles < DONE_TIMEOUT) begin
+          @(posedge clk);
+          cycles++;
+        end
+      end
+    join
+    $display("pooling%s: %0d window elements and %0d units in %0d cycles", float_mode ? " FP8" : "", elements, 50,
+             cycles);
+    check(cycles <= elements + 50 + 24, $sformatf("pooling pass took %0d cycles for %0d elements and 50 units", cycles,
+                                                  elements));
+  endtask
+
   task automatic scenario_long(input int tiles);
     // deep nests with full queues behind a slow output port
     repeat (tiles) begin
@@ -756,6 +796,8 @@ module tb_ppu #(
     scenario_empty_tiles();
     scenario_throughput(1'b0);
     scenario_throughput(1'b1);
+    scenario_pool_rate(1'b0);
+    scenario_pool_rate(1'b1);
     scenario_long(4);
 
     // back-pressure and sparse drain from here on

@@ -444,7 +444,7 @@ package tb_ppu_ref_pkg;
     int g;
     c = base;
     c.pool_enable = 1'b1;
-    c.pool_average = !c.mac_mode[1] && $urandom % 2 == 1;
+    c.pool_average = $urandom % 2 == 1;
     c.pool_window3 = 1'($urandom);
     c.pool_stride2 = 1'($urandom);
     c.pool_count_pad = 1'($urandom);
@@ -475,7 +475,33 @@ package tb_ppu_ref_pkg;
 
   // one pooled byte from the window's unpadded bytes, in window order
   function automatic bit [7:0] pool_byte(input tile_cfg_t c, input bit [7:0] values[$], input int window_size);
-    if (!c.pool_average) begin
+    if (c.pool_average && c.mac_mode[1]) begin
+      real d;
+      bit pos_inf;
+      bit neg_inf;
+      int n;
+      d = 0.0;
+      pos_inf = 1'b0;
+      neg_inf = 1'b0;
+      foreach (values[e]) begin
+        real x;
+        x = fp8_real(values[e], c.mac_mode[0]);
+        if (real_is_nan(x)) return 8'h7F;
+        if (real_is_inf(x)) begin
+          if (x > 0.0) pos_inf = 1'b1;
+          else neg_inf = 1'b1;
+        end else begin
+          d = d + x;
+        end
+      end
+      if (pos_inf && neg_inf) return 8'h7F;
+      if (pos_inf) return 8'h7B;
+      if (neg_inf) return 8'hFB;
+      n = c.pool_count_pad ? window_size : values.size();
+      if (n == 0) return 8'h00;
+      // below 2^53 in units of 2^-31, so the product is exact in double precision
+      return fp8_code(d * real'(pool_reciprocal(n)) / 32768.0, c.mac_mode[0]);
+    end else if (!c.pool_average) begin
       bit [7:0] best;
       if (values.size() == 0) return 8'h00;
       if (c.mac_mode[1]) begin
