@@ -941,8 +941,6 @@ integers only. It fails with
 ROUTE_CONFLICT when two different source nodes of one plane need the same
 router output.
 
-Average pooling in the FP8 modes also fails with DESC_INVALID.
-
 Tile loop
 ---------
 
@@ -1496,9 +1494,9 @@ applies at the edges of every tile's block.
   the FP8 modes elements compare by value, the first element in window
   order wins a tie (so -0 and +0 keep the first one met), and any NaN
   element gives 0x7F. A window of padded elements only gives 0x00.
-* Average is for the integer modes only. With n the window size k*k when
-  padded elements are counted (word 1 bit 7), or the number of unpadded
-  elements otherwise, and zp the output zero point:
+* Average takes n as the window size k*k when padded elements are counted
+  (word 1 bit 7), or as the number of unpadded elements otherwise. In the
+  integer modes, with zp the output zero point:
 
 .. code-block:: text
 
@@ -1509,8 +1507,34 @@ applies at the edges of every tile's block.
 ``R[n]`` is a fixed table, ``R = [32768, 16384, 10923, 8192, 6554, 5461,
 4681, 4096, 3641]`` for n from 1 to 9, so no divider is needed. A window
 of padded elements only that does not count them has n = 0, and its result
-is the zero point. In the FP8
-modes average pooling is not offered.
+is the zero point.
+
+**FP8 average.** In the FP8 modes the average is formed exactly and rounded
+once. Each element is the exact value of its byte in the layer's format,
+and with the same n and ``R[n]``:
+
+.. code-block:: text
+
+   d = sum over unpadded elements of value(y)    # exact, padded elements add 0
+   v = d * R[n] / 2^15                           # exact
+   out = fp8(v)
+
+``fp8`` is the output conversion above: ties to even at the format's
+precision, saturation to the largest finite value with the sign of v, and
+a zero that keeps the sign of v. An exact sum of zero is +0, so it gives
+0x00 even when every element is -0, while a negative v too small for the
+format gives 0x80. ``R[n] / 2^15`` is not exactly ``1/n`` for n of 3, 5, 6,
+7 and 9 (3641 / 32768 for n = 9), so v can lie up to 6.1e-5 of its value
+away from the true mean, and a mean that falls on a rounding tie can round
+the other way. The result is that of v.
+
+Special elements decide the result before any sum:
+
+* any NaN element gives 0x7F;
+* otherwise, in E5M2, infinities of both signs give 0x7F, and infinities of
+  one sign give the largest finite value of that sign (0x7B or 0xFB);
+* a window of padded elements only that does not count them (n = 0) gives
+  0x00.
 
 Global buffer
 -------------

@@ -165,8 +165,6 @@ def check_descriptor(d):
         psum_routes = any(s is not None for s in d.routes[cn_desc.PLANE_PSUM])
         if d.group_log2 or psum_routes or d.tile_reduce_mask or d.psum_in_glb:
             return FAULT_DESC_INVALID
-        if d.pooling and d.pool.average:
-            return FAULT_DESC_INVALID
     for table in d.routes:
         for destination, source in enumerate(table):
             if source is None:
@@ -718,7 +716,8 @@ def pool_run(d, node, half, glb):
     """Pools the tile's output block in the GLB into the units that follow it."""
     p, ppu = d.pool, d.ppu
     fp8 = d.mac_mode in (MODE_E4M3, MODE_E5M2)
-    table = fp8_values("e4m3" if d.mac_mode == MODE_E4M3 else "e5m2") if fp8 else None
+    kind = "e4m3" if d.mac_mode == MODE_E4M3 else "e5m2"
+    table = fp8_values(kind) if fp8 else None
     block = p.in_width * p.in_height * p.groups
 
     def address(unit):
@@ -737,7 +736,10 @@ def pool_run(d, node, half, glb):
                 out = bytearray([ppu.zero_point & 0xFF if p.average else 0] * 8)
                 for lane in range(8 if cells else 0):
                     values = [int(u[lane]) for u in units]
-                    if fp8:
+                    if fp8 and p.average:
+                        count = p.window * p.window if p.count_padded else len(cells)
+                        out[lane] = pool_average_fp8(values, table, count, kind)
+                    elif fp8:
                         out[lane] = pool_max_fp8(values, table)
                     elif p.average:
                         signed = [v - 256 if v > 127 else v for v in values]
@@ -749,6 +751,49 @@ def pool_run(d, node, half, glb):
                         out[lane] = max(v - 256 if v > 127 else v for v in values) & 0xFF
                 at = address(block + (yo * p.out_width + xo) * p.groups + g)
                 glb[at:at + 8] = np.frombuffer(bytes(out), dtype=np.uint8)
+
+
+def pool_average_fp8(values, table, count, kind):
+    """The exact sum of the elements times R[n] / 2^15, rounded once to FP8."""
+    elements = [float(table[v]) for v in values]
+    if any(math.isnan(x) for x in elements):
+        return 0x7F
+    infinities = {x > 0 for x in elements if math.isinf(x)}
+    if len(infinities) == 2:
+        return 0x7F
+    if infinities:
+        return FP8_FIELDS[kind][3] | (0 if True in infinities else 0x80)
+    if count == 0:
+        return 0x00
+    # every FP8 value is a whole number of 2^-16
+    units = sum(int(math.ldexp(x, 16)) for x in elements)
+    return fp8_exact(units * POOL_RECIPROCALS[count - 1], -31, kind)
+
+
+def fp8_exact(value, scale, kind):
+    """FP8 byte of the integer value times 2^scale: nearest even, saturation, +0 for an exact zero."""
+    _, fraction_bits, bias, largest = FP8_FIELDS[kind]
+    sign = 0x80 if value < 0 else 0
+    significand = abs(value)
+    if significand == 0:
+        return 0x00
+    quantum = max(scale + significand.bit_length() - 1, 1 - bias) - fraction_bits
+    shift = quantum - scale
+    if shift <= 0:
+        count = significand << -shift
+    else:
+        count, rest = divmod(significand, 1 << shift)
+        half = 1 << (shift - 1)
+        count += rest > half or (rest == half and count & 1)
+    if count == 0:
+        return sign
+    if count >> (fraction_bits + 1):
+        count >>= 1
+        quantum += 1
+    if count >> fraction_bits == 0:
+        return sign | count
+    code = (quantum + fraction_bits + bias) << fraction_bits | (count - (1 << fraction_bits))
+    return sign | min(code, largest)
 
 
 def pool_max_fp8(values, table):

@@ -208,7 +208,7 @@ def decode_faults():
     variant("E4M3 with a tile reduction", 2, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "tile_reduce_mask", 1))
     variant("E5M2 adding the GLB psum region", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
     variant("pooling decodes", 0, lambda d: setattr(d, "pooling", True))
-    variant("E4M3 average pooling", 2,
+    variant("E4M3 average pooling decodes", 0,
             lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True) or setattr(d.pool, "average", True))
     variant("E4M3 max pooling decodes", 0, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True))
     variant("group of 32", 2, lambda d: setattr(d, "group_log2", 5))

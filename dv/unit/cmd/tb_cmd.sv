@@ -751,7 +751,7 @@ module tb_cmd;
     check(csr.ring_tail[1] == head[1] && csr.ring_state[1] == RING_IDLE, "cleared ring served again");
 
     // more checks at decode
-    for (int c = 0; c < 12; c++) begin
+    for (int c = 0; c < 11; c++) begin
       start_test($sformatf("descriptor check %0d", c));
       d = base_desc(8'h0F, 4'h0, 32'h0);
       case (c)
@@ -759,9 +759,10 @@ module tb_cmd;
           d[DW_FLAGS][1:0]   = 2'd2;
           d[DW_FLAGS][22:20] = 3'd1;
         end
-        1: begin  // FP8 average pooling
-          d[DW_FLAGS][1:0] = 2'd3;
-          d[DW_FLAGS][4:3] = 2'b11;
+        1: begin  // E4M3 clamp -1 above -2, in order as signed bytes
+          d[DW_FLAGS][1:0]   = 2'd2;
+          d[DW_PPU][31:24]   = 8'hB8;
+          d[DW_PPU+5][31:24] = 8'hC0;
         end
         2: d[DW_FLAGS][22:20] = 3'd5;  // group of 32
         3: d[DW_FLAGS][25:24] = 2'd1;  // drain destination 1
@@ -781,11 +782,6 @@ module tb_cmd;
           d[DW_PSUM_WR]   = 32'h0000_8708;
           d[DW_PSUM_WR+1] = 32'h0000_0195;
         end
-        11: begin  // E4M3 clamp -1 above -2, in order as signed bytes
-          d[DW_FLAGS][1:0]   = 2'd2;
-          d[DW_PPU][31:24]   = 8'hB8;
-          d[DW_PPU+5][31:24] = 8'hC0;
-        end
         default: ;
       endcase
       run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
@@ -795,7 +791,7 @@ module tb_cmd;
     end
 
     // FP8 descriptors that pass
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < 3; c++) begin
       start_test($sformatf("FP8 descriptor accepted %0d", c));
       d = base_desc(8'h0F, 4'h0, 32'h0);
       case (c)
@@ -804,10 +800,14 @@ module tb_cmd;
           d[DW_PPU][31:24]   = 8'hC0;
           d[DW_PPU+5][31:24] = 8'hB8;
         end
-        default: begin  // E5M2 clamp +0 to -0
+        1: begin  // E5M2 clamp +0 to -0
           d[DW_FLAGS][1:0]   = 2'd3;
           d[DW_PPU][31:24]   = 8'h00;
           d[DW_PPU+5][31:24] = 8'h80;
+        end
+        default: begin  // E5M2 average pooling
+          d[DW_FLAGS][1:0] = 2'd3;
+          d[DW_FLAGS][4:3] = 2'b11;
         end
       endcase
       run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
