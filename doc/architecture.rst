@@ -232,9 +232,15 @@ and clamps to the activation range, which also saturates to INT8. The
 parameters of up to 64 channels are read from the GLB at tile start.
 
 FP8 layers go through a separate lane per channel (``cn_ppu_float_lane``):
-a binary32 bias add on the adder of the MAC, a binary32 scale multiply split
-into two 24 x 12 products, the clamp and the conversion to FP8 with
-saturation. It has seven stages against six for the integer lane, so the
+a binary32 bias add, a binary32 scale multiply split into two 24 x 12
+products, the clamp and the conversion to FP8 with saturation. The bias add
+(``cn_ppu_bias_add``) is the MAC's adder with a subnormal path, because a
+psum of the post-processor can be any binary32 pattern. A subnormal psum
+enters with exponent 1 and no hidden bit, and a sum below 2^-126 is exact,
+so it leaves normalized with an exponent of zero or below and the scale
+multiply needs no normalizing step. Taking a subnormal psum as zero, as the
+MAC's adder does, gave -0 plus +0 = +0 where the exact sum is the negative
+psum, and the wrong sign survived the scale into a zero output. It has seven stages against six for the integer lane, so the
 integer result takes one extra register and both kinds leave together. A
 scaled value that binary32 rounds to a non-zero subnormal is kept as the
 smallest normal of its sign, which converts and compares against FP8 bounds
@@ -247,12 +253,26 @@ the next cycle and the second word follows the first through word 0. This
 saves eight FP8 lanes per node and leaves every output unchanged.
 
 Pooling (``cn_ppu_pool``) runs after the last output write of a tile, on the
-same GLB port. It walks the pooled outputs in (row, column, group) order,
-reads the unpadded units of each window one per cycle, keeps a running
-maximum or sum per byte lane, and writes the pooled unit. Averages multiply
-by a fixed reciprocal table and round half to even in two more cycles. The
-pass is not pipelined across windows, so a 3 x 3 window costs about 14
-cycles per 8 channels.
+same GLB port. It walks the windows in (row, column, group) order and their
+elements in window order, one element per cycle, and issues a read for each
+unpadded one. Every element, read or padded, enters a delay line as long as
+the GLB read latency, so it meets its read data there and the windows stay
+in order without a tag. Eight byte lanes (``cn_ppu_pool_lane``) keep the
+running maximum or the sum, and a finished window goes through seven stages:
+decode, accumulate, the reciprocal product, integer rounding or the FP8
+magnitude, the leading one, the FP8 shift and the packing.
+
+The pooled units wait in an 8-entry queue and take the port ahead of the
+reads, so a window of k x k elements costs k*k + 1 port cycles and the
+windows overlap in the pipeline. At most 8 windows may be open between their
+last read and their write, so the queue never fills. A 3 x 3 window costs 10
+cycles per 8 channels, against about 14 before the pass was pipelined.
+
+The FP8 average sums exact element values in units of 2^-16 (37 bits hold
+nine E5M2 values), multiplies by the reciprocal and converts the product, a
+multiple of 2^-31, to FP8 in one rounding. The leading one picks the step of
+the result, which is never below the subnormal step of the format, so one
+right shift gives the code with its guard and sticky bits.
 
 DMA
 ---

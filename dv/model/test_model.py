@@ -226,7 +226,7 @@ def decode_faults():
     variant("E4M3 with a tile reduction", 2, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "tile_reduce_mask", 1))
     variant("E5M2 adding the GLB psum region", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
     variant("pooling decodes", 0, lambda d: setattr(d, "pooling", True))
-    variant("E4M3 average pooling", 2,
+    variant("E4M3 average pooling decodes", 0,
             lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True) or setattr(d.pool, "average", True))
     variant("E4M3 max pooling decodes", 0, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True))
     variant("group of 32", 2, lambda d: setattr(d, "group_log2", 5))
@@ -236,6 +236,10 @@ def decode_faults():
     variant("psum source is its own node", 2, lambda d: d.routes[4].__setitem__(1, 1))
     variant("clamp minimum above maximum", 2,
             lambda d: setattr(d.ppu, "clamp_min", 100) or setattr(d.ppu, "clamp_max", 99))
+    variant("E4M3 clamp -1 above -2", 2, lambda d: setattr(d, "mac_mode", 2) or setattr(d.ppu, "clamp_min", -72)
+            or setattr(d.ppu, "clamp_max", -64))
+    variant("E4M3 clamp -2 to -1 decodes", 0, lambda d: setattr(d, "mac_mode", 2) or setattr(d.ppu, "clamp_min", -64)
+            or setattr(d.ppu, "clamp_max", -72))
     variant("65 parameter channels", 2, lambda d: setattr(d.ppu, "param_channels", 65))
     variant("zero count", 2, lambda d: setattr(d.loads[1], "count2", 0))
     variant("zero element size", 2, lambda d: setattr(d.loads[0], "elem_bytes", 0))

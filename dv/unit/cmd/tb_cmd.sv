@@ -763,9 +763,10 @@ module tb_cmd;
           d[DW_FLAGS][1:0]   = 2'd2;
           d[DW_FLAGS][22:20] = 3'd1;
         end
-        1: begin  // FP8 average pooling
-          d[DW_FLAGS][1:0] = 2'd3;
-          d[DW_FLAGS][4:3] = 2'b11;
+        1: begin  // E4M3 clamp -1 above -2, in order as signed bytes
+          d[DW_FLAGS][1:0]   = 2'd2;
+          d[DW_PPU][31:24]   = 8'hB8;
+          d[DW_PPU+5][31:24] = 8'hC0;
         end
         2: d[DW_FLAGS][22:20] = 3'd5;  // group of 32
         3: d[DW_FLAGS][25:24] = 2'd1;  // drain destination 1
@@ -791,6 +792,30 @@ module tb_cmd;
       check_fault(FAULT_DESC_INVALID, 0, DESC_AREA + 40'h400, '0, $sformatf("check %0d", c));
       check(load_log.size() == 0 && tile_log.size() == 0, "no work for a bad descriptor");
       clear_ring(0);
+    end
+
+    // FP8 descriptors that pass
+    for (int c = 0; c < 3; c++) begin
+      start_test($sformatf("FP8 descriptor accepted %0d", c));
+      d = base_desc(8'h0F, 4'h0, 32'h0);
+      case (c)
+        0: begin  // E4M3 clamp -2 to -1, out of order as signed bytes
+          d[DW_FLAGS][1:0]   = 2'd2;
+          d[DW_PPU][31:24]   = 8'hC0;
+          d[DW_PPU+5][31:24] = 8'hB8;
+        end
+        1: begin  // E5M2 clamp +0 to -0
+          d[DW_FLAGS][1:0]   = 2'd3;
+          d[DW_PPU][31:24]   = 8'h00;
+          d[DW_PPU+5][31:24] = 8'h80;
+        end
+        default: begin  // E5M2 average pooling
+          d[DW_FLAGS][1:0] = 2'd3;
+          d[DW_FLAGS][4:3] = 2'b11;
+        end
+      endcase
+      run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
+      check(fault_log.size() == 0 && layers_done == 1, $sformatf("FP8 descriptor %0d accepted", c));
     end
 
     // just within the save bound

@@ -318,7 +318,7 @@ module tb_ppu #(
     if (rst_n && tile.abort) aborts_seen++;
   end
 
-  // psum_mode 0 random, 1 exact ties, 2 large magnitudes, 3 binary32 values
+  // psum_mode 0 random, 1 exact ties, 2 large magnitudes, 3 binary32 patterns
   task automatic run_tile(input int psum_mode, input int abort_after, input bit expect_fault);
     psum_word_t words         [$];
     bit         active;
@@ -340,7 +340,7 @@ module tb_ppu #(
           case (psum_mode)
             1: w[i] = ($urandom % 4 == 0) ? random_psum() : tie_psum(ch);
             2: w[i] = ($urandom % 2 == 1) ? 32'h7FFF_0000 + $urandom % 65536 : 32'h8000_0000 + $urandom % 65536;
-            3: w[i] = random_float(1'b0);
+            3: w[i] = ($urandom % 4 == 0) ? random_psum() : random_psum_float(tc.mac_mode[0]);
             default: w[i] = random_psum();
           endcase
         end
@@ -422,6 +422,11 @@ module tb_ppu #(
     for (int k = 0; k < 64; k++) begin
       channels[k] = random_channel();
       if (tc.mac_mode[1] && $urandom % 4 != 0) channels[k].bias = random_float(1'b1);
+      // unit scale and zero bias put the psum's own boundaries at the output
+      if (tc.mac_mode[1] && $urandom % 3 == 0) begin
+        channels[k].scale = {1'($urandom), 31'h3F80_0000};
+        channels[k].bias  = {1'($urandom), 31'd0};
+      end
     end
   endtask
 
@@ -654,6 +659,46 @@ module tb_ppu #(
     end
   endtask
 
+  // The pass takes one cycle per window element and one per pooled unit.
+  task automatic scenario_pool_rate(input bit float_mode);
+    int cycles;
+    int elements;
+    tc = random_pool_cfg(float_mode ? random_float_cfg(TB_NODE) : random_cfg(TB_NODE));
+    randomize_channels();
+    tc.pool_window3 = 1'b1;
+    tc.pool_stride2 = 1'b1;
+    tc.pad_top = 2'd1;
+    tc.pad_left = 2'd1;
+    tc.in_width_m1 = 8'd9;
+    tc.in_height_m1 = 8'd9;
+    tc.groups_m1 = 3'd1;
+    tc.out_width_m1 = 8'd4;
+    tc.out_height_m1 = 8'd4;
+    tc.count_m1 = {8'd1, 8'd9, 8'd9, 8'd0};
+    tc.out_stride = {16'd1, 16'd2, 16'd20, 16'd0};
+    tile_half = 1'b0;
+    tile_last = 1'b1;
+    commit_cfg();
+    param_grant_percent = 100;
+    out_grant_percent = 100;
+    elements = 9 * 25 * 2;
+    fork
+      run_tile(float_mode ? 3 : 0, -1, 1'b0);
+      begin
+        cycles = 0;
+        while (!(out_port.req && !out_port.we) && !tile.done) @(posedge clk);
+        while (!tile.done && cycles < DONE_TIMEOUT) begin
+          @(posedge clk);
+          cycles++;
+        end
+      end
+    join
+    $display("pooling%s: %0d window elements and %0d units in %0d cycles", float_mode ? " FP8" : "", elements, 50,
+             cycles);
+    check(cycles <= elements + 50 + 24, $sformatf("pooling pass took %0d cycles for %0d elements and 50 units", cycles,
+                                                  elements));
+  endtask
+
   task automatic scenario_long(input int tiles);
     // deep nests with full queues behind a slow output port
     repeat (tiles) begin
@@ -751,6 +796,8 @@ module tb_ppu #(
     scenario_empty_tiles();
     scenario_throughput(1'b0);
     scenario_throughput(1'b1);
+    scenario_pool_rate(1'b0);
+    scenario_pool_rate(1'b1);
     scenario_long(4);
 
     // back-pressure and sparse drain from here on

@@ -325,6 +325,54 @@ package tb_ppu_ref_pkg;
     return v;
   endfunction
 
+  // value at an FP8 rounding boundary of one binade: a tie, or one binary32 step either side
+  function automatic bit [31:0] fp8_boundary(input int exponent, input int frac_bits);
+    bit [31:0] v;
+    v = {1'b0, 8'(exponent + 127), 23'($urandom)};
+    v[22-frac_bits] = 1'b1;
+    v = v & ~((32'd1 << (22 - frac_bits)) - 1);
+    case ($urandom % 3)
+      0: v = v - 1;
+      1: v = v + 1;
+      default: ;
+    endcase
+    return v;
+  endfunction
+
+  // An arbitrary binary32 psum, weighted to the cases of the FP8 output.
+  function automatic bit [31:0] random_psum_float(input bit e5m2);
+    bit [31:0] v;
+    int frac_bits;
+    int min_exp;
+    int max_exp;
+    frac_bits = e5m2 ? 2 : 3;
+    min_exp = e5m2 ? -14 : -6;
+    max_exp = e5m2 ? 15 : 8;
+    case ($urandom % 14)
+      0: v = 32'h0;
+      1: v = {1'b0, 8'd0, 23'($urandom)};  // subnormal
+      2: v = {1'b0, 8'd0, 23'($urandom % 8)};
+      3: v = {1'b0, 8'(1 + $urandom % 40), 23'($urandom)};  // tiny
+      4: v = {1'b0, 8'hFF, 23'd0};
+      5: v = {1'b0, 8'hFF, 23'($urandom) | 23'd1};  // NaN
+      6: v = fp8_boundary(max_exp - int'($urandom % 2), frac_bits);  // largest finite values
+      7: v = fp8_boundary(max_exp + 1, frac_bits);  // first binade past the largest
+      // 448 or 57,344 and their neighbours in half steps
+      8: v = e5m2 ? 32'h4760_0000 + (32'($signed($urandom % 5) - 2) << 20) :
+          32'h43E0_0000 + (32'($signed($urandom % 5) - 2) << 19);
+      9: v = fp8_boundary(min_exp + int'($urandom % (max_exp - min_exp + 1)), frac_bits);
+      10: begin
+        // subnormal FP8 range, ties of its spacing included
+        v = {1'b0, 8'(min_exp - frac_bits - 1 + 127 + int'($urandom % (frac_bits + 2))), 23'($urandom)};
+        if ($urandom % 2 == 1) v = v & ~((32'd1 << (21 - $urandom % 3)) - 1);
+      end
+      11: v = random_float(1'b1);
+      default: v = random_float(1'b0);
+    endcase
+    v[31] = 1'($urandom);
+    return v;
+  endfunction
+
   function automatic channel_t random_channel();
     channel_t c;
     c.scale = random_float(1'b1);
@@ -396,7 +444,7 @@ package tb_ppu_ref_pkg;
     int g;
     c = base;
     c.pool_enable = 1'b1;
-    c.pool_average = !c.mac_mode[1] && $urandom % 2 == 1;
+    c.pool_average = $urandom % 2 == 1;
     c.pool_window3 = 1'($urandom);
     c.pool_stride2 = 1'($urandom);
     c.pool_count_pad = 1'($urandom);
@@ -427,7 +475,33 @@ package tb_ppu_ref_pkg;
 
   // one pooled byte from the window's unpadded bytes, in window order
   function automatic bit [7:0] pool_byte(input tile_cfg_t c, input bit [7:0] values[$], input int window_size);
-    if (!c.pool_average) begin
+    if (c.pool_average && c.mac_mode[1]) begin
+      real d;
+      bit pos_inf;
+      bit neg_inf;
+      int n;
+      d = 0.0;
+      pos_inf = 1'b0;
+      neg_inf = 1'b0;
+      foreach (values[e]) begin
+        real x;
+        x = fp8_real(values[e], c.mac_mode[0]);
+        if (real_is_nan(x)) return 8'h7F;
+        if (real_is_inf(x)) begin
+          if (x > 0.0) pos_inf = 1'b1;
+          else neg_inf = 1'b1;
+        end else begin
+          d = d + x;
+        end
+      end
+      if (pos_inf && neg_inf) return 8'h7F;
+      if (pos_inf) return 8'h7B;
+      if (neg_inf) return 8'hFB;
+      n = c.pool_count_pad ? window_size : values.size();
+      if (n == 0) return 8'h00;
+      // below 2^53 in units of 2^-31, so the product is exact in double precision
+      return fp8_code(d * real'(pool_reciprocal(n)) / 32768.0, c.mac_mode[0]);
+    end else if (!c.pool_average) begin
       bit [7:0] best;
       if (values.size() == 0) return 8'h00;
       if (c.mac_mode[1]) begin
