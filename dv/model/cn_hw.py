@@ -153,12 +153,8 @@ def check_descriptor(d):
         return FAULT_DESC_INVALID
     if d.group_log2 > 4 or d.drain_dest in (1, 3):
         return FAULT_DESC_INVALID
-    if d.mac_mode in (MODE_E4M3, MODE_E5M2):
-        psum_routes = any(s is not None for s in d.routes[cn_desc.PLANE_PSUM])
-        if d.group_log2 or psum_routes or d.tile_reduce_mask or d.psum_in_glb:
-            return FAULT_DESC_INVALID
-        if d.pooling and d.pool.average:
-            return FAULT_DESC_INVALID
+    if d.mac_mode in (MODE_E4M3, MODE_E5M2) and d.pooling and d.pool.average:
+        return FAULT_DESC_INVALID
     for table in d.routes:
         for destination, source in enumerate(table):
             if source is None:
@@ -504,12 +500,22 @@ class Cluster:
         words = []
         group = 1 << d.group_log2
         halves = (0, 1) if int4_pairs else (0,)
+        fp8 = d.mac_mode in (MODE_E4M3, MODE_E5M2)
         for t in np.nonzero(self.drain)[0]:
             for half in halves:
                 for g in range(0, PES, group):
                     members = [pe for pe in range(g, g + group) if pe in sums]
-                    if members:
+                    if not members:
+                        continue
+                    if not fp8:
                         words.append(sum(sums[pe][t, 8 * half:8 * half + 8] for pe in members))
+                        continue
+                    # FP8 groups add in a balanced tree, a disabled PE giving -0
+                    level = [sums[pe][t, 0:8] if pe in sums else np.full(8, 0x80000000, np.int64)
+                             for pe in range(g, g + group)]
+                    while len(level) > 1:
+                        level = [fp32_add_bits(a, b) for a, b in zip(level[0::2], level[1::2])]
+                    words.append(level[0])
         return words
 
     def accumulate(self, products, entries):
@@ -549,6 +555,21 @@ class Cluster:
 
 FP32_NAN = 0x7FC00000
 FP8_FIELDS = {"e4m3": (4, 3, 7, 0x7E), "e5m2": (5, 2, 15, 0x7B)}   # exponent and fraction bits, bias, largest
+
+
+def fp32_flush(bits):
+    """Exponent field 0 read as a zero of the same sign."""
+    return np.where(bits & 0x7F800000, bits, bits & 0x80000000)
+
+
+def fp32_add_bits(a, b):
+    """Lane-wise accumulation add of two words of FP32 patterns: ties to even, flushed, NaN as 0x7FC00000."""
+    a = fp32_flush(np.atleast_1d(np.asarray(a, np.int64) & 0xFFFFFFFF).astype(np.uint32))
+    b = fp32_flush(np.atleast_1d(np.asarray(b, np.int64) & 0xFFFFFFFF).astype(np.uint32))
+    with np.errstate(invalid="ignore", over="ignore", under="ignore"):
+        total = np.float32(a.view(np.float32) + b.view(np.float32))
+    bits = fp32_flush(np.atleast_1d(total).view(np.uint32))
+    return np.where(np.isnan(total), np.uint32(FP32_NAN), bits).astype(np.int64)
 
 
 def int4_weights(entries):
@@ -822,6 +843,7 @@ class LayerRun:
         words = max(len(w) for w in drained.values())
         self.tile_cycles.append(cluster.steps + words // 2 + TILE_OVERHEAD)
 
+        add = fp32_add_bits if d.mac_mode in (MODE_E4M3, MODE_E5M2) else np.add
         psum_table = d.routes[cn_desc.PLANE_PSUM]
         senders = {s: dest for dest, s in enumerate(psum_table) if s is not None}
         network = {}
@@ -838,12 +860,12 @@ class LayerRun:
                     incoming = network[psum_table[node]]
                     if len(incoming) != len(words):
                         raise LayerFault(FAULT_WATCHDOG)
-                    words = [w + x for w, x in zip(words, incoming)]
+                    words = [add(w, x) for w, x in zip(words, incoming)]
                 if (not first or d.psum_in_glb) and node not in senders:
                     rows = psum_rows(d.psum_read)
                     if not d.psum_read.enable or len(rows) < len(words):
                         raise LayerFault(FAULT_WATCHDOG)
-                    words = [w + psum_read(self.glb, node, int(rows[i])) for i, w in enumerate(words)]
+                    words = [add(w, psum_read(self.glb, node, int(rows[i]))) for i, w in enumerate(words)]
                 words = [wrap32(w) for w in words]
                 if node in senders:
                     network[node] = words

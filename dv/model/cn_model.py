@@ -139,13 +139,29 @@ def flush_subnormal(values):
 
 # FP8 ACCUMULATION
 
+def fp32_accumulate_add(a, b):
+    """One add of the accumulation: subnormal operands and results are zeros of their own sign."""
+    with np.errstate(under="ignore"):
+        return flush_subnormal(fp32_add(flush_subnormal(a), flush_subnormal(b)))
+
+
 def fp32_accumulate(terms):
     """Adds the terms one at a time in the order given. The first term is written, not added to zero."""
     total = None
     with np.errstate(invalid="ignore"):
         for term in terms:
-            total = canonical_nan(term) if total is None else fp32_add(total, term)
+            total = canonical_nan(term) if total is None else fp32_accumulate_add(total, term)
     return total
+
+
+def fp32_tree(terms):
+    """Balanced tree of adds over the PEs of a drain group. Slots past the enabled PEs hold -0."""
+    terms = list(terms)
+    while len(terms) & (len(terms) - 1):
+        terms.append(np.float32(-0.0))
+    while len(terms) > 1:
+        terms = [fp32_accumulate_add(a, b) for a, b in zip(terms[0::2], terms[1::2])]
+    return canonical_nan(terms[0])
 
 
 def reduction_order(c, r, s, channel_block):
@@ -160,11 +176,12 @@ def reduction_order(c, r, s, channel_block):
 
 
 def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), groups=1, pad_value=0,
-                 channel_block=16):
+                 channel_block=16, plan=None):
     """FP32 sums of a grouped convolution of FP8 bit patterns, NHWC in and NPQM out.
 
     Padded taps multiply the pad value as any other byte, so a NaN weight
-    meeting a padded zero still gives NaN.
+    meeting a padded zero still gives NaN. plan splits the sum as the mapping
+    does (reduction_plan), by default one PE over every channel and row.
     """
     n, h, width, c = x.shape
     m, cg, r, s = w.shape
@@ -175,23 +192,50 @@ def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), 
     p = conv_output_size(h, r, stride[0], dilation[0], pads[0], pads[1])
     q = conv_output_size(width, s, stride[1], dilation[1], pads[2], pads[3])
     mg = m // groups
+    if plan is None:
+        plan = [[[(range(cg), range(r))]]]
     out = np.zeros((n, p, q, m), dtype=np.float32)
     for g in range(groups):
-        def products():
-            for ci, ri, si in reduction_order(cg, r, s, channel_block):
-                y0, x0 = ri * dilation[0], si * dilation[1]
-                window = xp[:, y0:y0 + stride[0] * (p - 1) + 1:stride[0],
-                            x0:x0 + stride[1] * (q - 1) + 1:stride[1], g * cg + ci]
-                yield window[..., None] * wf[g * mg:(g + 1) * mg, ci, ri, si]
-        out[..., g * mg:(g + 1) * mg] = fp32_accumulate(products())
+        def pe_sum(channels, rows):
+            def products():
+                for ci, ri, si in reduction_order(cg, r, s, channel_block):
+                    if ci not in channels or ri not in rows:
+                        continue
+                    y0, x0 = ri * dilation[0], si * dilation[1]
+                    window = xp[:, y0:y0 + stride[0] * (p - 1) + 1:stride[0],
+                                x0:x0 + stride[1] * (q - 1) + 1:stride[1], g * cg + ci]
+                    yield window[..., None] * wf[g * mg:(g + 1) * mg, ci, ri, si]
+            return fp32_accumulate(products())
+        out[..., g * mg:(g + 1) * mg] = planned_sum(plan, pe_sum)
     return out
 
 
-def fp8_matmul_acc(x, w, kind):
-    """x is (B, K) and w is (N, K) FP8 bit patterns. Products are added with k ascending."""
+def fp8_matmul_acc(x, w, kind, plan=None):
+    """x is (B, K) and w is (N, K) FP8 bit patterns. Each PE adds its k in ascending order.
+
+    plan holds k ranges in place of the (channels, rows) pairs of a convolution.
+    """
     xf = fp8_to_float(x, kind)
     wf = fp8_to_float(w, kind)
-    return fp32_accumulate(xf[:, k, None] * wf[None, :, k] for k in range(xf.shape[1]))
+    if plan is None:
+        plan = [[[range(xf.shape[1])]]]
+    return planned_sum(plan, lambda ks: fp32_accumulate(xf[:, k, None] * wf[None, :, k] for k in ks))
+
+
+def planned_sum(plan, pe_sum):
+    """Sum of the PE partial sums of a reduction split in space and time.
+
+    plan lists the tiles of the reduction in tile order, each tile the
+    clusters of its psum chain from the first to the last, and each cluster
+    the enabled PEs of its drain group from the first PE of the group on.
+    The group adds its PEs in a balanced tree, each cluster adds its group
+    word to the word arriving on the chain, and each tile after the first
+    adds the tile sum to the GLB psums.
+    """
+    def cluster_sum(cluster):
+        return fp32_tree(pe_sum(*pe) if isinstance(pe, tuple) else pe_sum(pe) for pe in cluster)
+
+    return fp32_accumulate(fp32_accumulate(cluster_sum(cluster) for cluster in tile) for tile in plan)
 
 
 # POST-PROCESSOR
@@ -355,7 +399,7 @@ def layer_groups(layer):
     return groups
 
 
-def format_accumulators(layer, x, w, pad_value):
+def format_accumulators(layer, x, w, pad_value, plan=None):
     kind, shape = layer.get("format", "int8"), layer["shape"]
     stride = (shape.get("stride", 1),) * 2
     dilation = (shape.get("dilation", 1),) * 2
@@ -363,12 +407,12 @@ def format_accumulators(layer, x, w, pad_value):
     if layer["kind"] in ("conv", "depthwise"):
         groups = layer_groups(layer)
         if fp8:
-            return fp8_conv_acc(x, w, kind, stride, dilation, tuple(shape["pads"]), groups, pad_value)
+            return fp8_conv_acc(x, w, kind, stride, dilation, tuple(shape["pads"]), groups, pad_value, plan=plan)
         return conv2d_acc(x, w, stride, dilation, tuple(shape["pads"]), groups, pad_value)
-    return fp8_matmul_acc(x, w, kind) if fp8 else matmul_acc(x, w)
+    return fp8_matmul_acc(x, w, kind, plan) if fp8 else matmul_acc(x, w)
 
 
-def make_format_tensors(layer, rng, choose_scale, x=None):
+def make_format_tensors(layer, rng, choose_scale, x=None, plan=None):
     kind, shape = layer.get("format", "int8"), layer["shape"]
     quant = layer.get("quant", {})
     fp8 = kind in FP8_TYPES
@@ -387,7 +431,7 @@ def make_format_tensors(layer, rng, choose_scale, x=None):
             x = random_fp8(rng, x_shape, kind, quant.get("spread", 2.0), specials, share)
         x = np.asarray(x, np.uint8).reshape(x_shape)
         w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), specials, share)
-        acc = format_accumulators(layer, x, w, t["pad_value"])
+        acc = format_accumulators(layer, x, w, t["pad_value"], plan)
         sigma = max(float(np.where(np.isfinite(acc), acc, 0).std()), 1e-3)
         channels = acc.shape[-1]
         scale = np.full(channels, quant.get("target", FP8_MAX[kind] / 8) / sigma, dtype=np.float32)

@@ -203,10 +203,12 @@ def decode_faults():
     variant("version 2", 2, lambda d: setattr(d, "version", 2))
     variant("INT4 mode decodes", 0, lambda d: setattr(d, "mac_mode", 1))
     variant("E4M3 mode decodes", 0, lambda d: setattr(d, "mac_mode", 2))
-    variant("E5M2 with a group of 2", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "group_log2", 1))
-    variant("E4M3 with a psum route", 2, lambda d: setattr(d, "mac_mode", 2) or d.routes[4].__setitem__(1, 0))
-    variant("E4M3 with a tile reduction", 2, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "tile_reduce_mask", 1))
-    variant("E5M2 adding the GLB psum region", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
+    variant("E5M2 with a group of 2 decodes", 0, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "group_log2", 1))
+    variant("E4M3 with a psum route decodes", 0, lambda d: setattr(d, "mac_mode", 2) or d.routes[4].__setitem__(1, 0))
+    variant("E4M3 with a tile reduction decodes", 0,
+            lambda d: setattr(d, "mac_mode", 2) or setattr(d, "tile_reduce_mask", 1))
+    variant("E5M2 adding the GLB psum region decodes", 0,
+            lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
     variant("pooling decodes", 0, lambda d: setattr(d, "pooling", True))
     variant("E4M3 average pooling", 2,
             lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True) or setattr(d.pool, "average", True))
@@ -475,7 +477,28 @@ def check_fp32_add():
              for x, y, g in zip(a, b, got))
     nan = cn_model.fp32_bits(cn_model.fp32_add(np.float32(np.inf), np.float32(-np.inf)))
     return [("FP32 add rounds to nearest even with signed zeros and overflow", ok),
-            ("FP32 add of opposite infinities gives 0x7FC00000", int(nan) == 0x7FC00000)]
+            ("FP32 add of opposite infinities gives 0x7FC00000", int(nan) == 0x7FC00000)] + check_fp32_drain_add()
+
+
+def check_fp32_drain_add():
+    """The accumulation add flushes subnormals, and a drain group adds in a balanced tree, in both models."""
+    tiny = np.float32(2.0 ** -127)
+    normal = np.float32(2.0 ** -126)
+    cases = [(tiny, np.float32(0.0), 0x00000000), (-tiny, np.float32(0.0), 0x00000000),
+             (-tiny, np.float32(-0.0), 0x80000000), (np.float32(1.5) * normal, -normal, 0x00000000),
+             (-np.float32(1.5) * normal, normal, 0x80000000), (np.float32(np.inf), np.float32(1.0), 0x7F800000)]
+    ok = True
+    for a, b, want in cases:
+        model = int(cn_model.fp32_bits(cn_model.fp32_accumulate_add(a, b)))
+        hw = int(cn_hw.fp32_add_bits(int(cn_model.fp32_bits(a)), int(cn_model.fp32_bits(b)))[0])
+        ok &= model == want and hw == want
+    # one by one this sums to 0, as a tree to 1
+    terms = [np.float32(2.0 ** 24), np.float32(1.0), np.float32(1.0), np.float32(-2.0 ** 24)]
+    tree = float(cn_model.fp32_tree(terms))
+    three = int(cn_model.fp32_bits(cn_model.fp32_tree(terms[:3])))
+    return [("accumulation add flushes subnormal operands and results to signed zeros", ok),
+            ("a group of four adds in a balanced tree", tree == 1.0),
+            ("a missing PE of a group adds -0", three == int(cn_model.fp32_bits(np.float32(2.0 ** 24))))]
 
 
 def exact_fp8_sum(x_bits, w_bits, kind):
