@@ -111,6 +111,7 @@ def pack_fc_params(records, tiles, nodes):
 # NUMBER FORMATS
 
 MAC_MODES = {"int8": cn_hw.MODE_INT8, "int4": cn_hw.MODE_INT4, "e4m3": cn_hw.MODE_E4M3, "e5m2": cn_hw.MODE_E5M2}
+FP8_FORMATS = ("e4m3", "e5m2")
 
 
 def layer_format(tensors):
@@ -484,10 +485,18 @@ def map_conv(name, shape, mapping, tensors, dram):
     # pixel element then also reads the first channels of the next pixel,
     # which meet zero weights.
     c_pad = -(-c // 16) * 16 if split == 1 and chain == 1 else c
+    # A chain without channel tiles splits other counts into slices of
+    # ceil(C / chain) channels, each rounded up to 16 in the same way.
+    slice_channels = None
+    if split == 1 and chain > 1 and c % (16 * chain) and conv_groups == 1:
+        slice_channels = -(-c // chain)
+        c_pad = -(-slice_channels // 16) * 16 * chain
     if conv_groups > 1:
         c_pad = c // conv_groups
     if c_pad % (16 * split * chain):
         raise MappingError("input channels of each node and tile must be a multiple of 16")
+    if layer_format(tensors) in FP8_FORMATS and (c % 16 or slice_channels):
+        raise MappingError("FP8 needs C a multiple of 16, because rounded-up channels meet input bytes that may be NaN")
     ct = c_pad // (split * chain)
     if conv_groups > 1:
         ct = c_pad
@@ -578,7 +587,13 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    w_bytes = pack_weights_placed(tensors["w"], weight_place, ct, split, m_tiles, groups, c_pad, lanes)
+    w_placed = tensors["w"]
+    if slice_channels:
+        w_placed = np.zeros((m_total, c_pad, r, s), dtype=np.asarray(tensors["w"]).dtype)
+        for k in range(chain):
+            real = tensors["w"][:, k * slice_channels:(k + 1) * slice_channels]
+            w_placed[:, k * ct:k * ct + real.shape[1]] = real
+    w_bytes = pack_weights_placed(w_placed, weight_place, ct, split, m_tiles, groups, c_pad, lanes)
     w_addr = dram.take(len(w_bytes))
     record_bytes = 8 * lanes                      # parameter records of one node
     block_params = layer_params(tensors, lanes * groups * m_tiles)
@@ -651,7 +666,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     if iact1_copy:
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
     elif chain > 1:
-        il.count3, il.stride3, il.glb_stride3 = chain, ct, slice_step * NODE_ROW_STEP
+        il.count3, il.stride3, il.glb_stride3 = chain, slice_channels or ct, slice_step * NODE_ROW_STEP
     elif conv_groups > 1:
         il.count3, il.stride3, il.glb_stride3 = conv_groups, ct, slice_step * NODE_ROW_STEP
         il.slice = True
@@ -792,8 +807,12 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     nodes = mapping.get("nodes", 1)
     split = mapping.get("c_split", 1)
     lanes = 8
-    if layer_format(tensors) != "int8":
-        raise MappingError("the row-stationary mapping runs INT8 only")
+    fp8 = layer_format(tensors) in FP8_FORMATS
+    if layer_format(tensors) != "int8" and not fp8:
+        raise MappingError("the row-stationary mapping runs INT8 and FP8 only")
+    if fp8 and (r > RS_ROWS or c % 16):
+        raise MappingError("FP8 runs row stationary in one pass of kernel rows and with C a multiple of 16, "
+                           "because zero weights meet input bytes that may be NaN")
     if shape.get("dilation", 1) != 1 or shape.get("groups", 1) != 1 or mapping.get("pool"):
         raise MappingError("the row-stationary mapping runs without dilation, groups or pooling")
 
@@ -988,9 +1007,14 @@ def map_fc(name, shape, mapping, tensors, dram):
     Iacts are broadcast to every PE. Tiles walk the output blocks, so the
     weights of one tile load while the previous tile computes.
     """
-    batch_in, k_true, n_out = shape["B"], shape["K"], shape["N"]
+    batch_total, k_true, n_out = shape["B"], shape["K"], shape["N"]
     nodes = mapping.get("nodes", 1)
     pes = mapping.get("pes", 8)
+    k_split = mapping.get("k_split", 1)
+    batch_split = mapping.get("batch_split", 1)
+    if batch_total % batch_split:
+        raise MappingError("batch tiles must be equal")
+    batch_in = batch_total // batch_split           # batch rows of a tile
     int4 = layer_format(tensors) == "int4"
     lanes = 16 if int4 else 8                     # outputs per PE
     per_tile = nodes * pes * lanes
@@ -1007,8 +1031,12 @@ def map_fc(name, shape, mapping, tensors, dram):
     k_in = -(-k_true // 16) * 16
     if batch > 16:
         raise MappingError("batch must be at most 16")
-    if k_in // 2 > 256 or k_in // 8 > 256:
-        raise MappingError("K must be at most 512")
+    # K tiles add their psums in the GLB psum region, so each must be whole entry pairs
+    if k_split > 1 and k_true % (16 * k_split):
+        raise MappingError("K tiles need K a multiple of 16 times the tile count")
+    k_tile = k_in // k_split
+    if k_tile // 2 > 256 or k_tile // 8 > 256:
+        raise MappingError("K must be at most 512 per K tile")
     if pes > 8 or pes % 2:
         raise MappingError("the PE count must be even and at most 8")
     # Each node of a tile gives the next node_outputs of N. Short of the
@@ -1018,43 +1046,48 @@ def map_fc(name, shape, mapping, tensors, dram):
     if tiles is None:
         raise MappingError("N does not split evenly over the nodes of any tile count")
     node_outputs = n_out // (tiles * nodes)
-    if tiles > 256:
+    if tiles > 256 or k_split > 256 or batch_split > 256:
         raise MappingError("more than 256 tiles")
     n_pad = tiles * per_tile
     padded_index = np.array([(n // node_outputs) * pes * lanes + n % node_outputs for n in range(n_out)])
 
     # DRAM
-    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch_in * k_true)
+    x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch_total * k_true)
     w_padded = np.zeros((n_pad, k_in), dtype=np.asarray(tensors["w"]).dtype)
     w_padded[padded_index, :k_true] = tensors["w"]
-    if int4:
-        w_bytes = pack_int4_fc_weights(w_padded, tiles, nodes, pes)
-    else:
-        w_bytes = pack_fc_weights(w_padded, tiles, nodes, pes)
+    pack = pack_int4_fc_weights if int4 else pack_fc_weights
+    w_bytes = b"".join(pack(w_padded[n_tile * per_tile:(n_tile + 1) * per_tile, k * k_tile:(k + 1) * k_tile],
+                            1, nodes, pes)
+                       for n_tile in range(tiles) for k in range(k_split))
     w_addr = dram.take(len(w_bytes))
     records = np.zeros((n_pad, 8), dtype=np.uint8)
     records[padded_index] = np.frombuffer(layer_params(tensors, n_out), dtype=np.uint8).reshape(n_out, 8)
     p_bytes = pack_fc_params(records.tobytes(), tiles, nodes)
     p_addr = dram.take(len(p_bytes))
-    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch_in * n_out)
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch_total * n_out)
     mp = new_mapping(name, tensors,
-                     {"input": (x_addr, batch_in * k_true), "weights": (w_addr, len(w_bytes)),
-                      "params": (p_addr, len(p_bytes)), "output": (y_addr, batch_in * n_out)},
+                     {"input": (x_addr, batch_total * k_true), "weights": (w_addr, len(w_bytes)),
+                      "params": (p_addr, len(p_bytes)), "output": (y_addr, batch_total * n_out)},
                      [(w_addr, w_bytes), (p_addr, p_bytes)])
 
     # GLB
     glb = GlbAllocator()
-    block_rows = k_in // 2
+    block_rows = k_tile // 2
     w_base = glb.take("weights", pes * block_rows, True)
-    iact_rows = k_in // 16 if batch == 1 else k_in // 8 * batch // 2
-    i_base = glb.take("iacts", iact_rows, False)
+    iact_rows = k_tile // 16 if batch == 1 else k_tile // 8 * batch // 2
+    per_tile_iacts = k_split > 1 or batch_split > 1
+    i_base = glb.take("iacts", iact_rows, per_tile_iacts)
     p_base = glb.take("params", pes * lanes // 2, True)
     o_base = glb.take("output", (batch * pes * lanes // 8 + 1) // 2, True)
+    words = batch * pes * (2 if int4 else 1)      # drain words of a tile
+    if k_split > 1:
+        psum_base = glb.take("psums", words, True)
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
     d.node_mask = (1 << nodes) - 1
-    d.tile_counts = [tiles, 1, 1, 1]
+    d.tile_counts = [k_split, tiles, batch_split, 1]
+    d.tile_reduce_mask = 1 if k_split > 1 else 0
     for n in range(nodes):
         d.routes[cn_desc.PLANE_WEIGHT0][n] = n
         d.routes[cn_desc.PLANE_WEIGHT1][n] = n
@@ -1067,17 +1100,19 @@ def map_fc(name, shape, mapping, tensors, dram):
     wl.count1, wl.stride1 = 4, 8
     wl.count2, wl.stride2, wl.glb_stride2 = nodes, 32, NODE_ROW_STEP
     wl.count3, wl.stride3, wl.glb_stride3 = pes // 2 * block_rows, nodes * 32, 2
-    wl.tile_stride = [len(w_bytes) // tiles, 0, 0, 0]
+    sub_tile = len(w_bytes) // (tiles * k_split)
+    wl.tile_stride = [sub_tile, k_split * sub_tile, 0, 0]
 
     il = d.loads[1]
-    il.enable, il.static = True, True
+    il.enable, il.static, il.streaming = True, not per_tile_iacts, per_tile_iacts
     il.dram_base, il.glb_base = x_addr, i_base
+    il.tile_stride = [k_tile, 0, batch_in * k_true, 0]
     if batch == 1:
-        il.elem_bytes = k_true
+        il.elem_bytes = k_true // k_split
     else:
         il.elem_bytes = 8
         il.count1, il.stride1 = batch, k_true
-        il.count2, il.stride2, il.glb_stride2 = k_in // 8, 8, batch // 2
+        il.count2, il.stride2, il.glb_stride2 = k_tile // 8, 8, batch // 2
         if batch != batch_in:
             il.extent1 = batch_in
         if k_in != k_true:
@@ -1089,7 +1124,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     pl.count1, pl.stride1 = 4, 8
     pl.count2, pl.stride2, pl.glb_stride2 = nodes, 32, NODE_ROW_STEP
     pl.count3, pl.stride3, pl.glb_stride3 = pes * lanes // 4, nodes * 32, 2
-    pl.tile_stride = [per_tile * 8, 0, 0, 0]
+    pl.tile_stride = [0, per_tile * 8, 0, 0]
 
     st = d.store
     st.enable, st.streaming = True, True
@@ -1101,7 +1136,7 @@ def map_fc(name, shape, mapping, tensors, dram):
         st.elem_bytes = node_outputs
         st.count1, st.count2, st.stride2, st.glb_stride2 = 1, batch_in, n_out, pes * lanes // 16
     st.count3, st.stride3, st.glb_stride3 = nodes, node_outputs, NODE_ROW_STEP
-    st.tile_stride = [nodes * node_outputs, 0, 0, 0]
+    st.tile_stride = [0, nodes * node_outputs, batch_in * n_out, 0]
 
     # CLUSTER
     half = pes // 2
@@ -1111,7 +1146,7 @@ def map_fc(name, shape, mapping, tensors, dram):
         d.pe_ids[pe] = PeIds(weight_col=pe)
     d.levels = [
         SeqLevel(), SeqLevel(), SeqLevel(),
-        SeqLevel(count=k_in // 8, iact_release=batch, reduce=True),
+        SeqLevel(count=k_tile // 8, iact_release=batch, reduce=True),
         SeqLevel(count=8, iact_stride=1, weight_release=1, reduce=True),
         SeqLevel(count=batch, iact_stride=8, psum_stride=1),
     ]
@@ -1126,10 +1161,17 @@ def map_fc(name, shape, mapping, tensors, dram):
         src.strides = [0, 0, pes, 1]
         src.col_steps = [0, 0, 0, 1]
     src = d.sources[cn_desc.PLANE_IACT0]
-    src.enable, src.base = True, i_base
+    src.enable, src.base, src.streaming = True, i_base, per_tile_iacts
     outer = math.gcd(iact_rows, 256)
     src.counts = [1, 1, iact_rows // outer, outer]
     src.strides = [0, 0, outer, 1]
+
+    # PSUM REGION
+    if k_split > 1:
+        for nest in (d.psum_read, d.psum_write):
+            nest.enable, nest.base = True, psum_base
+            nest.counts = [words, 1, 1, 1]
+            nest.strides = [1, 0, 0, 0]
 
     # POST-PROCESSOR
     ppu = d.ppu
@@ -1147,8 +1189,8 @@ def map_fc(name, shape, mapping, tensors, dram):
     ppu.param_channels = pes * lanes
     set_output_format(d, tensors)
 
-    mp.tiles = tiles
-    mp.macs = batch_in * k_true * n_out
+    mp.tiles = tiles * k_split * batch_split
+    mp.macs = batch_total * k_true * n_out
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
     mp.fill_per_tile = half * block_rows
     count_traffic(mp)
@@ -1359,6 +1401,50 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     if mp.write_bytes // tiles > SAVE_BOUND:
         raise MappingError("a tile stores more than the save bound")
     return mp
+
+
+# FP8 REDUCTION ORDER
+
+def chain_slices(placement):
+    """Input slices of one psum chain from its first cluster to its last."""
+    orders = []
+    for head in set(placement.psum_next) - set(placement.psum_next.values()):
+        order = [head]
+        while order[-1] in placement.psum_next:
+            order.append(placement.psum_next[order[-1]])
+        orders.append([placement.slice_of[n] for n in order])
+    # Two slices add alike in either order, so only longer chains must agree.
+    if len(orders[0]) > 2 and any(order != orders[0] for order in orders):
+        raise MappingError("the chains add their slices in different orders")
+    return orders[0]
+
+
+def reduction_plan(layer):
+    """How the mapping splits each FP8 sum over tiles, chain clusters and drain-group PEs (cn_model.planned_sum).
+
+    None means one PE adds every term.
+    """
+    shape, mapping = layer["shape"], layer["mapping"]
+    if layer.get("format", "int8") not in FP8_FORMATS:
+        return None
+    if layer["kind"] == "fc":
+        k_split = mapping.get("k_split", 1)
+        k_tile = shape["K"] // k_split
+        return [[[range(t * k_tile, (t + 1) * k_tile)]] for t in range(k_split)]
+    if layer["kind"] != "conv" or shape.get("groups", 1) > 1:
+        return None
+    c, r = shape["C"], shape["R"]
+    split = mapping.get("c_split", 1)
+    if mapping.get("dataflow") == "row stationary":
+        ct = c // split
+        return [[[(range(t * ct, (t + 1) * ct), range(row, row + 1)) for row in range(r)]] for t in range(split)]
+    chain = mapping.get("chain", 1)
+    order = [0]
+    if chain > 1:
+        order = chain_slices(place_conv(mapping.get("nodes", 1) // chain, chain, mapping.get("iact_mode")))
+    ct = c // (split * chain)
+    return [[[(range((t * chain + k) * ct, (t * chain + k + 1) * ct), range(r))] for k in order]
+            for t in range(split)]
 
 
 def map_layer(name, layer, tensors, dram):

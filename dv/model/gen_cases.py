@@ -29,7 +29,7 @@ def choose_scale(acc, rng, target=40.0):
 
 
 def make_tensors(layer, rng, x=None):
-    return cn_model.make_format_tensors(layer, rng, choose_scale, x)
+    return cn_model.make_format_tensors(layer, rng, choose_scale, x, cn_mapper.reduction_plan(layer))
 
 
 # DRAM IMAGES
