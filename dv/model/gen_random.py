@@ -31,23 +31,56 @@ def draw_quant(rng, padded):
     return quant
 
 
+def draw_format(rng):
+    return str(rng.choice(["int8", "int8", "int8", "int4", "e4m3", "e5m2"]))
+
+
+def draw_fp8_quant(rng, kind):
+    """Pad value, clamp and a small share of special operands for an FP8 layer."""
+    quant = {"pad_value": int(rng.choice([0x00, 0x80, 0x38, 0xB4]))}
+    if rng.random() < 0.4:
+        quant["relu"] = True
+    if rng.random() < 0.3:
+        quant["specials"] = ["negative_zero", "subnormal"] + (["infinity"] if kind == "e5m2" else [])
+        quant["share"] = 0.002
+    return quant
+
+
+def with_format(layer, rng, kind):
+    """The layer in format kind, its quantization drawn again for FP8."""
+    if kind == "int8":
+        return layer
+    layer["format"] = kind
+    if kind in ("e4m3", "e5m2"):
+        layer["quant"] = draw_fp8_quant(rng, kind)
+    return layer
+
+
 def divisors(n):
     return [d for d in range(1, n + 1) if n % d == 0]
 
 
 def draw_conv(rng):
+    kind = draw_format(rng)
+    lanes = 16 if kind == "int4" else 8
     r = int(rng.choice([1, 2, 3, 5]))
     s = r if rng.random() < 0.7 else int(rng.choice([1, 2, 3]))
     stride = int(rng.choice([1, 1, 2, 3, 4]))
     dilation = int(rng.choice([1, 1, 1, 2, 3]))
     pads = [int(rng.integers(0, max(r, s))) for _ in range(4)]
     split = int(rng.choice([1, 1, 2, 4]))
-    c = 16 * split * int(rng.integers(1, 3))
-    if rng.random() < 0.3:
-        m, nodes = int(rng.integers(1, 8)), 1
+    # chains of 2 down the columns, of 4 along the rows, or one of 8
+    chain, chains = [(1, 0), (1, 0), (2, int(rng.integers(1, 5))), (4, int(rng.integers(1, 3))), (8, 1)][
+        int(rng.integers(0, 5))]
+    c = 16 * split * chain * int(rng.integers(1, 3))
+    if chain > 1:
+        nodes = chain * chains
+        m = lanes * chains
+    elif rng.random() < 0.3:
+        m, nodes = int(rng.integers(1, lanes)), 1
     else:
         nodes = int(rng.integers(1, 9))
-        m = 8 * nodes
+        m = lanes * nodes
     h = int(rng.integers(2, 17))
     w = int(rng.integers(2, 17))
     p_out = (h + pads[0] + pads[1] - (r - 1) * dilation - 1) // stride + 1
@@ -62,11 +95,14 @@ def draw_conv(rng):
     mapping = {"nodes": nodes, "rows": int(rng.choice(rows)), "strip": int(rng.choice(strips))}
     if split > 1:
         mapping["c_split"] = split
-    return {"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}
+    if chain > 1:
+        mapping["chain"] = chain
+    return with_format({"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}, rng, kind)
 
 
 def draw_row_stationary(rng):
-    r = int(rng.choice([1, 2, 3, 4, 5, 7]))
+    kind = str(rng.choice(["int8", "int8", "e4m3", "e5m2"]))
+    r = int(rng.choice([1, 2, 3, 4] if kind != "int8" else [1, 2, 3, 4, 5, 7]))
     s = r if rng.random() < 0.7 else int(rng.choice([1, 2, 3]))
     stride = int(rng.choice([1, 1, 2, 3]))
     pads = [int(rng.integers(0, max(r, s))) for _ in range(4)]
@@ -74,7 +110,7 @@ def draw_row_stationary(rng):
     if 3 * stride + group > 15:
         return None
     split = int(rng.choice([1, 1, 2]))
-    c = 16 * split * int(rng.integers(1, 3)) if split > 1 else int(rng.integers(1, 49))
+    c = 16 * split * int(rng.integers(1, 3)) if split > 1 or kind != "int8" else int(rng.integers(1, 49))
     if rng.random() < 0.25:
         nodes, blocks, m = 1, 1, int(rng.integers(1, 9))
     else:
@@ -94,7 +130,7 @@ def draw_row_stationary(rng):
     mapping = {"dataflow": "row stationary", "nodes": nodes, "blocks": blocks, "strip": int(rng.choice(strips))}
     if split > 1:
         mapping["c_split"] = split
-    return {"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}
+    return with_format({"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}, rng, kind)
 
 
 def draw_depthwise(rng):
@@ -112,18 +148,26 @@ def draw_depthwise(rng):
     if not strips:
         return None
     shape = {"H": h, "W": w, "C": 16 * nodes, "R": r, "S": s, "pads": pads}
-    return {"kind": "depthwise", "shape": shape, "quant": draw_quant(rng, True),
-            "mapping": {"strip": int(rng.choice(strips))}}
+    return with_format({"kind": "depthwise", "shape": shape, "quant": draw_quant(rng, True),
+                        "mapping": {"strip": int(rng.choice(strips))}}, rng, draw_format(rng))
 
 
 def draw_fc(rng):
+    kind = draw_format(rng)
+    lanes = 16 if kind == "int4" else 8
     batch = int(rng.choice([1, 1, 2, 4, 6, 8, 16]))
     nodes = int(rng.integers(1, 9))
-    pes = int(rng.choice([2, 4, 6, 8]))
-    k = 16 * int(rng.integers(1, 9))
-    n = nodes * pes * 8 * int(rng.integers(1, 4))
+    pes = int(rng.choice([2, 4] if kind == "int4" else [2, 4, 6, 8]))
+    k_split = int(rng.choice([1, 1, 2, 4]))
+    k = 16 * k_split * int(rng.integers(1, 9))
+    n = nodes * pes * lanes * int(rng.integers(1, 4))
     shape = {"B": batch, "K": k, "N": n}
-    return {"kind": "fc", "shape": shape, "quant": draw_quant(rng, False), "mapping": {"nodes": nodes, "pes": pes}}
+    mapping = {"nodes": nodes, "pes": pes}
+    if k_split > 1:
+        mapping["k_split"] = k_split
+    if kind == "int4" and batch > 8:
+        mapping["batch_split"] = 2
+    return with_format({"kind": "fc", "shape": shape, "quant": draw_quant(rng, False), "mapping": mapping}, rng, kind)
 
 
 DRAWS = {"conv": draw_conv, "row stationary": draw_row_stationary, "depthwise": draw_depthwise, "fc": draw_fc}
@@ -157,7 +201,7 @@ def draw_preempted(rng):
     for _ in range(DRAW_ATTEMPTS):
         kind = str(rng.choice(["conv", "fc"]))
         layer = DRAWS[kind](rng)
-        if layer is None or "c_split" in layer["mapping"]:
+        if layer is None or "c_split" in layer["mapping"] or "k_split" in layer["mapping"]:
             continue
         mapping = trial_mapping(layer, np.random.default_rng(int(rng.integers(1 << 31))))
         if mapping is not None and PREEMPT_MIN_TILES <= mapping.tiles <= PREEMPT_MAX_TILES:
@@ -255,7 +299,8 @@ def main():
             failed += 1
             continue
         for layer_name, layer in spec["layers"].items():
-            print(f"{name}: {layer_name} {layer['kind']} {layer['shape']} {layer['mapping']} {layer['quant']}")
+            print(f"{name}: {layer_name} {layer['kind']} {layer.get('format', 'int8')} {layer['shape']} "
+                  f"{layer['mapping']} {layer['quant']}")
         for report in reports:
             print(f"{name}: {report}")
 
@@ -273,7 +318,8 @@ def main():
             failed += 1
             continue
         for layer_name, layer in spec["layers"].items():
-            print(f"{name}: {layer_name} {layer['kind']} {layer['shape']} {layer['mapping']} {layer['quant']}")
+            print(f"{name}: {layer_name} {layer['kind']} {layer.get('format', 'int8')} {layer['shape']} "
+                  f"{layer['mapping']} {layer['quant']}")
         for line in spec["script"]:
             if line.startswith("wait_until"):
                 print(f"{name}: doorbell {line.split()[2]} cycles after a tile of the low layer ended")
