@@ -932,10 +932,7 @@ minimum exceeds clamp maximum; parameter channels exceed 64; an enabled
 stream has a zero count or element size; the store stream is static; or a
 sequencer release exceeds the register-file depth; the psum writer is
 enabled and its save rows wrap past row 2,047; or the save bound of the
-Preemption section is exceeded. In the FP8 modes it also
-fails when the group size is above 1, the psum table has a valid entry, the
-tile reduction mask is not zero or bit 27 is set, because the drain adds
-integers only. It fails with
+Preemption section is exceeded. It fails with
 ROUTE_CONFLICT when two different source nodes of one plane need the same
 router output.
 
@@ -1386,9 +1383,8 @@ never stalls. In the FP8 modes the FP32 add takes three stages and the
 loop is 5 cycles, so with one step every two cycles a reuse distance of 3
 or more steps never stalls. *Init* steps read nothing and never wait.
 
-The drain adds psums as integers. The FP8 modes therefore drain each PE on
-its own (group size 1) with no psum-in add, and the checks at decode enforce
-this.
+In the FP8 modes the drain, the psum chains and the tile reduction add
+psums in binary32 as well, in the order given under FP8 accumulation.
 
 Drain
 ~~~~~
@@ -1410,10 +1406,91 @@ is a source in the psum table; to the psum writer's next address if the tile
 is not last or the final destination is the GLB; otherwise to the
 post-processor.
 
+In the FP8 modes each of these adds is a binary32 addition (FP8
+accumulation below) and takes three pipeline stages instead of one. The
+rates are those of the integer modes, and a drained word leaves the
+cluster 2 cycles later per add it passes through.
+
 The cluster watchdog counts cycles of a running tile without a sequencer
 step or a drained word. It faults the tile when the count reaches
 WATCHDOG_ACTIVE. Words that reach a cluster while no tile runs there are
 dropped and their credits returned.
+
+FP8 accumulation
+~~~~~~~~~~~~~~~~
+
+In the FP8 modes a psum lane is an IEEE 754 binary32 value, and the psum
+region and the psum network carry those lanes unchanged. Every add of the
+drain, of a psum chain and of the tile reduction is one binary32 addition
+``fl32(a + b)`` with the rules below, and the order of the adds is fixed, so
+a layer gives a bit-exact result.
+
+**Addition.** These are also the rules of the MAC accumulation:
+
+* an operand whose exponent field is 0 (a zero or a subnormal) is taken as
+  a zero with its own sign;
+* otherwise the exact sum is rounded to 24 significant bits with round to
+  nearest, ties to even, as if the exponent range were unbounded;
+* a rounded magnitude of 2^128 or more gives infinity with the sign of the
+  exact sum;
+* a rounded magnitude below 2^-126 gives a zero with the sign of the exact
+  sum (results are flushed, never subnormal);
+* an exact sum of zero is +0, except that two zeros of negative sign give
+  -0;
+* an infinity plus a finite value, or plus an infinity of the same sign, is
+  that infinity;
+* a NaN operand, or two infinities of opposite sign, give 0x7FC00000.
+
+The addition is commutative, so the operand order within one add does not
+matter. Psums from the MAC are zero or multiples of 2^-32 of magnitude at
+least 2^-32 and never meet the flush rules. GLB psum words written by a load
+stream (descriptor bit 27) can, and they follow the rules exactly.
+
+**Reduction group.** The group word is a balanced tree over the group's PEs
+in PE order. For a group of 2^g PEs starting at PE b, lane i:
+
+.. code-block:: text
+
+   s[0][j] = psum of PE b+j, lane i, if PE b+j is enabled, else -0
+   s[l][j] = fl32(s[l-1][2j] + s[l-1][2j+1])     l = 1 .. g
+   group   = s[g][0]
+
+With g = 0 the group word is the PE's psum unchanged. Because -0 is the
+identity of the addition, a disabled PE does not change the sum, except
+that a NaN passing an add becomes 0x7FC00000.
+
+**Psum-in words.** The group word then takes the adds of the Drain section
+in their order, first the psum network word, then the GLB psum word:
+
+.. code-block:: text
+
+   v = group
+   v = fl32(v + net)      if the psum table names a source for this node
+   v = fl32(v + glb)      if the GLB psum region is added
+
+**Chains.** A chain of clusters n(0), n(1), ..., n(m), where n(k) is the
+source of n(k+1), adds in chain order from the first cluster to the last:
+
+.. code-block:: text
+
+   c(0) = group(n(0))
+   c(k) = fl32(group(n(k)) + c(k-1))             k = 1 .. m
+
+Only n(m) adds the GLB psum word, to c(m).
+
+**Tiles.** The tiles of a reduction add in tile order. With T(n) the word
+of tile n before its GLB add (c(m), or the group word without a chain), and
+P the word the psum reader returns:
+
+.. code-block:: text
+
+   r(0) = T(0)                 first tile, bit 27 clear
+   r(0) = fl32(T(0) + P)       first tile, bit 27 set
+   r(n) = fl32(T(n) + r(n-1))  every later tile
+
+The value r of the last tile goes to the post-processor or, with final
+destination GLB, to the psum region. Within each PE the products are added
+first, in the order of MAC arithmetic.
 
 Post-processor
 ~~~~~~~~~~~~~~
