@@ -215,13 +215,26 @@ every other cycle. The adder (``cn_fp32_add``) has three stages: align,
 add, and normalize with rounding. Its output goes into the psum word
 register, so the read-to-write loop grows from two cycles to five and the
 scoreboard watches five steps instead of two. The adder has no subnormal
-path, since accumulated FP8 products are never subnormal. The drain adds
-integers only, so an FP8 layer reduces inside each PE.
+path, since accumulated FP8 products are never subnormal.
 
 When a reduction ends, the drain sums the words of each reduction group in
 PE order, then adds the psum-network input and the GLB psum-region input
 where the layer routes them, and sends the result to the psum network, the
 GLB psum region or the post-processor, at up to two words per cycle.
+
+In the FP8 modes every add of the drain is a binary32 add on ``cn_fp32_add``,
+eight adders per word. Each tree level, the psum-network add and the GLB
+psum add has its own adders (``cn_cluster_float_add``), so a level takes
+three stages instead of one. The adders cannot stall, so each is followed
+by a small queue and takes a word only when the queue has room for it and
+for the words still in its stages. Back-pressure from the psum network or
+the post-processor therefore fills the queues and then stops the drain
+queues, as in the integer modes, and no word is lost.
+
+The psum-in adds keep their rate of one word per cycle with four-word
+queues. The tree levels have three-word queues and take two steps in three
+cycles, which is above the FP8 step rate of one every two cycles. Disabled
+PEs feed -0 into the tree, which leaves every sum unchanged.
 
 Post-processor
 --------------
