@@ -1,5 +1,6 @@
 -f rtl/cn_top.f
 rtl/cluster/cn_cluster_checker.sv
+rtl/cluster/cn_cluster_float_add_checker.sv
 rtl/cluster/cn_pe_rf_checker.sv
 rtl/cmd/cn_cmd_checker.sv
 rtl/csr/cn_csr_checker.sv

@@ -70,6 +70,7 @@ rtl/mac/cn_mac.sv
 rtl/cluster/cn_cluster.sv
 rtl/cluster/cn_cluster_cfg.sv
 rtl/cluster/cn_cluster_drain.sv
+rtl/cluster/cn_cluster_float_add.sv
 rtl/cluster/cn_cluster_fill.sv
 rtl/cluster/cn_cluster_seq.sv
 rtl/cluster/cn_pe.sv

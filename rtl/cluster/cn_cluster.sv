@@ -351,6 +351,7 @@ module cn_cluster
       .discard       (flushing),
       .pe_enable     (pe_enable),
       .group_log2    (flags.group_log2),
+      .float_mode    (flags.mac_mode[1]),
       .net_in        (psum_from_net),
       .glb_in        (glb_in),
       .push          (write_drain),

@@ -17,6 +17,7 @@ module cn_cluster_drain
     // CONFIGURATION
     input logic [PES-1:0] pe_enable,
     input logic [    2:0] group_log2,
+    input logic           float_mode,  // binary32 lanes
     input logic           net_in,      // add the next psum network word
     input logic           glb_in,      // add the next GLB psum word
 
@@ -46,6 +47,7 @@ module cn_cluster_drain
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(DRAIN_DEPTH + 1);
   localparam int unsigned NET_COUNT_W = $clog2(NOC_BUF_DEPTH + 1);
+  localparam logic [PSUM_WORD_W-1:0] FLOAT_IDENTITY = {LANES{32'h8000_0000}};  // -0 in every lane
 
   function automatic logic [PSUM_WORD_W-1:0] add_lanes(input logic [PSUM_WORD_W-1:0] a,
                                                        input logic [PSUM_WORD_W-1:0] b);
@@ -62,6 +64,8 @@ module cn_cluster_drain
   logic [GROUP_LEVELS:0][PES-1:0][PSUM_WORD_W-1:0] level_word;
   logic [GROUP_LEVELS:0] level_valid;
   logic [GROUP_LEVELS:0] level_ready;  // the next stage takes the word of this level
+  logic [GROUP_LEVELS:0] level_in_ready;  // this level takes a word of the level below
+  logic [GROUP_LEVELS:0] level_busy;
   logic [PES-1:0][PSUM_WORD_W-1:0] group_word;
   logic group_valid;
   logic [PES-1:0] group_mask;
@@ -85,8 +89,28 @@ module cn_cluster_drain
   logic [1:0][PSUM_WORD_W-1:0] net_add_data;
   logic net_add_ready;
   logic net_add_take;
+  logic net_float;
+  logic net_float_take;
+  logic net_float_ready;
+  logic net_float_valid;
+  logic [PSUM_WORD_W-1:0] net_float_data;
+  logic net_float_busy;
+  logic net_stage_valid;
+  logic [1:0] net_stage_word_valid;
+  logic [1:0][PSUM_WORD_W-1:0] net_stage_data;
+  logic net_stage_take;
   logic glb_add_ready;
   logic glb_add_take;
+  logic int_out_valid;
+  logic [1:0] int_out_word_valid;
+  logic [1:0][PSUM_WORD_W-1:0] int_out_data;
+  logic glb_stage_take;
+  logic glb_float;
+  logic glb_float_take;
+  logic glb_float_ready;
+  logic glb_float_valid;
+  logic [PSUM_WORD_W-1:0] glb_float_data;
+  logic glb_float_busy;
   logic [PSUM_WORD_W-1:0] net_head;
   logic net_head_valid;
   logic net_full;
@@ -112,7 +136,7 @@ module cn_cluster_drain
         .empty    (queue_empty[p]),
         .count    (queue_count[p])
     );
-    assign level_word[0][p] = pe_enable[p] ? queue_head[p] : '0;
+    assign level_word[0][p] = pe_enable[p] ? queue_head[p] : (float_mode ? FLOAT_IDENTITY : '0);
   end
 
   assign level_valid[0] = !queue_empty[0];
@@ -121,14 +145,31 @@ module cn_cluster_drain
 
   // GROUP ADDER TREE
   // Levels above the group size are bypassed, so the tree adds one stage per
-  // level of the group and the depth is fixed for a layer.
+  // level of the group, or three in binary32, and the depth is fixed for a
+  // layer.
+  assign level_in_ready[0] = 1'b0;
+  assign level_busy[0] = 1'b0;
+
   for (genvar k = 1; k <= GROUP_LEVELS; k++) begin : g_level
     localparam int unsigned WORDS = PES >> k;
     logic [WORDS-1:0][PSUM_WORD_W-1:0] sum_q;
+    logic [WORDS-1:0][PSUM_WORD_W-1:0] even_word;
+    logic [WORDS-1:0][PSUM_WORD_W-1:0] odd_word;
+    logic [WORDS-1:0][PSUM_WORD_W-1:0] float_word;
     logic valid_q;
     logic take;
+    logic float_take;
+    logic float_ready;
+    logic float_valid;
+    logic float_busy;
 
-    assign take = (GROUP_W'(k) <= group) && level_valid[k-1] && level_ready[k-1];
+    for (genvar j = 0; j < WORDS; j++) begin : g_pair
+      assign even_word[j] = level_word[k-1][2*j];
+      assign odd_word[j]  = level_word[k-1][2*j+1];
+    end
+
+    // INTEGER
+    assign take = !float_mode && (GROUP_W'(k) <= group) && level_valid[k-1] && level_ready[k-1];
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
@@ -142,19 +183,43 @@ module cn_cluster_drain
 
     always_ff @(posedge clk) begin
       if (take) begin
-        for (int j = 0; j < WORDS; j++) sum_q[j] <= add_lanes(level_word[k-1][2*j], level_word[k-1][2*j+1]);
+        for (int j = 0; j < WORDS; j++) sum_q[j] <= add_lanes(even_word[j], odd_word[j]);
       end
     end
 
-    assign level_word[k]  = (PES * PSUM_WORD_W)'(sum_q);
-    assign level_valid[k] = valid_q;
+    // BINARY32
+    assign float_take = float_mode && (GROUP_W'(k) <= group) && level_valid[k-1] && level_ready[k-1];
+
+    // Three words cover the rate of FP8 drain steps, at most one every
+    // second cycle, and save a fourth word of every level.
+    cn_cluster_float_add #(
+        .WORDS(WORDS),
+        .DEPTH(3)
+    ) u_float (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (flush),
+        .in_valid (float_take),
+        .in_ready (float_ready),
+        .in_a     (even_word),
+        .in_b     (odd_word),
+        .out_valid(float_valid),
+        .out_data (float_word),
+        .out_ready(float_mode && level_ready[k]),
+        .busy     (float_busy)
+    );
+
+    assign level_in_ready[k] = float_mode ? float_ready : !valid_q || level_ready[k];
+    assign level_word[k] = (PES * PSUM_WORD_W)'(float_mode ? float_word : sum_q);
+    assign level_valid[k] = float_mode ? float_valid : valid_q;
+    assign level_busy[k] = valid_q || float_busy;
   end
 
   always_comb begin
     level_ready = '0;
     for (int k = GROUP_LEVELS; k >= 0; k--) begin
       if (GROUP_W'(k) == group) level_ready[k] = group_valid && group_done;
-      else if (GROUP_W'(k) < group) level_ready[k] = !level_valid[k+1] || level_ready[k+1];
+      else if (GROUP_W'(k) < group) level_ready[k] = level_in_ready[k+1];
     end
   end
 
@@ -206,14 +271,14 @@ module cn_cluster_drain
   end
 
   // SERIAL STAGE
-  assign serial_ready = !serial_valid || net_add_take;
+  assign serial_ready = !serial_valid || net_stage_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       serial_valid <= 1'b0;
     end else if (emit) begin
       serial_valid <= 1'b1;
-    end else if (net_add_take) begin
+    end else if (net_stage_take) begin
       serial_valid <= 1'b0;
     end
   end
@@ -244,9 +309,12 @@ module cn_cluster_drain
   );
 
   assign net_head_valid = !net_empty;
-  assign net_add_ready = !net_add_valid || glb_add_take;
-  assign net_add_take = serial_valid && net_add_ready && (!net_in || net_head_valid);
-  assign net_pop = net_head_valid && (discard || (net_add_take && net_in));
+  assign net_float = float_mode && net_in;
+  assign net_add_ready = !net_add_valid || glb_stage_take;
+  assign net_add_take = !net_float && serial_valid && net_add_ready && (!net_in || net_head_valid);
+  assign net_float_take = net_float && serial_valid && net_head_valid && net_float_ready;
+  assign net_stage_take = net_add_take || net_float_take;
+  assign net_pop = net_head_valid && (discard || (net_stage_take && net_in));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,7 +329,7 @@ module cn_cluster_drain
       net_add_valid <= 1'b0;
     end else if (net_add_take) begin
       net_add_valid <= 1'b1;
-    end else if (glb_add_take) begin
+    end else if (glb_stage_take) begin
       net_add_valid <= 1'b0;
     end
   end
@@ -274,30 +342,74 @@ module cn_cluster_drain
     end
   end
 
+  // A psum-in add leaves one word per cycle, so the binary32 path carries word 0 only.
+  cn_cluster_float_add u_net_float (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (net_float_take),
+      .in_ready (net_float_ready),
+      .in_a     (serial_data[0]),
+      .in_b     (net_head),
+      .out_valid(net_float_valid),
+      .out_data (net_float_data),
+      .out_ready(net_float && glb_stage_take),
+      .busy     (net_float_busy)
+  );
+
+  assign net_stage_valid = net_float ? net_float_valid : net_add_valid;
+  assign net_stage_word_valid = net_float ? 2'b01 : net_add_word_valid;
+  assign net_stage_data[0] = net_float ? net_float_data : net_add_data[0];
+  assign net_stage_data[1] = net_float ? '0 : net_add_data[1];
+
   // GLB PSUM ADD
-  assign glb_add_ready = !out_valid || out_ready;
-  assign glb_add_take = net_add_valid && glb_add_ready && (!glb_in || glb_valid);
-  assign glb_ready = net_add_valid && glb_add_ready && glb_in;
+  assign glb_float = float_mode && glb_in;
+  assign glb_add_ready = !int_out_valid || out_ready;
+  assign glb_add_take = !glb_float && net_stage_valid && glb_add_ready && (!glb_in || glb_valid);
+  assign glb_float_take = glb_float && net_stage_valid && glb_valid && glb_float_ready;
+  assign glb_stage_take = glb_add_take || glb_float_take;
+  assign glb_ready = glb_float ? net_stage_valid && glb_float_ready : net_stage_valid && glb_add_ready && glb_in;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      out_valid <= 1'b0;
+      int_out_valid <= 1'b0;
     end else if (glb_add_take) begin
-      out_valid <= 1'b1;
+      int_out_valid <= 1'b1;
     end else if (out_ready) begin
-      out_valid <= 1'b0;
+      int_out_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (glb_add_take) begin
-      out_word_valid <= net_add_word_valid;
-      out_data[0] <= glb_in ? add_lanes(net_add_data[0], glb_data) : net_add_data[0];
-      out_data[1] <= net_add_data[1];
+      int_out_word_valid <= net_stage_word_valid;
+      int_out_data[0] <= glb_in ? add_lanes(net_stage_data[0], glb_data) : net_stage_data[0];
+      int_out_data[1] <= net_stage_data[1];
     end
   end
 
-  assign idle = !(|level_valid || serial_valid || net_add_valid || out_valid);
+  cn_cluster_float_add u_glb_float (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (glb_float_take),
+      .in_ready (glb_float_ready),
+      .in_a     (net_stage_data[0]),
+      .in_b     (glb_data),
+      .out_valid(glb_float_valid),
+      .out_data (glb_float_data),
+      .out_ready(glb_float && out_ready),
+      .busy     (glb_float_busy)
+  );
+
+  // OUTPUT
+  assign out_valid = glb_float ? glb_float_valid : int_out_valid;
+  assign out_word_valid = glb_float ? 2'b01 : int_out_word_valid;
+  assign out_data[0] = glb_float ? glb_float_data : int_out_data[0];
+  assign out_data[1] = glb_float ? '0 : int_out_data[1];
+
+  assign idle = !(|level_valid || |level_busy || serial_valid || net_add_valid || net_float_busy || int_out_valid ||
+      glb_float_busy);
 
   // Queue and buffer occupancy is observed by the bound checker.
   logic unused_status;

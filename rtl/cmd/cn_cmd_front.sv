@@ -163,10 +163,6 @@ module cn_cmd_front
     desc_invalid     = desc[DW_HEADER][7:0] != DESC_VERSION;
     if (flags.group_log2 > 3'd4) desc_invalid = 1'b1;
     if (flags.pool_enable && flags.mac_mode[1] && desc[DW_FLAGS][4]) desc_invalid = 1'b1;
-    if ((flags.mac_mode == MAC_E4M3 || flags.mac_mode == MAC_E5M2) && (flags.group_log2 != '0
-        || flags.tile_reduce_mask != '0 || flags.psum_in_glb || (psum_table & 32'h8888_8888) != '0)) begin
-      desc_invalid = 1'b1;
-    end
     if (flags.drain_dest[0]) desc_invalid = 1'b1;
     if ((flags.node_mask & ~NODE_PRESENT) != '0) desc_invalid = 1'b1;
 

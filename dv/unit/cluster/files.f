@@ -17,7 +17,11 @@ rtl/cluster/cn_cluster_cfg.sv
 rtl/cluster/cn_cluster_fill.sv
 rtl/cluster/cn_cluster_seq.sv
 rtl/cluster/cn_cluster_drain.sv
+rtl/cluster/cn_cluster_float_add.sv
 rtl/cluster/cn_cluster.sv
 rtl/cluster/cn_pe_rf_checker.sv
 rtl/cluster/cn_cluster_checker.sv
+rtl/cluster/cn_cluster_float_add_checker.sv
+dv/unit/tb_fp32.c
+dv/unit/mac/tb_mac_fp.c
 dv/unit/cluster/tb_cluster.sv

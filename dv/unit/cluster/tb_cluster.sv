@@ -17,6 +17,19 @@ module tb_cluster
   localparam int unsigned LANE_W = PSUM_WORD_W / LANES;
   localparam int unsigned TILE_TIMEOUT = 40000;
   localparam int unsigned NORMAL_WATCHDOG = 3000;
+  localparam logic [31:0] NEGATIVE_ZERO = 32'h8000_0000;
+
+  import "DPI-C" function int tb_fp8_lane(
+    input int e5m2,
+    input int x,
+    input int w,
+    input int old,
+    input int init
+  );
+  import "DPI-C" function int unsigned tb_fp32_add(
+    input int unsigned a,
+    input int unsigned b
+  );
 
   typedef logic [NOC_ENTRY_W-1:0] entry_t;
   typedef logic [PSUM_WORD_W-1:0] psum_word_t;
@@ -90,6 +103,9 @@ module tb_cluster
   // traffic knobs
   int unsigned         gap_percent;
   int unsigned         ready_percent;
+
+  // MAC mode of the next mapping, which also shapes its random operands
+  cn_mac_mode_e        layer_mode;
 
   // ==========================================================================
   // NETWORK AND SINK MODELS
@@ -231,6 +247,7 @@ module tb_cluster
                             input logic [1:0] drain_dest, input bit psum_in_glb);
     desc[DW_HEADER] = {pe_mask, 8'h00, 8'h01};
     desc[DW_FLAGS] = '0;
+    desc[DW_FLAGS][1:0] = layer_mode;
     desc[DW_FLAGS][2] = elementwise;
     desc[DW_FLAGS][15:8] = 8'hFF;
     desc[DW_FLAGS][22:20] = 3'(group_log2);
@@ -255,14 +272,57 @@ module tb_cluster
     desc[DW_CLUSTER+2+p/2][16*(p%2)+:16] = {4'(wgt_col), 4'(wgt_row), 4'(iact_col), 4'(iact_row)};
   endtask
 
+  function automatic bit float_layer();
+    return layer_mode == MAC_E4M3 || layer_mode == MAC_E5M2;
+  endfunction
+
+  // FP8 bytes are finite but for one in 64, so most sums stay finite.
+  function automatic logic [7:0] random_fp8();
+    logic [7:0] value;
+    value = 8'($urandom);
+    if ($urandom_range(0, 63) == 0) return value;
+    if (layer_mode == MAC_E4M3 && value[6:0] == 7'h7F) value[0] = 1'b0;
+    if (layer_mode == MAC_E5M2 && value[6:2] == 5'h1F) value[6] = 1'b0;
+    return value;
+  endfunction
+
   function automatic entry_t random_entry();
-    return {$urandom, $urandom};
+    entry_t entry;
+    if (!float_layer()) return {$urandom, $urandom};
+    for (int i = 0; i < NOC_ENTRY_W / 8; i++) entry[8*i+:8] = random_fp8();
+    return entry;
+  endfunction
+
+  // Binary32 psum-in lanes: mostly values of the size the products reach,
+  // with zeros, subnormals, values near the top of the range, infinities
+  // and NaNs mixed in.
+  function automatic logic [31:0] random_float_lane();
+    logic [31:0] value;
+    value = $urandom;
+    case ($urandom_range(0, 19))
+      0: return {value[31], 31'd0};
+      1: return {value[31], 8'd0, value[22:0]};
+      2: return {value[31], 8'hFF, 23'd0};
+      3: return {value[31], 8'hFF, value[22:0] | 23'h40_0000};
+      4, 5: return {value[31], 8'($urandom_range(250, 254)), value[22:0]};
+      6: return {value[31], 8'($urandom_range(1, 3)), value[22:0]};
+      default: return {value[31], 8'($urandom_range(100, 150)), value[22:0]};
+    endcase
   endfunction
 
   function automatic psum_word_t random_psum();
     psum_word_t w;
-    for (int i = 0; i < LANES; i++) w[LANE_W*i+:LANE_W] = $urandom;
+    for (int i = 0; i < LANES; i++) w[LANE_W*i+:LANE_W] = float_layer() ? random_float_lane() : $urandom;
     return w;
+  endfunction
+
+  function automatic psum_word_t add_words(input psum_word_t a, input psum_word_t b);
+    psum_word_t sum;
+    for (int i = 0; i < LANES; i++) begin
+      if (float_layer()) sum[LANE_W*i+:LANE_W] = tb_fp32_add(a[LANE_W*i+:LANE_W], b[LANE_W*i+:LANE_W]);
+      else sum[LANE_W*i+:LANE_W] = a[LANE_W*i+:LANE_W] + b[LANE_W*i+:LANE_W];
+    end
+    return sum;
   endfunction
 
   // Pairs a tagged entry stream into network words. An odd stream ends with
@@ -420,24 +480,37 @@ module tb_cluster
           int x;
           int product;
           x = flags.elementwise ? int'($signed(iact_word[8*i+:8])) : int'($signed(iact_word[8*(address%8)+:8]));
-          product = x * int'($signed(wgt_word[8*i+:8]));
-          psum[p][entry][i] = init ? LANE_W'(product) : psum[p][entry][i] + LANE_W'(product);
+          if (float_layer()) begin
+            psum[p][entry][i] =
+                tb_fp8_lane(layer_mode == MAC_E5M2, x & 8'hFF, int'(wgt_word[8*i+:8]), psum[p][entry][i], init);
+          end else begin
+            product = x * int'($signed(wgt_word[8*i+:8]));
+            psum[p][entry][i] = init ? LANE_W'(product) : psum[p][entry][i] + LANE_W'(product);
+          end
         end
       end
 
-      // drain groups
+      // drain groups, summed as a balanced tree in PE order
       if (drain) begin
         for (int j = 0; j < (PES >> group); j++) begin
-          psum_word_t sum;
+          psum_word_t tree[$];
           bit         any;
-          sum = '0;
           any = 1'b0;
           for (int p = j << group; p < ((j + 1) << group); p++) begin
-            if (!pe_enable[p]) continue;
-            any = 1'b1;
-            for (int i = 0; i < LANES; i++) sum[LANE_W*i+:LANE_W] += psum[p][entry][i];
+            psum_word_t word;
+            for (int i = 0; i < LANES; i++) begin
+              if (pe_enable[p]) word[LANE_W*i+:LANE_W] = psum[p][entry][i];
+              else word[LANE_W*i+:LANE_W] = float_layer() ? NEGATIVE_ZERO : '0;
+            end
+            any |= pe_enable[p];
+            tree.push_back(word);
           end
-          if (any) group_words.push_back(sum);
+          while (tree.size() > 1) begin
+            psum_word_t level[$];
+            for (int n = 0; n < tree.size(); n += 2) level.push_back(add_words(tree[n], tree[n+1]));
+            tree = level;
+          end
+          if (any) group_words.push_back(tree[0]);
         end
       end
 
@@ -484,13 +557,13 @@ module tb_cluster
         psum_word_t extra;
         extra = random_psum();
         net_words.push_back(extra);
-        for (int i = 0; i < LANES; i++) word[LANE_W*i+:LANE_W] += extra[LANE_W*i+:LANE_W];
+        word = add_words(word, extra);
       end
       if (glb_in) begin
         psum_word_t extra;
         extra = random_psum();
         glb_words.push_back(extra);
-        for (int i = 0; i < LANES; i++) word[LANE_W*i+:LANE_W] += extra[LANE_W*i+:LANE_W];
+        word = add_words(word, extra);
       end
       expected_words.push_back(word);
     end
@@ -814,6 +887,7 @@ module tb_cluster
     void'($urandom(seed));
     gap_percent = 20;
     ready_percent = 70;
+    layer_mode = MAC_INT8;
 
     cfg.valid = 1'b0;
     cfg.addr = '0;
@@ -919,8 +993,74 @@ module tb_cluster
     configure();
     run_tile(1'b1, 1'b1, 1'b0);
 
+    // FP8 reduction groups of every size with binary32 psum-in words
+    scenario_name = "e4m3 conv groups of 2 with psum-in";
+    layer_mode    = MAC_E4M3;
+    gap_percent   = 20;
+    ready_percent = 60;
+    map_conv(16'(($urandom | 32'h0000_0101) & 32'h0000_7F7D), 1, 1'b1, 1'b1);
+    set_psum_route(NODE, 6);
+    set_psum_route(6, 1);
+    configure();
+    run_tile(1'b0, 1'b0, 1'b0);
+
+    scenario_name = "e5m2 conv groups of 8, glb psum-in";
+    layer_mode    = MAC_E5M2;
+    map_conv(16'($urandom | 1), 3, 1'b0, 1'b1);
+    configure();
+    run_tile(1'b0, 1'b1, 1'b0);
+
+    scenario_name = "e4m3 multicast groups of 4 from the network";
+    layer_mode    = MAC_E4M3;
+    gap_percent   = 10;
+    ready_percent = 90;
+    map_multicast(16'hFFFF, 2);
+    set_psum_route(NODE, 3);
+    configure();
+    run_tile(1'b1, 1'b1, 1'b0);
+
+    scenario_name = "e5m2 fc group 16 to glb";
+    layer_mode    = MAC_E5M2;
+    gap_percent   = 30;
+    ready_percent = 40;
+    map_fc(16'hFFFF, 1'b0, DRAIN_GLB, 1'b1);
+    set_psum_route(NODE, 5);
+    configure();
+    run_tile(1'b1, 1'b1, 1'b0);
+
+    scenario_name = "e4m3 fc batch innermost, chain source";
+    layer_mode    = MAC_E4M3;
+    map_fc(16'($urandom | 1), 1'b1, DRAIN_PPU, 1'b0);
+    set_psum_route(1, NODE);
+    configure();
+    run_tile(1'b0, 1'b1, 1'b0);
+
+    scenario_name = "e4m3 conv pairs at full rate";
+    gap_percent   = 0;
+    ready_percent = 100;
+    map_conv(16'hFFFF, 0, 1'b1, 1'b0);
+    configure();
+    run_tile(1'b1, 1'b1, 1'b0);
+
+    // abort in an FP8 tile, then a clean one with every adder in use
+    gap_percent   = 20;
+    ready_percent = 60;
+    layer_mode    = MAC_E5M2;
+    run_abort($urandom_range(20, 400));
+    scenario_name = "e5m2 fc after abort";
+    map_fc(16'hFFFF, 1'b0, DRAIN_PPU, 1'b1);
+    set_psum_route(NODE, 0);
+    configure();
+    run_tile(1'b0, 1'b1, 1'b0);
+    layer_mode = MAC_INT8;
+
     // random traffic on every mapping
-    for (int n = 0; n < 6; n++) begin
+    for (int n = 0; n < 12; n++) begin
+      case ($urandom_range(0, 3))
+        0: layer_mode = MAC_E4M3;
+        1: layer_mode = MAC_E5M2;
+        default: layer_mode = MAC_INT8;
+      endcase
       gap_percent   = $urandom_range(0, 60);
       ready_percent = $urandom_range(20, 100);
       case (n % 3)

@@ -755,9 +755,9 @@ module tb_cmd;
       start_test($sformatf("descriptor check %0d", c));
       d = base_desc(8'h0F, 4'h0, 32'h0);
       case (c)
-        0: begin  // FP8 with a reduction group
+        0: begin  // FP8 with a reduction group of 32
           d[DW_FLAGS][1:0]   = 2'd2;
-          d[DW_FLAGS][22:20] = 3'd1;
+          d[DW_FLAGS][22:20] = 3'd5;
         end
         1: begin  // FP8 average pooling
           d[DW_FLAGS][1:0] = 2'd3;
@@ -788,6 +788,16 @@ module tb_cmd;
       check(load_log.size() == 0 && tile_log.size() == 0, "no work for a bad descriptor");
       clear_ring(0);
     end
+
+    // FP8 reduces in groups, chains and tiles like the integer modes
+    start_test("FP8 reduction accepted");
+    d = base_desc(8'h0F, 4'h1, 32'h0000_0001);
+    d[DW_FLAGS][1:0] = 2'd3;
+    d[DW_FLAGS][22:20] = 3'd4;
+    d[DW_FLAGS][27] = 1'b1;
+    d[DW_ROUTE+PLANE_PSUM] = {16'b0, 4'b1_010, 4'b1_001, 4'b1_000, 4'b0};
+    run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 4000);
+    check(fault_log.size() == 0 && layers_done == 1, "FP8 layer with a group of 16, a chain and GLB psums accepted");
 
     // just within the save bound
     start_test("save bound met");

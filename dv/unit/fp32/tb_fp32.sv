@@ -99,16 +99,16 @@ module tb_fp32;
     p.b  = $urandom;
     case (kind)
       0, 1: begin
-        distance = $urandom_range(0, 3);
+        distance   = $urandom_range(0, 3);
         p.b[30:23] = 8'(int'(p.a[30:23]) - distance);
       end
       2: begin
         p.b = {!p.a[31], p.a[30:0] ^ 31'($urandom_range(0, 3))};
       end
       3: begin
-        distance = $urandom_range(20, 30);
+        distance   = $urandom_range(20, 30);
         p.b[30:23] = 8'(int'(p.a[30:23]) - distance);
-        p.b[22:0] = $urandom_range(0, 1) == 1 ? 23'd0 : 23'h40_0000 | 23'($urandom_range(0, 1));
+        p.b[22:0]  = $urandom_range(0, 1) == 1 ? 23'd0 : 23'h40_0000 | 23'($urandom_range(0, 1));
       end
       4: begin
         p.a[30:23] = 8'($urandom_range(0, 3));
@@ -123,7 +123,7 @@ module tb_fp32;
         p.b[30:23] = 8'($urandom_range(90, 160));
       end
       7: begin
-        p.a = edges[$urandom_range(0, edges.size() - 1)];
+        p.a = edges[$urandom_range(0, edges.size()-1)];
       end
       default: begin
       end
@@ -213,7 +213,8 @@ module tb_fp32;
     drain_flights();
 
     foreach (class_count[name]) $display("%0d sums of class %s", class_count[name], name);
-    check(class_count["zero"] > 0 && class_count["infinity"] > 0 && class_count["nan"] > 0, "an edge class was never seen");
+    check(class_count["zero"] > 0 && class_count["infinity"] > 0 && class_count["nan"] > 0,
+          "an edge class was never seen");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -1,0 +1,90 @@
+// Lane-wise binary32 add of psum words, followed by a queue for the words in flight.
+module cn_cluster_float_add
+  import cn_pkg::*;
+#(
+    parameter  int unsigned WORDS = 1,
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned WIDTH = WORDS * PSUM_WORD_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,  // drop every word held
+
+    // OPERANDS
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_a,
+    input  logic [WIDTH-1:0] in_b,
+
+    // SUM
+    output logic             out_valid,
+    output logic [WIDTH-1:0] out_data,
+    input  logic             out_ready,
+    output logic             busy
+);
+
+  localparam int unsigned LANE_W = PSUM_WORD_W / LANES;
+  localparam int unsigned ADDERS = WIDTH / LANE_W;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned HELD_W = COUNT_W + 1;
+
+  logic [ ADDERS-1:0][LANE_W-1:0] sum;
+  logic                           take;
+  logic                           align_valid;  // word in the align stage
+  logic                           add_valid;  // word in the add stage
+  logic                           queue_full;
+  logic                           queue_empty;
+  logic [COUNT_W-1:0]             queue_count;
+  logic [ HELD_W-1:0]             held;
+
+  // The adders never stall, so a word enters only when the queue has room
+  // for it and for every word still in the adders.
+  assign held = HELD_W'(align_valid) + HELD_W'(add_valid) + HELD_W'(queue_count);
+  assign in_ready = held < HELD_W'(DEPTH);
+  assign take = in_valid && in_ready;
+
+  // ADDERS
+  for (genvar u = 0; u < ADDERS; u++) begin : g_lane
+    cn_fp32_add u_add (
+        .clk(clk),
+        .a  (in_a[u*LANE_W+:LANE_W]),
+        .b  (in_b[u*LANE_W+:LANE_W]),
+        .sum(sum[u])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      align_valid <= 1'b0;
+      add_valid   <= 1'b0;
+    end else begin
+      align_valid <= take;
+      add_valid   <= align_valid;
+    end
+  end
+
+  // QUEUE
+  cn_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .push     (add_valid),
+      .push_data(WIDTH'(sum)),
+      .full     (queue_full),
+      .pop      (out_valid && out_ready),
+      .pop_data (out_data),
+      .empty    (queue_empty),
+      .count    (queue_count)
+  );
+
+  assign out_valid = !queue_empty;
+  assign busy = align_valid || add_valid || !queue_empty;
+
+  // Queue room is asserted by the bound checker.
+  logic unused_full;
+  assign unused_full = queue_full;
+
+endmodule
