@@ -412,6 +412,37 @@ def format_accumulators(layer, x, w, pad_value, plan=None):
     return fp8_matmul_acc(x, w, kind, plan) if fp8 else matmul_acc(x, w)
 
 
+FP8_LARGE = {"e4m3": 0x7E, "e5m2": 0x5C}    # 448 and 256
+
+
+def cancel_partials(x, w, plan, kind, fc):
+    """Makes the PE partial sums of a split FP8 sum large and of opposite signs, in place.
+
+    The first channel (or k) of every PE's share gets a large input and a
+    large weight. The signs run + + - - along the shares in plan order, or
+    + - when the count is even but not a multiple of 4, and an odd count
+    starts with two halves, so the large terms add up to zero. The partial
+    sums then round at a coarse step and cancel when they are added, so the
+    result depends on the order of the adds and an order other than the
+    specified one shows in the FP8 outputs. Padded taps lose their large
+    terms, so the layers that use this have no padding.
+    """
+    large = FP8_LARGE[kind]
+    half = large - (8 if kind == "e4m3" else 4)   # one exponent step down
+    shares = [pe for tile in plan for cluster in tile for pe in cluster]
+    count = len(shares)
+    for index, share in enumerate(shares):
+        negative = index % 2 if count % 4 == 2 else index // 2 % 2
+        weight = (half if count % 2 and index < 2 else large) | (0x80 if negative else 0)
+        if fc:
+            x[:, share[0]] = large
+            w[:, share[0]] = weight
+        else:
+            channels, rows = share
+            x[..., channels[0]] = large
+            w[:, channels[0], rows[0]:rows[-1] + 1] = weight
+
+
 def make_format_tensors(layer, rng, choose_scale, x=None, plan=None):
     kind, shape = layer.get("format", "int8"), layer["shape"]
     quant = layer.get("quant", {})
@@ -427,10 +458,13 @@ def make_format_tensors(layer, rng, choose_scale, x=None, plan=None):
     if fp8:
         specials = quant.get("specials", [])
         share = quant.get("share", 0.1)
-        if x is None:
+        drawn = x is None
+        if drawn:
             x = random_fp8(rng, x_shape, kind, quant.get("spread", 2.0), specials, share)
         x = np.asarray(x, np.uint8).reshape(x_shape)
         w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), specials, share)
+        if quant.get("cancel") and plan and drawn:
+            cancel_partials(x, w, plan, kind, layer["kind"] == "fc")
         acc = format_accumulators(layer, x, w, t["pad_value"], plan)
         sigma = max(float(np.where(np.isfinite(acc), acc, 0).std()), 1e-3)
         channels = acc.shape[-1]

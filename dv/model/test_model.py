@@ -1,6 +1,7 @@
 import argparse
 import copy
 import functools
+import json
 import math
 import sys
 from fractions import Fraction
@@ -616,6 +617,32 @@ def unit_checks():
     return checks
 
 
+def order_checks(case_dir):
+    """An FP8 layer whose partial sums cancel must give other outputs when one PE adds every product."""
+    data = np.load(case_dir / "tensors.npz")
+    checks = []
+    for key in data.files:
+        if not key.endswith(".layer"):
+            continue
+        name = key[:-len(".layer")]
+        layer = json.loads(str(data[key]))
+        if not layer.get("quant", {}).get("cancel") or "pool" in layer:
+            continue
+        kind = layer["format"]
+        x, w = data[f"{name}.x"], data[f"{name}.w"]
+        if layer["kind"] == "fc":
+            whole = cn_model.fp8_matmul_acc(x, w, kind)
+        else:
+            shape = layer["shape"]
+            whole = cn_model.fp8_conv_acc(x, w, kind, (shape.get("stride", 1),) * 2, (shape.get("dilation", 1),) * 2,
+                                          tuple(shape["pads"]), 1, int(data[f"{name}.pad_value"]))
+        clamp = data[f"{name}.clamp"]
+        y = cn_model.fp8_output(whole, data[f"{name}.bias"], data[f"{name}.scale"], clamp[0], clamp[1], kind)
+        checks.append((f"{case_dir.name} {name}: the order of the split sum shows in the outputs",
+                       bool((y != data[f"{name}.y"]).any())))
+    return checks
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--cases", required=True, type=Path)
@@ -627,6 +654,10 @@ def main():
         failed += not ok
     not_modelled = 0
     for case_dir in sorted(p for p in args.cases.iterdir() if (p / "script.txt").exists()):
+        for label, ok in order_checks(case_dir):
+            print(f"{'PASS' if ok else 'FAIL'} {label}")
+            passed += ok
+            failed += not ok
         reason = not_modelled_reason(case_dir / "script.txt")
         if reason:
             not_modelled += 1
