@@ -153,8 +153,6 @@ def check_descriptor(d):
         return FAULT_DESC_INVALID
     if d.group_log2 > 4 or d.drain_dest in (1, 3):
         return FAULT_DESC_INVALID
-    if d.mac_mode in (MODE_E4M3, MODE_E5M2) and d.pooling and d.pool.average:
-        return FAULT_DESC_INVALID
     for table in d.routes:
         for destination, source in enumerate(table):
             if source is None:
@@ -598,13 +596,19 @@ def fp8_values(kind):
 
 def fp32_to_fp8(bits, kind):
     """Output conversion of one FP32 pattern: nearest even, saturation, 0x7F for NaN."""
-    _, fraction_bits, bias, largest = FP8_FIELDS[kind]
-    sign = (bits >> 31 & 1) << 7
+    largest = FP8_FIELDS[kind][3]
     exponent = bits >> 23 & 0xFF
     fraction = bits & 0x7FFFFF
     if exponent == 0xFF:
-        return 0x7F if fraction else sign | largest
+        return 0x7F if fraction else (bits >> 31 & 1) << 7 | largest
     significand, scale = (fraction, -149) if exponent == 0 else (fraction | 1 << 23, exponent - 150)
+    return fp8_round(bits >> 31 & 1, significand, scale, kind)
+
+
+def fp8_round(negative, significand, scale, kind):
+    """FP8 byte of (-1)^negative * significand * 2^scale: nearest even, saturation, a zero keeps its sign."""
+    _, fraction_bits, bias, largest = FP8_FIELDS[kind]
+    sign = negative << 7
     if significand == 0:
         return sign
     quantum = max(scale + significand.bit_length() - 1, 1 - bias) - fraction_bits
@@ -731,7 +735,8 @@ def pool_run(d, node, half, glb):
     """Pools the tile's output block in the GLB into the units that follow it."""
     p, ppu = d.pool, d.ppu
     fp8 = d.mac_mode in (MODE_E4M3, MODE_E5M2)
-    table = fp8_values("e4m3" if d.mac_mode == MODE_E4M3 else "e5m2") if fp8 else None
+    kind = "e4m3" if d.mac_mode == MODE_E4M3 else "e5m2"
+    table = fp8_values(kind) if fp8 else None
     block = p.in_width * p.in_height * p.groups
 
     def address(unit):
@@ -750,7 +755,10 @@ def pool_run(d, node, half, glb):
                 out = bytearray([ppu.zero_point & 0xFF if p.average else 0] * 8)
                 for lane in range(8 if cells else 0):
                     values = [int(u[lane]) for u in units]
-                    if fp8:
+                    if fp8 and p.average:
+                        count = p.window * p.window if p.count_padded else len(cells)
+                        out[lane] = pool_average_fp8(values, table, count, kind)
+                    elif fp8:
                         out[lane] = pool_max_fp8(values, table)
                     elif p.average:
                         signed = [v - 256 if v > 127 else v for v in values]
@@ -762,6 +770,22 @@ def pool_run(d, node, half, glb):
                         out[lane] = max(v - 256 if v > 127 else v for v in values) & 0xFF
                 at = address(block + (yo * p.out_width + xo) * p.groups + g)
                 glb[at:at + 8] = np.frombuffer(bytes(out), dtype=np.uint8)
+
+
+def pool_average_fp8(values, table, count, kind):
+    """Exact sum of the elements times R[count] / 2^15, rounded once to FP8."""
+    elements = table[values]
+    if np.isnan(elements).any():
+        return 0x7F
+    infinite = elements[np.isinf(elements)]
+    if len(infinite):
+        if len(set(np.sign(infinite))) > 1:
+            return 0x7F
+        return (0x80 if infinite[0] < 0 else 0) | FP8_FIELDS[kind][3]
+    # every FP8 value is a whole number of 2^-16
+    total = sum(int(v * 65536) for v in elements.astype(np.float64))
+    v = total * POOL_RECIPROCALS[count - 1]
+    return fp8_round(1 if v < 0 else 0, abs(v), -31, kind)
 
 
 def pool_max_fp8(values, table):

@@ -322,17 +322,39 @@ def max_pool(y, window, stride, pads, out_size, kind="int8"):
     return out
 
 
-def avg_pool(y, window, stride, pads, out_size, zero_point, count_padded):
-    """Average pooling of int8 outputs by the reciprocal table, rounded half to even.
+def fp8_average(units, count, kind):
+    """FP8 average of the window's units (FP8 bytes, window along the first axis): the exact sum times
+    R[count] / 2^15, rounded once. NaN, then infinities, decide the result first."""
+    values = fp8_to_float(units, kind).astype(np.float64)
+    # Every FP8 value is a multiple of 2^-16 below 2^16, so the sum and the product with R are exact
+    # in float64, and ml-dtypes rounds float64 to FP8 in one step.
+    total = np.where(np.isfinite(values), values, 0).sum(axis=0) + 0.0
+    mean = total * POOL_RECIPROCALS[count - 1] / 32768
+    limit = FP8_MAX[kind]
+    out = np.clip(mean, -limit, limit).astype(FP8_TYPES[kind]).view(np.uint8)
+    positive = (values == np.inf).any(axis=0)
+    negative = (values == -np.inf).any(axis=0)
+    largest = float_to_fp8(np.float32(limit), kind)
+    out = np.where(positive, largest, np.where(negative, largest | 0x80, out))
+    out = np.where(positive & negative, FP8_NAN, out)
+    return np.where(np.isnan(values).any(axis=0), FP8_NAN, out).astype(np.uint8)
 
-    A window of padding only gives the zero point, whether or not padding is counted.
+
+def avg_pool(y, window, stride, pads, out_size, zero_point, count_padded, kind="int8"):
+    """Average pooling of int8 outputs by the reciprocal table, rounded half to even, or of FP8 outputs.
+
+    A window of padding only gives the zero point (0x00 in FP8), whether or not padding is counted.
     """
     n, height, width, c = y.shape
-    out = np.zeros((n, out_size[0], out_size[1], c), dtype=np.int8)
+    out = np.zeros((n, out_size[0], out_size[1], c), dtype=y.dtype)
     for (yo, xo), elements in pool_windows(height, width, window, stride, pads, out_size).items():
         present = [e for e in elements if e is not None]
         if not present:
-            out[:, yo, xo, :] = np.clip(zero_point, -128, 127)
+            out[:, yo, xo, :] = 0 if kind != "int8" else np.clip(zero_point, -128, 127)
+            continue
+        if kind != "int8":
+            count = window * window if count_padded else len(present)
+            out[:, yo, xo, :] = fp8_average(np.stack([y[:, row, col, :] for row, col in present]), count, kind)
             continue
         total = sum(y[:, row, col, :].astype(np.int64) - zero_point for row, col in present)
         count = window * window if count_padded else len(present)
@@ -360,7 +382,7 @@ def pool_layer(y, pool, zero_point, kind="int8"):
     pads = tuple(pool.get("pads", (0, 0)))
     out_size = tuple(pool["out"])
     if pool["kind"] == "avg":
-        return avg_pool(y, window, stride, pads, out_size, zero_point, pool.get("count_padded", False))
+        return avg_pool(y, window, stride, pads, out_size, zero_point, pool.get("count_padded", False), kind)
     return max_pool(y, window, stride, pads, out_size, kind)
 
 

@@ -211,7 +211,7 @@ def decode_faults():
     variant("E5M2 adding the GLB psum region decodes", 0,
             lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
     variant("pooling decodes", 0, lambda d: setattr(d, "pooling", True))
-    variant("E4M3 average pooling", 2,
+    variant("E4M3 average pooling decodes", 0,
             lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True) or setattr(d.pool, "average", True))
     variant("E4M3 max pooling decodes", 0, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True))
     variant("group of 32", 2, lambda d: setattr(d, "group_log2", 5))
@@ -609,10 +609,40 @@ def check_pooling():
     return checks
 
 
+def check_fp8_average():
+    """FP8 average pooling of both models against the exact mean times R[n] / 2^15, rounded once."""
+    rng = np.random.default_rng(21)
+    checks = []
+    for kind in ("e4m3", "e5m2"):
+        codes = [c | sign for c in finite_codes(kind).values() for sign in (0, 0x80)]
+        table = cn_hw.fp8_values(kind)
+        ok = True
+        for _ in range(400):
+            size = int(rng.integers(1, 10))
+            count = int(rng.integers(size, 10))
+            window = rng.choice(np.array(codes, np.uint8), size)
+            mean = sum(exact_decode(int(b), kind) for b in window) * cn_model.POOL_RECIPROCALS[count - 1] / 32768
+            want = exact_encode(mean, kind)
+            model = int(cn_model.fp8_average(window[:, None], count, kind)[0])
+            hw = cn_hw.pool_average_fp8([int(b) for b in window], table, count, kind)
+            ok &= model == want and hw == want
+        checks.append((f"{kind} average pooling rounds the exact mean once", ok))
+    specials = [("e4m3", [0x80, 0x80], 2, 0x00), ("e4m3", [0x38, 0x7F], 2, 0x7F), ("e5m2", [0x7C, 0x3C], 2, 0x7B),
+                ("e5m2", [0xFC, 0x3C, 0x7D], 3, 0x7F), ("e5m2", [0xFC, 0x7C], 2, 0x7F), ("e5m2", [0xFC], 4, 0xFB),
+                ("e4m3", [0x81], 9, 0x80)]
+    ok = True
+    for kind, window, count, want in specials:
+        model = int(cn_model.fp8_average(np.array(window, np.uint8)[:, None], count, kind)[0])
+        hw = cn_hw.pool_average_fp8(window, cn_hw.fp8_values(kind), count, kind)
+        ok &= model == want and hw == want
+    checks.append(("FP8 average pooling of NaN, infinities, negative zeros and a tiny negative mean", ok))
+    return checks
+
+
 def unit_checks():
     checks = [("requantization rounds half to even", check_rounding())]
     checks += check_int4() + check_fp8_decode() + check_fp8_encode() + check_fp8_products() + check_fp32_add()
-    checks += check_fp8_accumulation() + check_fp8_output() + check_pooling()
+    checks += check_fp8_accumulation() + check_fp8_output() + check_pooling() + check_fp8_average()
     checks += decode_faults() + mapper_refusals() + round_trip() + hazards()
     return checks
 
