@@ -1086,7 +1086,17 @@ def map_fc(name, shape, mapping, tensors, dram):
 
     d = mp.descriptor
     d.node_mask = (1 << nodes) - 1
-    d.tile_counts = [k_split, tiles, batch_split, 1]
+    # K tiles innermost, then N tiles and batch tiles, levels of one tile left out
+    levels = [name for name, count in (("k", k_split), ("n", tiles), ("batch", batch_split)) if count > 1 or name == "n"]
+
+    def per_level(**values):
+        fields = [0, 0, 0, 0]
+        for name, value in values.items():
+            if name in levels:
+                fields[levels.index(name)] = value
+        return fields
+
+    d.tile_counts = [count or 1 for count in per_level(k=k_split, n=tiles, batch=batch_split)]
     d.tile_reduce_mask = 1 if k_split > 1 else 0
     for n in range(nodes):
         d.routes[cn_desc.PLANE_WEIGHT0][n] = n
@@ -1101,12 +1111,12 @@ def map_fc(name, shape, mapping, tensors, dram):
     wl.count2, wl.stride2, wl.glb_stride2 = nodes, 32, NODE_ROW_STEP
     wl.count3, wl.stride3, wl.glb_stride3 = pes // 2 * block_rows, nodes * 32, 2
     sub_tile = len(w_bytes) // (tiles * k_split)
-    wl.tile_stride = [sub_tile, k_split * sub_tile, 0, 0]
+    wl.tile_stride = per_level(k=sub_tile, n=k_split * sub_tile)
 
     il = d.loads[1]
     il.enable, il.static, il.streaming = True, not per_tile_iacts, per_tile_iacts
     il.dram_base, il.glb_base = x_addr, i_base
-    il.tile_stride = [k_tile, 0, batch_in * k_true, 0]
+    il.tile_stride = per_level(k=k_tile, batch=batch_in * k_true)
     if batch == 1:
         il.elem_bytes = k_true // k_split
     else:
@@ -1124,7 +1134,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     pl.count1, pl.stride1 = 4, 8
     pl.count2, pl.stride2, pl.glb_stride2 = nodes, 32, NODE_ROW_STEP
     pl.count3, pl.stride3, pl.glb_stride3 = pes * lanes // 4, nodes * 32, 2
-    pl.tile_stride = [0, per_tile * 8, 0, 0]
+    pl.tile_stride = per_level(n=per_tile * 8)
 
     st = d.store
     st.enable, st.streaming = True, True
@@ -1136,7 +1146,7 @@ def map_fc(name, shape, mapping, tensors, dram):
         st.elem_bytes = node_outputs
         st.count1, st.count2, st.stride2, st.glb_stride2 = 1, batch_in, n_out, pes * lanes // 16
     st.count3, st.stride3, st.glb_stride3 = nodes, node_outputs, NODE_ROW_STEP
-    st.tile_stride = [0, nodes * node_outputs, batch_in * n_out, 0]
+    st.tile_stride = per_level(n=nodes * node_outputs, batch=batch_in * n_out)
 
     # CLUSTER
     half = pes // 2
