@@ -1074,7 +1074,12 @@ depths, the sequencer fields and the load walk.
      - input channels per node and channel tile a multiple of 16, except on
        a single chain without channel tiles, where they are rounded up. The
        load then reads up to 15 bytes past the last pixel of the input,
-       which must be readable memory
+       which must be readable memory. A chain of K clusters without channel
+       tiles takes any count, as slices of ``ceil(C / K)`` channels each
+       rounded up to 16, and reads up to 15 + K bytes past the input
+   * - convolution, FP8
+     - C a multiple of 16, because channels that are rounded up meet input
+       bytes that may be NaN or infinite
    * - convolution
      - output channels at most 8, or a multiple of 8 times the number of
        chains, tiled over output-channel tiles of at most 256
@@ -1100,7 +1105,8 @@ depths, the sequencer fields and the load walk.
        feeds the others (grouped multicast, or high bandwidth with one node
        per group)
    * - convolution, row stationary
-     - INT8 without dilation, groups or pooling, output rows a multiple of
+     - INT8, or FP8 with R at most 4 and C a multiple of 16, without
+       dilation, groups or pooling, output rows a multiple of
        4, a strip of at most 16 output pixels and ``(strip - 1) * stride +
        S`` at most 16 input pixels, ``3 * stride + G`` at most 15 input rows
        per pass, and M equal to 8 times the blocks per node times the nodes
@@ -1119,6 +1125,10 @@ depths, the sequencer fields and the load walk.
        outputs per PE (16 with INT4 weights). A node whose share of N is
        below its PE outputs computes the rest with zero weights, and the
        store writes only its share
+   * - fully connected, tiled
+     - with ``k_split`` equal K tiles of at most 512 on a reduction level,
+       added in the GLB psum region, and with ``batch_split`` equal batch
+       tiles, each within the batch limit above (8 with INT4 weights)
 
 Row-stationary mapping
 ~~~~~~~~~~~~~~~~~~~~~~
