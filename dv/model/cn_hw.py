@@ -161,10 +161,6 @@ def check_descriptor(d):
         return FAULT_DESC_INVALID
     if d.group_log2 > 4 or d.drain_dest in (1, 3):
         return FAULT_DESC_INVALID
-    if d.mac_mode in (MODE_E4M3, MODE_E5M2):
-        psum_routes = any(s is not None for s in d.routes[cn_desc.PLANE_PSUM])
-        if d.group_log2 or psum_routes or d.tile_reduce_mask or d.psum_in_glb:
-            return FAULT_DESC_INVALID
     for table in d.routes:
         for destination, source in enumerate(table):
             if source is None:
@@ -513,12 +509,22 @@ class Cluster:
         words = []
         group = 1 << d.group_log2
         halves = (0, 1) if int4_pairs else (0,)
+        fp8 = d.mac_mode in (MODE_E4M3, MODE_E5M2)
         for t in np.nonzero(self.drain)[0]:
             for half in halves:
                 for g in range(0, PES, group):
                     members = [pe for pe in range(g, g + group) if pe in sums]
-                    if members:
+                    if not members:
+                        continue
+                    if not fp8:
                         words.append(sum(sums[pe][t, 8 * half:8 * half + 8] for pe in members))
+                        continue
+                    # FP8 groups add in a balanced tree, a disabled PE giving -0
+                    level = [sums[pe][t, 0:8] if pe in sums else np.full(8, 0x80000000, np.int64)
+                             for pe in range(g, g + group)]
+                    while len(level) > 1:
+                        level = [fp32_add_bits(a, b) for a, b in zip(level[0::2], level[1::2])]
+                    words.append(level[0])
         return words
 
     def accumulate(self, products, entries):
@@ -560,6 +566,21 @@ FP32_NAN = 0x7FC00000
 FP8_FIELDS = {"e4m3": (4, 3, 7, 0x7E), "e5m2": (5, 2, 15, 0x7B)}   # exponent and fraction bits, bias, largest
 
 
+def fp32_flush(bits):
+    """Exponent field 0 read as a zero of the same sign."""
+    return np.where(bits & 0x7F800000, bits, bits & 0x80000000)
+
+
+def fp32_add_bits(a, b):
+    """Lane-wise accumulation add of two words of FP32 patterns: ties to even, flushed, NaN as 0x7FC00000."""
+    a = fp32_flush(np.atleast_1d(np.asarray(a, np.int64) & 0xFFFFFFFF).astype(np.uint32))
+    b = fp32_flush(np.atleast_1d(np.asarray(b, np.int64) & 0xFFFFFFFF).astype(np.uint32))
+    with np.errstate(invalid="ignore", over="ignore", under="ignore"):
+        total = np.float32(a.view(np.float32) + b.view(np.float32))
+    bits = fp32_flush(np.atleast_1d(total).view(np.uint32))
+    return np.where(np.isnan(total), np.uint32(FP32_NAN), bits).astype(np.int64)
+
+
 def int4_weights(entries):
     """Sixteen signed nibbles per 8-byte entry, weight k in nibble k mod 2 of byte k / 2."""
     nibbles = np.stack([entries & 15, entries >> 4], axis=-1).reshape(entries.shape[0], 16).astype(np.int64)
@@ -586,13 +607,19 @@ def fp8_values(kind):
 
 def fp32_to_fp8(bits, kind):
     """Output conversion of one FP32 pattern: nearest even, saturation, 0x7F for NaN."""
-    _, fraction_bits, bias, largest = FP8_FIELDS[kind]
-    sign = (bits >> 31 & 1) << 7
+    largest = FP8_FIELDS[kind][3]
     exponent = bits >> 23 & 0xFF
     fraction = bits & 0x7FFFFF
     if exponent == 0xFF:
-        return 0x7F if fraction else sign | largest
+        return 0x7F if fraction else (bits >> 31 & 1) << 7 | largest
     significand, scale = (fraction, -149) if exponent == 0 else (fraction | 1 << 23, exponent - 150)
+    return fp8_round(bits >> 31 & 1, significand, scale, kind)
+
+
+def fp8_round(negative, significand, scale, kind):
+    """FP8 byte of (-1)^negative * significand * 2^scale: nearest even, saturation, a zero keeps its sign."""
+    _, fraction_bits, bias, largest = FP8_FIELDS[kind]
+    sign = negative << 7
     if significand == 0:
         return sign
     quantum = max(scale + significand.bit_length() - 1, 1 - bias) - fraction_bits
@@ -757,46 +784,19 @@ def pool_run(d, node, half, glb):
 
 
 def pool_average_fp8(values, table, count, kind):
-    """The exact sum of the elements times R[n] / 2^15, rounded once to FP8."""
-    elements = [float(table[v]) for v in values]
-    if any(math.isnan(x) for x in elements):
+    """Exact sum of the elements times R[count] / 2^15, rounded once to FP8."""
+    elements = table[values]
+    if np.isnan(elements).any():
         return 0x7F
-    infinities = {x > 0 for x in elements if math.isinf(x)}
-    if len(infinities) == 2:
-        return 0x7F
-    if infinities:
-        return FP8_FIELDS[kind][3] | (0 if True in infinities else 0x80)
-    if count == 0:
-        return 0x00
+    infinite = elements[np.isinf(elements)]
+    if len(infinite):
+        if len(set(np.sign(infinite))) > 1:
+            return 0x7F
+        return (0x80 if infinite[0] < 0 else 0) | FP8_FIELDS[kind][3]
     # every FP8 value is a whole number of 2^-16
-    units = sum(int(math.ldexp(x, 16)) for x in elements)
-    return fp8_exact(units * POOL_RECIPROCALS[count - 1], -31, kind)
-
-
-def fp8_exact(value, scale, kind):
-    """FP8 byte of the integer value times 2^scale: nearest even, saturation, +0 for an exact zero."""
-    _, fraction_bits, bias, largest = FP8_FIELDS[kind]
-    sign = 0x80 if value < 0 else 0
-    significand = abs(value)
-    if significand == 0:
-        return 0x00
-    quantum = max(scale + significand.bit_length() - 1, 1 - bias) - fraction_bits
-    shift = quantum - scale
-    if shift <= 0:
-        count = significand << -shift
-    else:
-        count, rest = divmod(significand, 1 << shift)
-        half = 1 << (shift - 1)
-        count += rest > half or (rest == half and count & 1)
-    if count == 0:
-        return sign
-    if count >> (fraction_bits + 1):
-        count >>= 1
-        quantum += 1
-    if count >> fraction_bits == 0:
-        return sign | count
-    code = (quantum + fraction_bits + bias) << fraction_bits | (count - (1 << fraction_bits))
-    return sign | min(code, largest)
+    total = sum(int(v * 65536) for v in elements.astype(np.float64))
+    v = total * POOL_RECIPROCALS[count - 1]
+    return fp8_round(1 if v < 0 else 0, abs(v), -31, kind)
 
 
 def pool_max_fp8(values, table):
@@ -878,6 +878,7 @@ class LayerRun:
         words = max(len(w) for w in drained.values())
         self.tile_cycles.append(cluster.steps + words // 2 + TILE_OVERHEAD)
 
+        add = fp32_add_bits if d.mac_mode in (MODE_E4M3, MODE_E5M2) else np.add
         psum_table = d.routes[cn_desc.PLANE_PSUM]
         senders = {s: dest for dest, s in enumerate(psum_table) if s is not None}
         network = {}
@@ -894,12 +895,12 @@ class LayerRun:
                     incoming = network[psum_table[node]]
                     if len(incoming) != len(words):
                         raise LayerFault(FAULT_WATCHDOG)
-                    words = [w + x for w, x in zip(words, incoming)]
+                    words = [add(w, x) for w, x in zip(words, incoming)]
                 if (not first or d.psum_in_glb) and node not in senders:
                     rows = psum_rows(d.psum_read)
                     if not d.psum_read.enable or len(rows) < len(words):
                         raise LayerFault(FAULT_WATCHDOG)
-                    words = [w + psum_read(self.glb, node, int(rows[i])) for i, w in enumerate(words)]
+                    words = [add(w, psum_read(self.glb, node, int(rows[i]))) for i, w in enumerate(words)]
                 words = [wrap32(w) for w in words]
                 if node in senders:
                     network[node] = words

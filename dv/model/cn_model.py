@@ -139,13 +139,29 @@ def flush_subnormal(values):
 
 # FP8 ACCUMULATION
 
+def fp32_accumulate_add(a, b):
+    """One add of the accumulation: subnormal operands and results are zeros of their own sign."""
+    with np.errstate(under="ignore"):
+        return flush_subnormal(fp32_add(flush_subnormal(a), flush_subnormal(b)))
+
+
 def fp32_accumulate(terms):
     """Adds the terms one at a time in the order given. The first term is written, not added to zero."""
     total = None
     with np.errstate(invalid="ignore"):
         for term in terms:
-            total = canonical_nan(term) if total is None else fp32_add(total, term)
+            total = canonical_nan(term) if total is None else fp32_accumulate_add(total, term)
     return total
+
+
+def fp32_tree(terms):
+    """Balanced tree of adds over the PEs of a drain group. Slots past the enabled PEs hold -0."""
+    terms = list(terms)
+    while len(terms) & (len(terms) - 1):
+        terms.append(np.float32(-0.0))
+    while len(terms) > 1:
+        terms = [fp32_accumulate_add(a, b) for a, b in zip(terms[0::2], terms[1::2])]
+    return canonical_nan(terms[0])
 
 
 def reduction_order(c, r, s, channel_block):
@@ -160,11 +176,12 @@ def reduction_order(c, r, s, channel_block):
 
 
 def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), groups=1, pad_value=0,
-                 channel_block=16):
+                 channel_block=16, plan=None):
     """FP32 sums of a grouped convolution of FP8 bit patterns, NHWC in and NPQM out.
 
     Padded taps multiply the pad value as any other byte, so a NaN weight
-    meeting a padded zero still gives NaN.
+    meeting a padded zero still gives NaN. plan splits the sum as the mapping
+    does (reduction_plan), by default one PE over every channel and row.
     """
     n, h, width, c = x.shape
     m, cg, r, s = w.shape
@@ -175,23 +192,50 @@ def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), 
     p = conv_output_size(h, r, stride[0], dilation[0], pads[0], pads[1])
     q = conv_output_size(width, s, stride[1], dilation[1], pads[2], pads[3])
     mg = m // groups
+    if plan is None:
+        plan = [[[(range(cg), range(r))]]]
     out = np.zeros((n, p, q, m), dtype=np.float32)
     for g in range(groups):
-        def products():
-            for ci, ri, si in reduction_order(cg, r, s, channel_block):
-                y0, x0 = ri * dilation[0], si * dilation[1]
-                window = xp[:, y0:y0 + stride[0] * (p - 1) + 1:stride[0],
-                            x0:x0 + stride[1] * (q - 1) + 1:stride[1], g * cg + ci]
-                yield window[..., None] * wf[g * mg:(g + 1) * mg, ci, ri, si]
-        out[..., g * mg:(g + 1) * mg] = fp32_accumulate(products())
+        def pe_sum(channels, rows):
+            def products():
+                for ci, ri, si in reduction_order(cg, r, s, channel_block):
+                    if ci not in channels or ri not in rows:
+                        continue
+                    y0, x0 = ri * dilation[0], si * dilation[1]
+                    window = xp[:, y0:y0 + stride[0] * (p - 1) + 1:stride[0],
+                                x0:x0 + stride[1] * (q - 1) + 1:stride[1], g * cg + ci]
+                    yield window[..., None] * wf[g * mg:(g + 1) * mg, ci, ri, si]
+            return fp32_accumulate(products())
+        out[..., g * mg:(g + 1) * mg] = planned_sum(plan, pe_sum)
     return out
 
 
-def fp8_matmul_acc(x, w, kind):
-    """x is (B, K) and w is (N, K) FP8 bit patterns. Products are added with k ascending."""
+def fp8_matmul_acc(x, w, kind, plan=None):
+    """x is (B, K) and w is (N, K) FP8 bit patterns. Each PE adds its k in ascending order.
+
+    plan holds k ranges in place of the (channels, rows) pairs of a convolution.
+    """
     xf = fp8_to_float(x, kind)
     wf = fp8_to_float(w, kind)
-    return fp32_accumulate(xf[:, k, None] * wf[None, :, k] for k in range(xf.shape[1]))
+    if plan is None:
+        plan = [[[range(xf.shape[1])]]]
+    return planned_sum(plan, lambda ks: fp32_accumulate(xf[:, k, None] * wf[None, :, k] for k in ks))
+
+
+def planned_sum(plan, pe_sum):
+    """Sum of the PE partial sums of a reduction split in space and time.
+
+    plan lists the tiles of the reduction in tile order, each tile the
+    clusters of its psum chain from the first to the last, and each cluster
+    the enabled PEs of its drain group from the first PE of the group on.
+    The group adds its PEs in a balanced tree, each cluster adds its group
+    word to the word arriving on the chain, and each tile after the first
+    adds the tile sum to the GLB psums.
+    """
+    def cluster_sum(cluster):
+        return fp32_tree(pe_sum(*pe) if isinstance(pe, tuple) else pe_sum(pe) for pe in cluster)
+
+    return fp32_accumulate(fp32_accumulate(cluster_sum(cluster) for cluster in tile) for tile in plan)
 
 
 # POST-PROCESSOR
@@ -278,17 +322,39 @@ def max_pool(y, window, stride, pads, out_size, kind="int8"):
     return out
 
 
-def avg_pool(y, window, stride, pads, out_size, zero_point, count_padded):
-    """Average pooling of int8 outputs by the reciprocal table, rounded half to even.
+def fp8_average(units, count, kind):
+    """FP8 average of the window's units (FP8 bytes, window along the first axis): the exact sum times
+    R[count] / 2^15, rounded once. NaN, then infinities, decide the result first."""
+    values = fp8_to_float(units, kind).astype(np.float64)
+    # Every FP8 value is a multiple of 2^-16 below 2^16, so the sum and the product with R are exact
+    # in float64, and ml-dtypes rounds float64 to FP8 in one step.
+    total = np.where(np.isfinite(values), values, 0).sum(axis=0) + 0.0
+    mean = total * POOL_RECIPROCALS[count - 1] / 32768
+    limit = FP8_MAX[kind]
+    out = np.clip(mean, -limit, limit).astype(FP8_TYPES[kind]).view(np.uint8)
+    positive = (values == np.inf).any(axis=0)
+    negative = (values == -np.inf).any(axis=0)
+    largest = float_to_fp8(np.float32(limit), kind)
+    out = np.where(positive, largest, np.where(negative, largest | 0x80, out))
+    out = np.where(positive & negative, FP8_NAN, out)
+    return np.where(np.isnan(values).any(axis=0), FP8_NAN, out).astype(np.uint8)
 
-    A window of padding only gives the zero point, whether or not padding is counted.
+
+def avg_pool(y, window, stride, pads, out_size, zero_point, count_padded, kind="int8"):
+    """Average pooling of int8 outputs by the reciprocal table, rounded half to even, or of FP8 outputs.
+
+    A window of padding only gives the zero point (0x00 in FP8), whether or not padding is counted.
     """
     n, height, width, c = y.shape
-    out = np.zeros((n, out_size[0], out_size[1], c), dtype=np.int8)
+    out = np.zeros((n, out_size[0], out_size[1], c), dtype=y.dtype)
     for (yo, xo), elements in pool_windows(height, width, window, stride, pads, out_size).items():
         present = [e for e in elements if e is not None]
         if not present:
-            out[:, yo, xo, :] = np.clip(zero_point, -128, 127)
+            out[:, yo, xo, :] = 0 if kind != "int8" else np.clip(zero_point, -128, 127)
+            continue
+        if kind != "int8":
+            count = window * window if count_padded else len(present)
+            out[:, yo, xo, :] = fp8_average(np.stack([y[:, row, col, :] for row, col in present]), count, kind)
             continue
         total = sum(y[:, row, col, :].astype(np.int64) - zero_point for row, col in present)
         count = window * window if count_padded else len(present)
@@ -316,7 +382,7 @@ def pool_layer(y, pool, zero_point, kind="int8"):
     pads = tuple(pool.get("pads", (0, 0)))
     out_size = tuple(pool["out"])
     if pool["kind"] == "avg":
-        return avg_pool(y, window, stride, pads, out_size, zero_point, pool.get("count_padded", False))
+        return avg_pool(y, window, stride, pads, out_size, zero_point, pool.get("count_padded", False), kind)
     return max_pool(y, window, stride, pads, out_size, kind)
 
 
@@ -355,7 +421,7 @@ def layer_groups(layer):
     return groups
 
 
-def format_accumulators(layer, x, w, pad_value):
+def format_accumulators(layer, x, w, pad_value, plan=None):
     kind, shape = layer.get("format", "int8"), layer["shape"]
     stride = (shape.get("stride", 1),) * 2
     dilation = (shape.get("dilation", 1),) * 2
@@ -363,12 +429,43 @@ def format_accumulators(layer, x, w, pad_value):
     if layer["kind"] in ("conv", "depthwise"):
         groups = layer_groups(layer)
         if fp8:
-            return fp8_conv_acc(x, w, kind, stride, dilation, tuple(shape["pads"]), groups, pad_value)
+            return fp8_conv_acc(x, w, kind, stride, dilation, tuple(shape["pads"]), groups, pad_value, plan=plan)
         return conv2d_acc(x, w, stride, dilation, tuple(shape["pads"]), groups, pad_value)
-    return fp8_matmul_acc(x, w, kind) if fp8 else matmul_acc(x, w)
+    return fp8_matmul_acc(x, w, kind, plan) if fp8 else matmul_acc(x, w)
 
 
-def make_format_tensors(layer, rng, choose_scale, x=None):
+FP8_LARGE = {"e4m3": 0x7E, "e5m2": 0x5C}    # 448 and 256
+
+
+def cancel_partials(x, w, plan, kind, fc):
+    """Makes the PE partial sums of a split FP8 sum large and of opposite signs, in place.
+
+    The first channel (or k) of every PE's share gets a large input and a
+    large weight. The signs run + + - - along the shares in plan order, or
+    + - when the count is even but not a multiple of 4, and an odd count
+    starts with two halves, so the large terms add up to zero. The partial
+    sums then round at a coarse step and cancel when they are added, so the
+    result depends on the order of the adds and an order other than the
+    specified one shows in the FP8 outputs. Padded taps lose their large
+    terms, so the layers that use this have no padding.
+    """
+    large = FP8_LARGE[kind]
+    half = large - (8 if kind == "e4m3" else 4)   # one exponent step down
+    shares = [pe for tile in plan for cluster in tile for pe in cluster]
+    count = len(shares)
+    for index, share in enumerate(shares):
+        negative = index % 2 if count % 4 == 2 else index // 2 % 2
+        weight = (half if count % 2 and index < 2 else large) | (0x80 if negative else 0)
+        if fc:
+            x[:, share[0]] = large
+            w[:, share[0]] = weight
+        else:
+            channels, rows = share
+            x[..., channels[0]] = large
+            w[:, channels[0], rows[0]:rows[-1] + 1] = weight
+
+
+def make_format_tensors(layer, rng, choose_scale, x=None, plan=None):
     kind, shape = layer.get("format", "int8"), layer["shape"]
     quant = layer.get("quant", {})
     fp8 = kind in FP8_TYPES
@@ -383,11 +480,14 @@ def make_format_tensors(layer, rng, choose_scale, x=None):
     if fp8:
         specials = quant.get("specials", [])
         share = quant.get("share", 0.1)
-        if x is None:
+        drawn = x is None
+        if drawn:
             x = random_fp8(rng, x_shape, kind, quant.get("spread", 2.0), specials, share)
         x = np.asarray(x, np.uint8).reshape(x_shape)
         w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), specials, share)
-        acc = format_accumulators(layer, x, w, t["pad_value"])
+        if quant.get("cancel") and plan and drawn:
+            cancel_partials(x, w, plan, kind, layer["kind"] == "fc")
+        acc = format_accumulators(layer, x, w, t["pad_value"], plan)
         sigma = max(float(np.where(np.isfinite(acc), acc, 0).std()), 1e-3)
         channels = acc.shape[-1]
         scale = np.full(channels, quant.get("target", FP8_MAX[kind] / 8) / sigma, dtype=np.float32)

@@ -1,6 +1,7 @@
 import argparse
 import copy
 import functools
+import json
 import math
 import sys
 from fractions import Fraction
@@ -221,10 +222,12 @@ def decode_faults():
     variant("version 2", 2, lambda d: setattr(d, "version", 2))
     variant("INT4 mode decodes", 0, lambda d: setattr(d, "mac_mode", 1))
     variant("E4M3 mode decodes", 0, lambda d: setattr(d, "mac_mode", 2))
-    variant("E5M2 with a group of 2", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "group_log2", 1))
-    variant("E4M3 with a psum route", 2, lambda d: setattr(d, "mac_mode", 2) or d.routes[4].__setitem__(1, 0))
-    variant("E4M3 with a tile reduction", 2, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "tile_reduce_mask", 1))
-    variant("E5M2 adding the GLB psum region", 2, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
+    variant("E5M2 with a group of 2 decodes", 0, lambda d: setattr(d, "mac_mode", 3) or setattr(d, "group_log2", 1))
+    variant("E4M3 with a psum route decodes", 0, lambda d: setattr(d, "mac_mode", 2) or d.routes[4].__setitem__(1, 0))
+    variant("E4M3 with a tile reduction decodes", 0,
+            lambda d: setattr(d, "mac_mode", 2) or setattr(d, "tile_reduce_mask", 1))
+    variant("E5M2 adding the GLB psum region decodes", 0,
+            lambda d: setattr(d, "mac_mode", 3) or setattr(d, "psum_in_glb", True))
     variant("pooling decodes", 0, lambda d: setattr(d, "pooling", True))
     variant("E4M3 average pooling decodes", 0,
             lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True) or setattr(d.pool, "average", True))
@@ -497,7 +500,28 @@ def check_fp32_add():
              for x, y, g in zip(a, b, got))
     nan = cn_model.fp32_bits(cn_model.fp32_add(np.float32(np.inf), np.float32(-np.inf)))
     return [("FP32 add rounds to nearest even with signed zeros and overflow", ok),
-            ("FP32 add of opposite infinities gives 0x7FC00000", int(nan) == 0x7FC00000)]
+            ("FP32 add of opposite infinities gives 0x7FC00000", int(nan) == 0x7FC00000)] + check_fp32_drain_add()
+
+
+def check_fp32_drain_add():
+    """The accumulation add flushes subnormals, and a drain group adds in a balanced tree, in both models."""
+    tiny = np.float32(2.0 ** -127)
+    normal = np.float32(2.0 ** -126)
+    cases = [(tiny, np.float32(0.0), 0x00000000), (-tiny, np.float32(0.0), 0x00000000),
+             (-tiny, np.float32(-0.0), 0x80000000), (np.float32(1.5) * normal, -normal, 0x00000000),
+             (-np.float32(1.5) * normal, normal, 0x80000000), (np.float32(np.inf), np.float32(1.0), 0x7F800000)]
+    ok = True
+    for a, b, want in cases:
+        model = int(cn_model.fp32_bits(cn_model.fp32_accumulate_add(a, b)))
+        hw = int(cn_hw.fp32_add_bits(int(cn_model.fp32_bits(a)), int(cn_model.fp32_bits(b)))[0])
+        ok &= model == want and hw == want
+    # one by one this sums to 0, as a tree to 1
+    terms = [np.float32(2.0 ** 24), np.float32(1.0), np.float32(1.0), np.float32(-2.0 ** 24)]
+    tree = float(cn_model.fp32_tree(terms))
+    three = int(cn_model.fp32_bits(cn_model.fp32_tree(terms[:3])))
+    return [("accumulation add flushes subnormal operands and results to signed zeros", ok),
+            ("a group of four adds in a balanced tree", tree == 1.0),
+            ("a missing PE of a group adds -0", three == int(cn_model.fp32_bits(np.float32(2.0 ** 24))))]
 
 
 def exact_fp8_sum(x_bits, w_bits, kind):
@@ -607,11 +631,67 @@ def check_pooling():
     return checks
 
 
+def check_fp8_average():
+    """FP8 average pooling of both models against the exact mean times R[n] / 2^15, rounded once."""
+    rng = np.random.default_rng(21)
+    checks = []
+    for kind in ("e4m3", "e5m2"):
+        codes = [c | sign for c in finite_codes(kind).values() for sign in (0, 0x80)]
+        table = cn_hw.fp8_values(kind)
+        ok = True
+        for _ in range(400):
+            size = int(rng.integers(1, 10))
+            count = int(rng.integers(size, 10))
+            window = rng.choice(np.array(codes, np.uint8), size)
+            mean = sum(exact_decode(int(b), kind) for b in window) * cn_model.POOL_RECIPROCALS[count - 1] / 32768
+            want = exact_encode(mean, kind)
+            model = int(cn_model.fp8_average(window[:, None], count, kind)[0])
+            hw = cn_hw.pool_average_fp8([int(b) for b in window], table, count, kind)
+            ok &= model == want and hw == want
+        checks.append((f"{kind} average pooling rounds the exact mean once", ok))
+    specials = [("e4m3", [0x80, 0x80], 2, 0x00), ("e4m3", [0x38, 0x7F], 2, 0x7F), ("e5m2", [0x7C, 0x3C], 2, 0x7B),
+                ("e5m2", [0xFC, 0x3C, 0x7D], 3, 0x7F), ("e5m2", [0xFC, 0x7C], 2, 0x7F), ("e5m2", [0xFC], 4, 0xFB),
+                ("e4m3", [0x81], 9, 0x80)]
+    ok = True
+    for kind, window, count, want in specials:
+        model = int(cn_model.fp8_average(np.array(window, np.uint8)[:, None], count, kind)[0])
+        hw = cn_hw.pool_average_fp8(window, cn_hw.fp8_values(kind), count, kind)
+        ok &= model == want and hw == want
+    checks.append(("FP8 average pooling of NaN, infinities, negative zeros and a tiny negative mean", ok))
+    return checks
+
+
 def unit_checks():
     checks = [("requantization rounds half to even", check_rounding())]
     checks += check_int4() + check_fp8_decode() + check_fp8_encode() + check_fp8_products() + check_fp32_add()
-    checks += check_fp8_accumulation() + check_fp8_output() + check_pooling()
+    checks += check_fp8_accumulation() + check_fp8_output() + check_pooling() + check_fp8_average()
     checks += decode_faults() + mapper_refusals() + round_trip() + hazards()
+    return checks
+
+
+def order_checks(case_dir):
+    """An FP8 layer whose partial sums cancel must give other outputs when one PE adds every product."""
+    data = np.load(case_dir / "tensors.npz")
+    checks = []
+    for key in data.files:
+        if not key.endswith(".layer"):
+            continue
+        name = key[:-len(".layer")]
+        layer = json.loads(str(data[key]))
+        if not layer.get("quant", {}).get("cancel") or "pool" in layer:
+            continue
+        kind = layer["format"]
+        x, w = data[f"{name}.x"], data[f"{name}.w"]
+        if layer["kind"] == "fc":
+            whole = cn_model.fp8_matmul_acc(x, w, kind)
+        else:
+            shape = layer["shape"]
+            whole = cn_model.fp8_conv_acc(x, w, kind, (shape.get("stride", 1),) * 2, (shape.get("dilation", 1),) * 2,
+                                          tuple(shape["pads"]), 1, int(data[f"{name}.pad_value"]))
+        clamp = data[f"{name}.clamp"]
+        y = cn_model.fp8_output(whole, data[f"{name}.bias"], data[f"{name}.scale"], clamp[0], clamp[1], kind)
+        checks.append((f"{case_dir.name} {name}: the order of the split sum shows in the outputs",
+                       bool((y != data[f"{name}.y"]).any())))
     return checks
 
 
@@ -626,6 +706,10 @@ def main():
         failed += not ok
     not_modelled = 0
     for case_dir in sorted(p for p in args.cases.iterdir() if (p / "script.txt").exists()):
+        for label, ok in order_checks(case_dir):
+            print(f"{'PASS' if ok else 'FAIL'} {label}")
+            passed += ok
+            failed += not ok
         reason = not_modelled_reason(case_dir / "script.txt")
         if reason:
             not_modelled += 1
