@@ -28,18 +28,18 @@ module cn_cluster_float_add
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned HELD_W = COUNT_W + 1;
 
-  logic [ ADDERS-1:0][LANE_W-1:0] sum;
+  logic [ADDERS-1:0][ LANE_W-1:0] sum;
   logic                           take;
   logic                           align_valid;  // word in the align stage
   logic                           add_valid;  // word in the add stage
-  logic                           queue_full;
-  logic                           queue_empty;
-  logic [COUNT_W-1:0]             queue_count;
-  logic [ HELD_W-1:0]             held;
+  logic [ WORDS-1:0]              queue_full;
+  logic [ WORDS-1:0]              queue_empty;
+  logic [ WORDS-1:0][COUNT_W-1:0] queue_count;
+  logic [HELD_W-1:0]              held;
 
   // The adders never stall, so a word enters only when the queue has room
   // for it and for every word still in the adders.
-  assign held = HELD_W'(align_valid) + HELD_W'(add_valid) + HELD_W'(queue_count);
+  assign held = HELD_W'(align_valid) + HELD_W'(add_valid) + HELD_W'(queue_count[0]);
   assign in_ready = held < HELD_W'(DEPTH);
   assign take = in_valid && in_ready;
 
@@ -63,28 +63,32 @@ module cn_cluster_float_add
     end
   end
 
-  // QUEUE
-  cn_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .push     (add_valid),
-      .push_data(WIDTH'(sum)),
-      .full     (queue_full),
-      .pop      (out_valid && out_ready),
-      .pop_data (out_data),
-      .empty    (queue_empty),
-      .count    (queue_count)
-  );
+  // QUEUES
+  // One queue per word keeps every memory the size of a drain queue. The
+  // queues are pushed and popped together, so queue 0 speaks for all.
+  for (genvar w = 0; w < WORDS; w++) begin : g_queue
+    cn_fifo #(
+        .WIDTH(PSUM_WORD_W),
+        .DEPTH(DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (flush),
+        .push     (add_valid),
+        .push_data(PSUM_WORD_W'(sum[w*LANES+:LANES])),
+        .full     (queue_full[w]),
+        .pop      (out_valid && out_ready),
+        .pop_data (out_data[w*PSUM_WORD_W+:PSUM_WORD_W]),
+        .empty    (queue_empty[w]),
+        .count    (queue_count[w])
+    );
+  end
 
-  assign out_valid = !queue_empty;
-  assign busy = align_valid || add_valid || !queue_empty;
+  assign out_valid = !queue_empty[0];
+  assign busy = align_valid || add_valid || !queue_empty[0];
 
   // Queue room is asserted by the bound checker.
-  logic unused_full;
-  assign unused_full = queue_full;
+  logic unused_status;
+  assign unused_status = ^{queue_full, queue_empty, queue_count};
 
 endmodule

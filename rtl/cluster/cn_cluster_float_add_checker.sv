@@ -31,8 +31,8 @@ bind cn_cluster_float_add cn_cluster_float_add_checker #(
     .clk  (clk),
     .rst_n(rst_n),
     .push (add_valid),
-    .full (queue_full),
+    .full (queue_full[0]),
     .pop  (out_valid && out_ready),
-    .empty(queue_empty),
+    .empty(queue_empty[0]),
     .held (held)
 );

@@ -276,11 +276,11 @@ module tb_cluster
     return layer_mode == MAC_E4M3 || layer_mode == MAC_E5M2;
   endfunction
 
-  // FP8 bytes are finite but for one in 64, so most sums stay finite.
+  // FP8 bytes are finite but for one in 1,024, so most sums stay finite.
   function automatic logic [7:0] random_fp8();
     logic [7:0] value;
     value = 8'($urandom);
-    if ($urandom_range(0, 63) == 0) return value;
+    if ($urandom_range(0, 1023) == 0) return value;
     if (layer_mode == MAC_E4M3 && value[6:0] == 7'h7F) value[0] = 1'b0;
     if (layer_mode == MAC_E5M2 && value[6:2] == 5'h1F) value[6] = 1'b0;
     return value;
@@ -647,6 +647,31 @@ module tb_cluster
     tile.start = 1'b0;
   endtask
 
+  // A quarter of the expected FP8 lanes must be finite and non-zero, or the
+  // binary32 adds would go untested.
+  task automatic report_float_lanes();
+    int finite;
+    int zero;
+    int infinite;
+    int nan;
+    finite   = 0;
+    zero     = 0;
+    infinite = 0;
+    nan      = 0;
+    foreach (expected_words[n]) begin
+      for (int i = 0; i < LANES; i++) begin
+        logic [31:0] lane;
+        lane = expected_words[n][LANE_W*i+:LANE_W];
+        if (lane[30:23] == 8'hFF && lane[22:0] != '0) nan++;
+        else if (lane[30:23] == 8'hFF) infinite++;
+        else if (lane[30:0] == '0) zero++;
+        else finite++;
+      end
+    end
+    $display("%s: lanes %0d finite, %0d zero, %0d infinite, %0d NaN", scenario_name, finite, zero, infinite, nan);
+    check(4 * finite >= finite + zero + infinite + nan, $sformatf("%s: too few finite FP8 lanes", scenario_name));
+  endtask
+
   task automatic run_tile(input bit first, input bit last, input bit scribble);
     int    waited;
     string destination;
@@ -660,6 +685,7 @@ module tb_cluster
     end
     destination = expected_to_pnoc ? "psum network" : "post-processor";
     $display("%s: %0d words to the %s in %0d cycles", scenario_name, expected_words.size(), destination, waited);
+    if (float_layer()) report_float_lanes();
     check(done_count == 1, $sformatf("%s: tile done seen %0d times", scenario_name, done_count));
     check(fault_count == 0, $sformatf("%s: %0d unexpected faults", scenario_name, fault_count));
     check(received.size() == expected_words.size(), $sformatf(
