@@ -43,7 +43,7 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint elab test unit cases model-check onnx-check modes-check top coverage mutants formal formal-sim clean FORCE
+.PHONY: all lint elab test unit cases model-check onnx-check modes-check top coverage mutants mutants-top formal formal-sim clean FORCE
 
 all: lint test elab
 
@@ -178,13 +178,17 @@ formal-sim: FORCE
 	@scripts/check_result.sh $(BUILD)/formal/sim/run.log
 
 # MUTANTS
-# every unit whose own testbench passes has its rows of dv/mutants/table.csv run
-MUTANT_UNITS := csr cmd dma glb noc cluster mac ppu
-
+# Rows caught by a unit testbench run in CI. Rows of the node glue and the
+# mesh links need an instance case each and run in mutants-top.
 mutants:
 	@mkdir -p $(BUILD)
-	+$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS) | tee $(BUILD)/mutants.log
+	set -o pipefail; $(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) | tee $(BUILD)/mutants.log
 	@scripts/check_result.sh $(BUILD)/mutants.log
+
+mutants-top: cases
+	@mkdir -p $(BUILD)
+	set -o pipefail; $(PYTHON) scripts/mutants.py run --instance --build $(BUILD) --jobs $(JOBS) | tee $(BUILD)/mutants_top.log
+	@scripts/check_result.sh $(BUILD)/mutants_top.log
 
 .PRECIOUS: $(BUILD)/unit/%/Vtb $(COV)/unit/%/Vtb
 

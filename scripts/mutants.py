@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Draws one-line RTL faults into the mutant table and runs them against their tests.
 
-draw: picks lines with shuf, half from control logic, and one fault for each
-from the fixed operator list; rows are only ever appended to the table.
-run:  applies each row of the given units to a copy of the tree and runs the
-row's test there; a failing test is a kill, a build error or time-out is not.
+draw:  picks lines with shuf on a fixed seed and one fault for each, taking the
+       fault kinds in turn; rows are only ever appended to the table.
+run:   applies each row to a copy of the tree and runs the row's test there;
+       a failing check or the testbench watchdog is a kill, a build error or
+       a time-out is not.
+prove: checks a surviving row for equivalence with eqy.
 """
 import argparse
 import concurrent.futures
@@ -18,7 +20,13 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/table.csv"
+WAIVERS = "dv/mutants/waivers.csv"
+EQUIVALENT = "dv/mutants/equivalent.csv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+MAX_WAIVERS = 2
+NEAR = 60  # lines either side searched for a row whose line has moved
+TIMEOUT = 900
+CASE_TIMEOUT = 3600
 
 # unit name -> (RTL folders, catching test)
 UNITS = {
@@ -30,45 +38,307 @@ UNITS = {
     "cluster": (["rtl/cluster"], "unit-cluster"),
     "mac": (["rtl/mac"], "unit-mac"),
     "ppu": (["rtl/ppu"], "unit-ppu"),
+    "common": (["rtl/common"], None),
+    "top": (["rtl/top"], None),
 }
 
-# fixed operator list, tried on a line in this order of preference
-OPERATORS = [
-    (r" == ", " != "),
-    (r" != ", " == "),
-    (r" && ", " || "),
-    (r" \|\| ", " && "),
-    (r" \+ ", " - "),
-    (r" - ", " + "),
-    (r"1'b1", "1'b0"),
-    (r"1'b0", "1'b1"),
-    (r" < ", " <= "),
-    (r" > ", " >= "),
-    (r"\(!", "("),
-    (r" & ", " | "),
-    (r" \| ", " & "),
+# Shared modules are caught by the testbench of a unit that instantiates them.
+# The package and the interfaces are left out of the draw.
+COMMON_TESTS = {
+    "cn_fifo.sv": "unit-cmd",
+    "cn_fp32_add.sv": "unit-mac",
+    "cn_loop_nest.sv": "unit-dma",
+    "cn_ram_1r1w.sv": "unit-cluster",
+    "cn_ram_sp.sv": "unit-glb",
+    "cn_secded_dec.sv": "unit-glb",
+    "cn_secded_enc.sv": "unit-glb",
+}
+
+# The node glue and the mesh links are reachable only in the instance, so
+# their rows name an instance case, by the first pattern the line matches.
+TOP_TESTS = [
+    (r"abort", "top-abort_done_clear"),
+    (r"PERFORMANCE EVENTS", "top-perf_counters"),
+    (r"FAULT REPORT", "top-psum_cycle_watchdog"),
+    (r"pnoc|psum", "top-conv3x3_chain8"),
+    (r"wnoc", "top-conv1x1_m4_row_split"),
+    (r"", "top-conv3x3_eight_clusters"),
 ]
 
-CONTROL = re.compile(r"\b(if|else|case|state|valid|ready|req|gnt|done|start|abort|stall|full|empty|last|first|count)\b")
-SKIP = re.compile(r"^\s*(//|assert|cover|\$|`|import|module|endmodule|input|output|parameter|localparam)")
+# fault kinds, taken in turn by the draw
+KINDS = ["comparison", "logic", "arithmetic", "constant", "dropped", "mux", "index"]
+
+SKIP = re.compile(r"^\s*(//|assert|cover|\$|`|import|module|endmodule|input|output|inout|parameter|localparam|"
+                  r"typedef|logic|wire|reg|bit|int|genvar|function|task|cn_\w+\s+#?|\.)")
+RESET = re.compile(r"!\s*rst_n\b")
 
 
-def candidates(unit):
-    folders, _ = UNITS[unit]
-    rows = []
+# ==========================================================================
+# LINE ANALYSIS
+# ==========================================================================
+def depth_map(text):
+    """Parenthesis and bracket depth at every character."""
+    depth, result = 0, []
+    for char in text:
+        if char in ")]}":
+            depth -= 1
+        result.append(depth)
+        if char in "([{":
+            depth += 1
+    return result
+
+
+def target_span(text):
+    """Start and end of the target of the line's assignment, which no fault changes.
+
+    The assignment operator is the first one outside parentheses. The target
+    begins after an if condition, an else or a case label."""
+    depths = depth_map(text)
+    for match in re.finditer(r"(?<![=!<>])(<=|=)(?!=)", text):
+        if depths[match.start()] != 0:
+            continue
+        head = text[: match.start()]
+        begin = 0
+        for index, char in enumerate(head):
+            if depths[index] == 0 and char == ")" or (char == ":" and depths[index] == 0 and
+                                                       head[index + 1: index + 2] == " "):
+                begin = index + 1
+        found = re.search(r"\belse\s+", head[begin:])
+        if found and not re.search(r"\bif\b", head[begin + found.end():]):
+            begin += found.end()
+        return begin, match.end(), match.group(1)
+    return 0, 0, None
+
+
+def comparisons(text, free):
+    out = []
+    loop = re.match(r"\s*for\s*\(", text)
+    for match in re.finditer(r" (==|!=|<=|>=|<|>) ", text):
+        if not free(match.start() + 1):
+            continue
+        # One pass too many only touches an element that does not exist, and
+        # a clamp gives the same value at the bound either way.
+        if loop and match.group(1) in ("<", ">"):
+            continue
+        if "?" in text and match.group(1) in ("<", "<=", ">", ">="):
+            continue
+        swap = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group(1)]
+        out.append(text[: match.start()] + f" {swap} " + text[match.end():])
+    return out
+
+
+def logic(text, free):
+    out = []
+    for pattern, swap in ((r" && ", " || "), (r" \|\| ", " && "), (r" & ", " | "), (r" \| ", " & ")):
+        for match in re.finditer(pattern, text):
+            if free(match.start() + 1) and not RESET.search(text[: match.start()].rstrip()[-7:]):
+                out.append(text[: match.start()] + swap + text[match.end():])
+    for match in re.finditer(r"!(?!=)", text):
+        if free(match.start()) and not RESET.match(text, match.start()):
+            out.append(text[: match.start()] + text[match.end():])
+    return out
+
+
+def arithmetic(text, free):
+    out = []
+    for pattern, swap in ((r" \+ ", " - "), (r" - ", " + ")):
+        for match in re.finditer(pattern, text):
+            if free(match.start() + 1):
+                out.append(text[: match.start()] + swap + text[match.end():])
+    return out
+
+
+def bracket_map(text):
+    """True inside square brackets, where a literal is an index or a width."""
+    inside, result = 0, []
+    for char in text:
+        if char == "]":
+            inside -= 1
+        result.append(inside > 0)
+        if char == "[":
+            inside += 1
+    return result
+
+
+def constants(text, free):
+    """Off-by-one constants: sized and plain decimal literals outside selects."""
+    brackets = bracket_map(text)
+    out = []
+    for match in re.finditer(r"(?<![\w'.$])(\d+)'([bdh])([0-9a-fA-F]+)\b|(?<![\w'.$])(\d+)\b(?!')", text):
+        if not free(match.start()) or brackets[match.start()]:
+            continue
+        if match.group(1):
+            width, base, value = int(match.group(1)), match.group(2), match.group(3)
+            number = int(value, {"b": 2, "d": 10, "h": 16}[base])
+            other = number - 1 if number else number + 1
+            if other >= 1 << width:
+                continue
+            digits = {"b": f"{other:0{len(value)}b}", "d": str(other), "h": f"{other:0{len(value)}x}"}[base]
+            if value.isupper() or value.isdigit():
+                digits = digits.upper()
+            new = f"{width}'{base}{digits}"
+        else:
+            number = int(match.group(4))
+            new = str(number + 1 if number == 0 else number - 1)
+        out.append(text[: match.start()] + new + text[match.end():])
+    return out
+
+
+def dropped(text, span):
+    """A nonblocking assignment left out, keeping its condition or label."""
+    begin, end, operator = span
+    if re.match(r"\s*default\b", text):
+        return []
+    if operator != "<=" or not text.rstrip().endswith(";") or text.count(";") != 1:
+        return []
+    if re.search(r"\bbegin\b|\bend\b", text[begin:]):
+        return []
+    return [text[:begin].rstrip() + (" ;" if text[:begin].strip() else ";")]
+
+
+def mux(text, free):
+    """Swaps the arms of a single conditional operator."""
+    if text.count("?") != 1:
+        return []
+    depths = depth_map(text)
+    question = text.index("?")
+    if not free(question):
+        return []
+    level = depths[question]
+    colon = None
+    for index in range(question + 1, len(text)):
+        if text[index] == ":" and depths[index] == level and text[index - 1] != ":" and \
+                (index + 1 >= len(text) or text[index + 1] != ":"):
+            colon = index
+            break
+    if colon is None:
+        return []
+    end = colon + 1
+    while end < len(text) and not (depths[end] < level or (depths[end] == level and text[end] in ";,")):
+        end += 1
+    first, second = text[question + 1: colon].strip(), text[colon + 1: end].strip()
+    if not first or not second or first == second:
+        return []
+    return [text[: question + 1] + f" {second} : {first}" + text[end:]]
+
+
+def indexes(text, free, families):
+    """A constant index one off, or a named index swapped for another of its family."""
+    out = []
+    for match in re.finditer(r"(?<=[\w\]])\[(\d+|[A-Z][A-Z0-9_]*)\]", text):
+        if not free(match.start()):
+            continue
+        value = match.group(1)
+        if value.isdigit():
+            number = int(value)
+            news = [str(number + 1 if number == 0 else number - 1)]
+        else:
+            news = sorted(families.get(value.rsplit("_", 1)[0], set()) - {value})
+        for new in news:
+            out.append(text[: match.start()] + f"[{new}]" + text[match.end():])
+    return out
+
+
+def index_families(lines):
+    families = {}
+    for text in lines:
+        for name in re.findall(r"(?<=[\w\]])\[([A-Z][A-Z0-9]*_[A-Z0-9_]+)\]", text):
+            families.setdefault(name.rsplit("_", 1)[0], set()).add(name)
+    return families
+
+
+def faults(text, families):
+    """Every fault of each kind that the line admits."""
+    span = target_span(text)
+
+    def free(position):
+        return not span[0] <= position < span[1]
+
+    return {
+        "comparison": comparisons(text, free),
+        "logic": logic(text, free),
+        "arithmetic": arithmetic(text, free),
+        "constant": constants(text, free),
+        "dropped": dropped(text, span),
+        "mux": mux(text, free),
+        "index": indexes(text, free, families),
+    }
+
+
+# ==========================================================================
+# DRAW
+# ==========================================================================
+def unit_files(unit, only=None):
+    folders, test = UNITS[unit]
+    files = []
     for folder in folders:
         for name in sorted(os.listdir(folder)):
-            if not name.endswith(".sv") or "checker" in name:
-                continue
             path = os.path.join(folder, name)
-            with open(path) as handle:
-                for number, text in enumerate(handle, start=1):
-                    text = text.rstrip("\n")
-                    if SKIP.match(text) or "//" in text:
-                        continue
-                    if any(re.search(pattern, text) for pattern, _ in OPERATORS):
-                        kind = "control" if CONTROL.search(text) else "data"
-                        rows.append((path, number, text, kind))
+            if not name.endswith(".sv") or re.search(r"_(checker|bind|if|pkg)\.sv$", name):
+                continue
+            if unit == "common" and name not in COMMON_TESTS:
+                continue
+            if only and path != only:
+                continue
+            files.append(path)
+    return files
+
+
+def sections(lines):
+    """The capitalised heading above every line."""
+    heading = re.compile(r"^\s*// ([A-Z][A-Z0-9 ,/-]+)$")
+    current, names = "", []
+    for text in lines:
+        found = heading.match(text)
+        if found:
+            current = found.group(1).strip()
+        names.append(current)
+    return names
+
+
+def test_for(unit, path, text, section):
+    if unit == "common":
+        return COMMON_TESTS[os.path.basename(path)]
+    if unit == "top":
+        return next(test for pattern, test in TOP_TESTS if re.search(pattern, f"{section} {text}"))
+    return UNITS[unit][1]
+
+
+def candidates(unit, only=None, section=None):
+    rows = []
+    for path in unit_files(unit, only):
+        with open(path) as handle:
+            lines = handle.read().splitlines()
+        families = index_families(lines)
+        headings = sections(lines)
+        if section and section not in headings:
+            raise SystemExit(f"no section {section} in {path}")
+        # reset branches are left out, so the draw adds no reset-value rows
+        in_reset, depth = False, 0
+        for number, text in enumerate(lines, start=1):
+            if in_reset:
+                for token in re.findall(r"\b(begin|end)\b", text):
+                    depth += 1 if token == "begin" else -1
+                    if depth == 0:
+                        in_reset = False
+                        break
+                if in_reset or not re.match(r"\s*end\s+else\b", text):
+                    continue
+            elif RESET.search(text) and re.search(r"\bbegin\s*$", text):
+                in_reset, depth = True, 1
+            elif RESET.search(text):
+                continue
+            if SKIP.match(text) or "//" in text or not text.strip():
+                continue
+            # a generate condition picks an implementation, not a behaviour
+            if re.search(r"\bif\b.*\bbegin\s*:\s*g_", text):
+                continue
+            if section and headings[number - 1] != section:
+                continue
+            for kind, news in faults(text, families).items():
+                news = [new for new in news if new.strip() != text.strip()]
+                if news:
+                    rows.append((path, number, text, kind, news, headings[number - 1]))
     return rows
 
 
@@ -80,12 +350,6 @@ def shuf(lines, seed):
     result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines),
                             capture_output=True, text=True, check=True)
     return result.stdout.splitlines()
-
-
-def mutate(text, rng):
-    choices = [(p, n) for p, n in OPERATORS if re.search(p, text)]
-    pattern, replacement = choices[rng.randrange(len(choices))]
-    return re.sub(pattern, replacement, text, count=1)
 
 
 def read_table():
@@ -100,27 +364,39 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     rng = random.Random(args.seed)
     new_rows = []
-    for request in args.units:
-        unit, count = request.split(":")
-        count = int(count)
-        pool = {f"{c[0]}:{c[1]}": c for c in candidates(unit) if (c[0], str(c[1])) not in taken}
+    turn = 0
+    for request in args.requests:
+        # UNIT:COUNT, optionally :FILE and #SECTION of that file
+        unit, count, *where = request.split(":", 2)
+        only, section = (where[0].split("#", 1) + [None])[:2] if where else (None, None)
+        pool = {f"{c[0]}:{c[1]}:{c[3]}": c for c in candidates(unit, only, section)
+                if (c[0], str(c[1])) not in taken}
+        if not pool:
+            raise SystemExit(f"nothing to draw for {request}")
         order = [pool[key] for key in shuf(sorted(pool), args.seed)]
-        control = [c for c in order if c[3] == "control"]
-        data = [c for c in order if c[3] == "data"]
-        want_control = min(len(control), (count + 1) // 2)
-        picked = control[:want_control] + data[: count - want_control]
-        picked += control[want_control : want_control + count - len(picked)]
-        for path, number, text, kind in picked:
+        queues = {kind: [c for c in order if c[3] == kind] for kind in KINDS}
+        # the turn of kinds carries over from one request to the next
+        picked = []
+        while len(picked) < int(count) and any(queues.values()):
+            queue = queues[KINDS[turn % len(KINDS)]]
+            turn += 1
+            while queue and (queue[0][0], str(queue[0][1])) in taken:
+                queue.pop(0)
+            if queue:
+                choice = queue.pop(0)
+                picked.append(choice)
+                taken.add((choice[0], str(choice[1])))
+        for path, number, text, kind, news, heading in picked:
             new_rows.append({"unit": unit, "kind": kind, "file": path, "line": str(number),
-                             "old": text.strip(), "new": mutate(text, rng).strip(),
-                             "test": UNITS[unit][1]})
+                             "old": text.strip(), "new": news[rng.randrange(len(news))].strip(),
+                             "test": test_for(unit, path, text, heading)})
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
     for offset, row in enumerate(new_rows):
         row["id"] = str(next_id + offset)
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     write_header = not os.path.exists(TABLE)
     with open(TABLE, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         if write_header:
             writer.writeheader()
         writer.writerows(new_rows)
@@ -128,75 +404,167 @@ def draw(args):
     return 0
 
 
-def run_one(row, build):
-    work = os.path.join(build, "mutants", f"m{row['id']}")
+# ==========================================================================
+# RUN
+# ==========================================================================
+def locate(lines, row):
+    """Index of the row's line: at its recorded number, or the one match near it.
+
+    Returns the index, or a reason when the text is gone or is not unique."""
+    recorded = int(row["line"]) - 1
+    old = row["old"].strip()
+    if 0 <= recorded < len(lines) and lines[recorded].strip() == old:
+        return recorded, None
+    near = [i for i in range(max(0, recorded - NEAR), min(len(lines), recorded + NEAR + 1))
+            if lines[i].strip() == old]
+    if len(near) == 1:
+        return near[0], None
+    if near:
+        return None, "line ambiguous"
+    anywhere = [i for i, text in enumerate(lines) if text.strip() == old]
+    if len(anywhere) == 1:
+        return anywhere[0], None
+    return None, "line ambiguous" if anywhere else "line gone"
+
+
+def apply(row, root, target):
+    """Writes the mutated file under target; returns the line number or a reason."""
+    with open(os.path.join(root, row["file"])) as handle:
+        lines = handle.readlines()
+    index, reason = locate(lines, row)
+    if index is None:
+        return None, reason
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(os.path.join(target, row["file"]), "w") as handle:
+        handle.writelines(lines)
+    return index + 1, None
+
+
+def verdict(log):
+    """killed, survived or crashed, from a testbench log."""
+    if not os.path.exists(log):
+        return "crashed"
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    results = re.findall(r"^(\d+) passed, (\d+) failed$", text, re.M)
+    if results:
+        passed, failed = map(int, results[-1])
+        if failed:
+            return "killed"
+        return "survived" if passed else "crashed"
+    # a bound assertion checker stops the simulation before the result line
+    if re.search(r"%Error: .*Assertion failed", text):
+        return "killed"
+    return "crashed"
+
+
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     files = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
     for name in files:
+        if not os.path.isfile(name):
+            continue
         target = os.path.join(work, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
-    path = os.path.join(work, row["file"])
-    with open(path) as handle:
-        lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
-        handle.writelines(lines)
-    build_step = subprocess.run(["make", "-s", f"build/unit/{row['test'][5:]}/Vtb", "JOBS=1"], cwd=work,
-                                capture_output=True, text=True)
-    if build_step.returncode != 0:
-        return "no build"
+
+
+def run_one(row, build, python):
+    work = os.path.join(build, "mutants", f"m{row['id']}")
+    copy_tree(work)
+    line, reason = apply(row, ".", work)
+    if line is None:
+        return reason, None
+    environment = dict(os.environ, MAKEFLAGS="")
+    if row["test"].startswith("unit-"):
+        unit = row["test"][5:]
+        model, log = f"build/unit/{unit}/Vtb", os.path.join(work, "build", "unit", unit, "run.log")
+        command = ["make", "-s", row["test"], "PLUSARGS=+stop_on_fail", f"PYTHON={python}"]
+    else:
+        case = row["test"][4:]
+        source = os.path.join("dv/tests/cases", case)
+        folder = os.path.abspath(source if os.path.isdir(source) else os.path.join(build, "cases", case))
+        if not os.path.isdir(folder):
+            return "no case", line
+        model, log = "build/tb/Vtb", os.path.join(work, "build", "tb", f"{case}.log")
+        command = ["bash", "-c", f"build/tb/Vtb +verilator+rand+reset+2 +verilator+seed+1 +seed=1 "
+                                 f"+case={folder} > build/tb/{case}.log 2>&1"]
+    built = subprocess.run(["make", "-s", model, "JOBS=1"], cwd=work, capture_output=True, text=True,
+                           env=environment)
+    if built.returncode != 0:
+        return "no build", line
     try:
-        test = subprocess.run(["make", "-s", row["test"], "PLUSARGS=+stop_on_fail"], cwd=work,
-                              capture_output=True, text=True, timeout=900)
+        subprocess.run(command, cwd=work, capture_output=True, text=True, env=environment,
+                       timeout=TIMEOUT if row["test"].startswith("unit-") else CASE_TIMEOUT)
     except subprocess.TimeoutExpired:
-        return "time-out"
-    return "killed" if test.returncode != 0 else "survived"
+        return "time-out", line
+    return verdict(log), line
+
+
+def read_ids(path, accept=lambda row: True):
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {row["id"] for row in csv.DictReader(handle) if accept(row)}
 
 
 def run(args):
-    rows = [row for row in read_table() if row["unit"] in args.units]
+    instance = args.instance
+    rows = [row for row in read_table()
+            if row["test"].startswith("top-") == instance and (not args.units or row["unit"] in args.units)]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
     if not rows:
         print("no mutant rows for the given units")
         return 1
-    waived = set()
-    if os.path.exists("dv/mutants/waivers.csv"):
-        with open("dv/mutants/waivers.csv") as handle:
-            waived = {row["id"] for row in csv.DictReader(handle)}
-    equivalent = set()
-    if os.path.exists("dv/mutants/equivalent.csv"):
-        with open("dv/mutants/equivalent.csv") as handle:
-            equivalent = {row["id"] for row in csv.DictReader(handle) if row["result"] == "PASS"}
+    waived = read_ids(WAIVERS)
+    equivalent = read_ids(EQUIVALENT, lambda row: row["result"] == "PASS")
     failures = 0
+    if len(waived) > MAX_WAIVERS:
+        print(f"FAIL {WAIVERS}: {len(waived)} waivers, at most {MAX_WAIVERS}")
+        failures += 1
+    python = args.python or sys.executable
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, args.build), rows))
-    for row, outcome in zip(rows, outcomes):
+        outcomes = list(pool.map(lambda row: run_one(row, args.build, python), rows))
+    counts = {}
+    for row, (outcome, line) in zip(rows, outcomes):
         accepted = outcome == "killed" or (outcome == "survived" and row["id"] in waived | equivalent)
         failures += 0 if accepted else 1
-        print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome:<9} {row['file']}:{row['line']}")
-    print(f"{len(rows) - failures} passed, {failures} failed")
+        note = ""
+        if outcome == "survived" and row["id"] in waived:
+            note = " (waived)"
+        elif outcome == "survived" and row["id"] in equivalent:
+            note = " (equivalent)"
+        elif outcome in ("line gone", "line ambiguous"):
+            note = f": {row['old']}"
+        where = f"{row['file']}:{line or row['line']}"
+        print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome:<14} {where}{note}")
+        counts.setdefault(row["unit"], {}).setdefault(outcome, 0)
+        counts[row["unit"]][outcome] += 1
+    for unit in sorted(counts):
+        print(f"unit {unit:<8} " + ", ".join(f"{n} {o}" for o, n in sorted(counts[unit].items())))
+    print(f"{len(rows) + (1 if len(waived) > MAX_WAIVERS else 0) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
 
+# ==========================================================================
+# PROVE
+# ==========================================================================
 def prove(args):
     row = next(r for r in read_table() if r["id"] == args.id)
     work = os.path.abspath(os.path.join(args.build, "mutants", f"eqy{row['id']}"))
     shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
+    os.makedirs(os.path.join(work, os.path.dirname(row["file"])))
+    line, reason = apply(row, ".", work)
+    if line is None:
+        print(f"mutant {row['id']}: {reason}")
+        return 1
     with open(row["file"]) as handle:
-        lines = handle.readlines()
-    top = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
-    index = int(row["line"]) - 1
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
     gold, gate = os.path.join(work, "gold.sv"), os.path.join(work, "gate.sv")
     shutil.copy(row["file"], gold)
-    lines[index] = indent + row["new"] + "\n"
-    with open(gate, "w") as handle:
-        handle.writelines(lines)
+    shutil.move(os.path.join(work, row["file"]), gate)
     package_files = ["rtl/common/cn_pkg.sv", "rtl/dma/cn_dma_pkg.sv", "rtl/ppu/cn_ppu_pkg.sv"]
     # the other modules of the unit and of rtl/common, unchanged in both designs
     neighbours = sorted(set(glob.glob("rtl/common/*.sv") + glob.glob(os.path.join(os.path.dirname(row["file"]), "*.sv"))))
@@ -217,11 +585,14 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", type=int, default=1)
-    draw_parser.add_argument("units", nargs="+", help="UNIT:COUNT")
+    draw_parser.add_argument("requests", nargs="+", help="UNIT:COUNT[:FILE[#SECTION]]")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build")
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    run_parser.add_argument("units", nargs="+")
+    run_parser.add_argument("--python", help="interpreter passed to make as PYTHON")
+    run_parser.add_argument("--instance", action="store_true", help="the rows caught by instance cases")
+    run_parser.add_argument("--ids", help="comma-separated row ids")
+    run_parser.add_argument("units", nargs="*")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("--build", default="build")
     prove_parser.add_argument("id")
