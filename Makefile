@@ -99,8 +99,9 @@ modes-check: cases
 # INSTANCE TESTS
 # script-only cases live in dv/tests/cases/NAME/, layer cases are generated from dv/tests/cases/NAME.json
 TB := $(BUILD)/tb/Vtb
-# dv/tests/cases/unbuilt/ holds cases of features not yet built (dv/README.rst)
-TOP_CASES = $(filter-out dv/tests/cases/unbuilt/,$(sort $(wildcard dv/tests/cases/*/))) \
+# Every case runs. A case that fails on the current design is listed in
+# dv/tests/known_issues.txt, reported with its result and does not fail the run.
+TOP_CASES = $(sort $(dir $(wildcard dv/tests/cases/*/script.txt))) \
 	$(addprefix $(BUILD)/cases/,$(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 
 $(TB): FORCE

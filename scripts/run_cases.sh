@@ -5,6 +5,7 @@ tb=$1
 seed=$2
 known=$3
 shift 3
+[[ -f $known ]] || { echo "FAIL $known: no such file"; exit 1; }
 logs=$(dirname "$tb")/logs
 mkdir -p "$logs"
 
@@ -21,17 +22,30 @@ export -f run_one
 export tb seed logs
 printf '%s\n' "$@" | xargs -P "${CASE_JOBS:-$(nproc)}" -I{} bash -c 'run_one {}'
 
+# RESULTS
+# A listed case is reported with its result but never fails the run. One that
+# passes is reported so that it can leave the list.
 status=0
+passed=0 failed=0 known_failed=0 known_passed=0
+listed=$(grep -v '^#' "$known" | awk 'NF {print $1}')
 for dir in "$@"; do
   name=$(basename "$dir")
-  if grep -qx "$name" <(grep -v '^#' "$known" | awk '{print $1}'); then
-    if scripts/check_result.sh "$logs/$name.log" >/dev/null; then
-      echo "XPASS $name: listed as a known issue but passed"
+  log=$logs/$name.log
+  result=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" 2>/dev/null | tail -n 1)
+  if grep -qxF "$name" <<<"$listed"; then
+    if scripts/check_result.sh "$log" >/dev/null; then
+      echo "KNOWN ISSUE PASSED $name: $result, remove it from $known"
+      known_passed=$((known_passed + 1))
     else
-      echo "XFAIL $name: known issue, $(grep -E '^[0-9]+ passed' "$logs/$name.log" || echo 'no result line')"
+      echo "KNOWN ISSUE FAILED $name: ${result:-no result line}"
+      known_failed=$((known_failed + 1))
     fi
+  elif scripts/check_result.sh "$log"; then
+    passed=$((passed + 1))
   else
-    scripts/check_result.sh "$logs/$name.log" || status=1
+    failed=$((failed + 1))
+    status=1
   fi
 done
+echo "cases: $passed passed, $failed failed, known issues: $known_failed failed, $known_passed passed"
 exit $status
