@@ -73,7 +73,18 @@ unit-%: $(BUILD)/unit/%/Vtb
 		tail -3 run.log
 	@scripts/check_result.sh $(BUILD)/unit/$*/run.log
 
-unit: $(addprefix unit-,$(UNITS))
+# make test runs every unit testbench on each seed of UNIT_SEEDS from one
+# build, keeping the log of each seed
+UNIT_SEEDS ?= 1 2 3
+
+unit-seeds-%: $(BUILD)/unit/%/Vtb
+	@status=0; for seed in $(UNIT_SEEDS); do \
+		(cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed $(PLUSARGS) \
+			> run_seed$$seed.log 2>&1); \
+		scripts/check_result.sh $(BUILD)/unit/$*/run_seed$$seed.log || status=1; \
+	done; exit $$status
+
+unit: $(addprefix unit-seeds-,$(UNITS))
 
 # REFERENCE MODEL
 $(BUILD)/cases/.done: $(wildcard dv/model/*.py dv/tests/cases/*.json)
