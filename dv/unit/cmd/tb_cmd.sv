@@ -1598,12 +1598,12 @@ module tb_cmd;
 
   // ring 3 carries a reduction through the GLB psum region of nodes 1, 2, 5 and 6
   // over four tiles, and ring 0 has a short layer that preempts it
-  task automatic put_psum_layers(input bit keep_psums = 1'b0);
+  task automatic put_psum_layers(input bit keep_psums = 1'b0, input logic [7:0] node_mask = 8'h66);
     desc_t d;
     tile_min = 30;
     tile_max = 40;
     csr.ring_save[3] = SAVE_AREA;
-    d = base_desc(8'h66, 4'h1, 32'h0000_0103);
+    d = base_desc(node_mask, 4'h1, 32'h0000_0103);
     d[DW_PSUM_WR]   = 32'h0000_8000 | SAVE_BASE;
     d[DW_PSUM_WR+1] = 32'h0000_0102;
     d[DW_FLAGS][27] = keep_psums;
@@ -1740,6 +1740,41 @@ module tb_cmd;
                                                   preempted_at, save_last_ack));
     check(fault_log.size() == 0 && layers_done == 1, "ring 3 resumes and completes");
     store_latency = 20;
+  endtask
+
+  // Node 0 of the mask holds the first block of the save area, so its save
+  // and restore jobs come first.
+  task automatic test_save_node_order();
+    int nodes[4] = '{0, 3, 4, 7};
+    int k;
+    start_test("save and restore of a mask with node 0 in node order");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
+    put_psum_layers(1'b0, 8'h99);
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3C00);
+    ring_doorbell(3);
+    while (tiles_of(3) < 2) @(negedge clk);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h3E00);
+    ring_doorbell(0);
+    wait_idle(40000, "psum layer on nodes 0, 3, 4 and 7");
+    check(fault_log.size() == 0 && layers_done == 2 && preempt_seen[3] > 0, "preempted, resumed and complete");
+
+    k = 0;
+    foreach (store_log[i]) begin
+      if (store_log[i].save) begin
+        if (k < 4) check_move_cfg(store_log[i].cfg, k, nodes[k], "save");
+        k++;
+      end
+    end
+    check(k == 4, $sformatf("one save job per node (%0d)", k));
+    k = 0;
+    foreach (load_log[i]) begin
+      if (load_log[i].restore) begin
+        if (k < 4) check_move_cfg(load_log[i].cfg, k, nodes[k], "restore");
+        k++;
+      end
+    end
+    check(k == 4, $sformatf("one restore job per node (%0d)", k));
+    check_reduce_stores(3, "psum layer on nodes 0, 3, 4 and 7");
   endtask
 
   task automatic test_save_error();
@@ -2003,6 +2038,7 @@ module tb_cmd;
     test_waiting_ring_no_preempt();
     test_nesting();
     test_psum_save();
+    test_save_node_order();
     test_save_skip();
     test_save_error();
     test_signal_own_ring();
