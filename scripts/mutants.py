@@ -27,6 +27,7 @@ MAX_WAIVERS = 2
 NEAR = 60  # lines either side searched for a row whose line has moved
 TIMEOUT = 900
 CASE_TIMEOUT = 3600
+MUTANT_CXX_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # unit name -> (RTL folders, catching test)
 UNITS = {
@@ -480,7 +481,8 @@ def run_one(row, build, python):
     if row["test"].startswith("unit-"):
         unit = row["test"][5:]
         model, log = f"build/unit/{unit}/Vtb", os.path.join(work, "build", "unit", unit, "run.log")
-        command = ["make", "-s", row["test"], "PLUSARGS=+stop_on_fail", f"PYTHON={python}"]
+        command = ["make", "-s", row["test"], "PLUSARGS=+stop_on_fail", f"PYTHON={python}",
+                   f"CXX_OPT={MUTANT_CXX_OPT}"]
     else:
         case = row["test"][4:]
         source = os.path.join("dv/tests/cases", case)
@@ -490,8 +492,10 @@ def run_one(row, build, python):
         model, log = "build/tb/Vtb", os.path.join(work, "build", "tb", f"{case}.log")
         command = ["bash", "-c", f"build/tb/Vtb +verilator+rand+reset+2 +verilator+seed+1 +seed=1 "
                                  f"+case={folder} > build/tb/{case}.log 2>&1"]
-    built = subprocess.run(["make", "-s", model, "JOBS=1"], cwd=work, capture_output=True, text=True,
-                           env=environment)
+    # Nearly every generated file changes with the mutated module, so the
+    # model is compiled at -O0, which halves the compile of each file.
+    built = subprocess.run(["make", "-s", model, "JOBS=1", f"CXX_OPT={MUTANT_CXX_OPT}"], cwd=work,
+                           capture_output=True, text=True, env=environment)
     if built.returncode != 0:
         return "no build", line
     try:
@@ -514,7 +518,8 @@ def run(args):
     rows = [row for row in read_table()
             if row["test"].startswith("top-") == instance and (not args.units or row["unit"] in args.units)]
     if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+        order = args.ids.split(",")
+        rows = sorted((row for row in rows if row["id"] in order), key=lambda row: order.index(row["id"]))
     if not rows:
         print("no mutant rows for the given units")
         return 1
@@ -525,10 +530,13 @@ def run(args):
         print(f"FAIL {WAIVERS}: {len(waived)} waivers, at most {MAX_WAIVERS}")
         failures += 1
     python = args.python or sys.executable
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, args.build, python), rows))
     counts = {}
-    for row, (outcome, line) in zip(rows, outcomes):
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    futures = {pool.submit(run_one, row, args.build, python): row for row in rows}
+    # each result is printed as it comes, so a stopped run still shows its rows
+    for future in concurrent.futures.as_completed(futures):
+        row = futures[future]
+        outcome, line = future.result()
         accepted = outcome == "killed" or (outcome == "survived" and row["id"] in waived | equivalent)
         failures += 0 if accepted else 1
         note = ""
@@ -539,9 +547,10 @@ def run(args):
         elif outcome in ("line gone", "line ambiguous"):
             note = f": {row['old']}"
         where = f"{row['file']}:{line or row['line']}"
-        print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome:<14} {where}{note}")
+        print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome:<14} {where}{note}", flush=True)
         counts.setdefault(row["unit"], {}).setdefault(outcome, 0)
         counts[row["unit"]][outcome] += 1
+    pool.shutdown()
     for unit in sorted(counts):
         print(f"unit {unit:<8} " + ", ".join(f"{n} {o}" for o, n in sorted(counts[unit].items())))
     print(f"{len(rows) + (1 if len(waived) > MAX_WAIVERS else 0) - failures} passed, {failures} failed")
