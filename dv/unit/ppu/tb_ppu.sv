@@ -318,7 +318,7 @@ module tb_ppu #(
     if (rst_n && tile.abort) aborts_seen++;
   end
 
-  // psum_mode 0 random, 1 exact ties, 2 large magnitudes, 3 binary32 values
+  // psum_mode 0 random, 1 exact ties, 2 large magnitudes, 3 binary32 values, 4 FP8 ties
   task automatic run_tile(input int psum_mode, input int abort_after, input bit expect_fault);
     psum_word_t words         [$];
     bit         active;
@@ -341,6 +341,7 @@ module tb_ppu #(
             1: w[i] = ($urandom % 4 == 0) ? random_psum() : tie_psum(ch);
             2: w[i] = ($urandom % 2 == 1) ? 32'h7FFF_0000 + $urandom % 65536 : 32'h8000_0000 + $urandom % 65536;
             3: w[i] = random_float(1'b0);
+            4: w[i] = fp8_tie_psum(tc.mac_mode[0]);
             default: w[i] = random_psum();
           endcase
         end
@@ -468,6 +469,39 @@ module tb_ppu #(
       tile_last = 1'b1;
       commit_cfg();
       run_tile(0, 20 + $urandom % 400, 1'b0);
+    end
+  endtask
+
+  // A binary32 value exactly halfway between two neighbouring normal FP8
+  // codes of the layer's format, below the top binade, of either parity.
+  function automatic logic [31:0] fp8_tie_psum(input bit e5m2);
+    int fraction_bits;
+    int exponent;
+    int mantissa;
+    fraction_bits = e5m2 ? 2 : 3;
+    exponent = e5m2 ? 1 + $urandom % 29 : 1 + $urandom % 14;
+    mantissa = $urandom % (1 << fraction_bits);
+    return {1'($urandom), 8'(exponent - (e5m2 ? 15 : 7) + 127), 23'((2 * mantissa + 1) << (22 - fraction_bits))};
+  endfunction
+
+  // FP8 outputs of exact ties with bias +0 and scale 1.0, inside the clamps
+  task automatic scenario_float_ties();
+    int active;
+    active = 0;
+    while (active < 4) begin
+      tc = random_float_cfg(TB_NODE);
+      if (!tile_is_active(tc, 1'b1, TB_NODE)) continue;
+      active++;
+      {tc.clamp_min, tc.clamp_max} = tc.mac_mode[0] ? {8'hFB, 8'h7B} : {8'hFE, 8'h7E};
+      for (int k = 0; k < 64; k++) begin
+        channels[k] = random_channel();
+        channels[k].bias = 32'h0000_0000;
+        channels[k].scale = 32'h3F80_0000;
+      end
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(4, -1, 1'b0);
     end
   endtask
 
@@ -778,6 +812,9 @@ module tb_ppu #(
     scenario_float(30);
     scenario_pool(30);
     scenario_layouts();
+
+    // last, so that the random draws of the scenarios above stay as they were
+    scenario_float_ties();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
