@@ -44,7 +44,7 @@ formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
 .PHONY: all lint elab test unit cases model-check onnx-check modes-check top coverage cov-top cov-cases cov-report mutants \
-	formal formal-sim clean FORCE
+	mutants-top formal formal-sim clean FORCE
 
 all: lint test elab
 
@@ -74,7 +74,18 @@ unit-%: $(BUILD)/unit/%/Vtb
 		tail -3 run.log
 	@scripts/check_result.sh $(BUILD)/unit/$*/run.log
 
-unit: $(addprefix unit-,$(UNITS))
+# make test runs every unit testbench on each seed of UNIT_SEEDS from one
+# build, keeping the log of each seed
+UNIT_SEEDS ?= 1 2 3
+
+unit-seeds-%: $(BUILD)/unit/%/Vtb
+	@status=0; for seed in $(UNIT_SEEDS); do \
+		(cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed $(PLUSARGS) \
+			> run_seed$$seed.log 2>&1); \
+		scripts/check_result.sh $(BUILD)/unit/$*/run_seed$$seed.log || status=1; \
+	done; exit $$status
+
+unit: $(addprefix unit-seeds-,$(UNITS))
 
 # REFERENCE MODEL
 $(BUILD)/cases/.done: $(wildcard dv/model/*.py dv/tests/cases/*.json)
@@ -100,8 +111,9 @@ modes-check: cases
 # INSTANCE TESTS
 # script-only cases live in dv/tests/cases/NAME/, layer cases are generated from dv/tests/cases/NAME.json
 TB := $(BUILD)/tb/Vtb
-# dv/tests/cases/unbuilt/ holds cases of features not yet built (dv/README.rst)
-TOP_CASES = $(filter-out dv/tests/cases/unbuilt/,$(sort $(wildcard dv/tests/cases/*/))) \
+# Every case runs. A case that fails on the current design is listed in
+# dv/tests/known_issues.txt, reported with its result and does not fail the run.
+TOP_CASES = $(sort $(dir $(wildcard dv/tests/cases/*/script.txt))) \
 	$(addprefix $(BUILD)/cases/,$(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 
 $(TB): FORCE
@@ -200,13 +212,17 @@ formal-sim: FORCE
 	@scripts/check_result.sh $(BUILD)/formal/sim/run.log
 
 # MUTANTS
-# every unit whose own testbench passes has its rows of dv/mutants/table.csv run
-MUTANT_UNITS := csr cmd dma glb noc cluster mac ppu
-
+# Rows caught by a unit testbench run in CI. Rows of the node glue and the
+# mesh links need an instance case each and run in mutants-top.
 mutants:
 	@mkdir -p $(BUILD)
-	+$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS) | tee $(BUILD)/mutants.log
+	set -o pipefail; $(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) | tee $(BUILD)/mutants.log
 	@scripts/check_result.sh $(BUILD)/mutants.log
+
+mutants-top: cases
+	@mkdir -p $(BUILD)
+	set -o pipefail; $(PYTHON) scripts/mutants.py run --instance --build $(BUILD) --jobs $(JOBS) | tee $(BUILD)/mutants_top.log
+	@scripts/check_result.sh $(BUILD)/mutants_top.log
 
 .PRECIOUS: $(BUILD)/unit/%/Vtb $(COV)/unit/%/Vtb
 
