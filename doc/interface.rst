@@ -412,9 +412,12 @@ Performance counters
 The performance counters are 64 bits wide, count from reset and wrap.
 Software reads a counter by reading PERF_LO and then PERF_HI of the same
 index. Each counter has its own snapshot, so reads of other counters in
-between do not disturb it. A PERF_CLEAR write sets every counter and
-snapshot to 0. Events in the three cycles before the write can be lost, so
-software clears the counters while the instance is idle.
+between do not disturb it. Events reach the counters through a register
+pipeline. A PERF_LO read includes every event at least two cycles before the
+cycle in which its address is accepted. Events in that cycle and the one
+before it can be missing from the value read. A PERF_CLEAR write sets every
+counter and snapshot to 0. Events in the three cycles before the write can
+be lost, so software clears the counters while the instance is idle.
 Counters that add several events in one cycle add them all. Offsets from
 0x3C0 to 0x3FF are not mapped.
 

@@ -1099,6 +1099,10 @@ module tb_csr;
     @(negedge clk);
     idle_events();
 
+    // A read accepted in the next cycle may miss the last events, so the
+    // earliest read is placed exactly two cycles after the last event.
+    @(negedge clk);
+
     // the maximum follows the count one cycle later, so the last value counts too
     for (int i = 1; i < 23; i++) begin
       if (i == 19 || i == 20) continue;
