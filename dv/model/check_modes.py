@@ -69,7 +69,9 @@ def case_layers(source, case_dir):
     spec = json.loads(source.read_text())
     dram = cn_hw.Dram()
     dram.load_hex(case_dir / "dram.hex")
-    lines = (case_dir / "script.txt").read_text().splitlines()[1:]
+    # the layer_kind lines ahead of the script name each layer for the cover points
+    lines = [line for line in (case_dir / "script.txt").read_text().splitlines()[1:]
+             if not line.startswith("layer_kind ")]
     if len(lines) != len(spec["script"]):
         raise ValueError(f"{case_dir / 'script.txt'} does not follow {source}")
     for template, line in zip(spec["script"], lines):
