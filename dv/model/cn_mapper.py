@@ -1122,7 +1122,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     il = d.loads[1]
     il.enable, il.static, il.streaming = True, not per_tile_iacts, per_tile_iacts
     il.dram_base, il.glb_base = x_addr, i_base
-    il.limit = x_addr + batch_in * k_true
+    il.limit = x_addr + batch_total * k_true
     il.tile_stride = per_level(k=k_tile, batch=batch_in * k_true)
     if batch == 1:
         il.elem_bytes = k_true // k_split
