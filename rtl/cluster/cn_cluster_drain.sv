@@ -62,6 +62,10 @@ module cn_cluster_drain
   logic [PES-1:0][QUEUE_COUNT_W-1:0] queue_count;
   logic [GROUP_W-1:0] group;
   logic [GROUP_LEVELS:0][PES-1:0][PSUM_WORD_W-1:0] level_word;
+  // the top level and the words above each level's width are unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GROUP_LEVELS:0][PES-1:0][PSUM_WORD_W-1:0] level_float_word;  // binary32 words only
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [GROUP_LEVELS:0] level_valid;
   logic [GROUP_LEVELS:0] level_ready;  // the next stage takes the word of this level
   logic [GROUP_LEVELS:0] level_in_ready;  // this level takes a word of the level below
@@ -89,15 +93,14 @@ module cn_cluster_drain
   logic [1:0][PSUM_WORD_W-1:0] net_add_data;
   logic net_add_ready;
   logic net_add_take;
+  logic net_serial_take;
   logic net_float;
   logic net_float_take;
   logic net_float_ready;
   logic net_float_valid;
   logic [PSUM_WORD_W-1:0] net_float_data;
   logic net_float_busy;
-  logic net_stage_valid;
-  logic [1:0] net_stage_word_valid;
-  logic [1:0][PSUM_WORD_W-1:0] net_stage_data;
+  logic net_float_pop;
   logic net_stage_take;
   logic glb_add_ready;
   logic glb_add_take;
@@ -147,6 +150,7 @@ module cn_cluster_drain
   // Levels above the group size are bypassed, so the tree adds one stage per
   // level of the group, or three in binary32, and the depth is fixed for a
   // layer.
+  assign level_float_word[0] = level_word[0];
   assign level_in_ready[0] = 1'b0;
   assign level_busy[0] = 1'b0;
 
@@ -155,6 +159,8 @@ module cn_cluster_drain
     logic [WORDS-1:0][PSUM_WORD_W-1:0] sum_q;
     logic [WORDS-1:0][PSUM_WORD_W-1:0] even_word;
     logic [WORDS-1:0][PSUM_WORD_W-1:0] odd_word;
+    logic [WORDS-1:0][PSUM_WORD_W-1:0] float_even_word;
+    logic [WORDS-1:0][PSUM_WORD_W-1:0] float_odd_word;
     logic [WORDS-1:0][PSUM_WORD_W-1:0] float_word;
     logic valid_q;
     logic take;
@@ -165,7 +171,9 @@ module cn_cluster_drain
 
     for (genvar j = 0; j < WORDS; j++) begin : g_pair
       assign even_word[j] = level_word[k-1][2*j];
-      assign odd_word[j]  = level_word[k-1][2*j+1];
+      assign odd_word[j] = level_word[k-1][2*j+1];
+      assign float_even_word[j] = level_float_word[k-1][2*j];
+      assign float_odd_word[j] = level_float_word[k-1][2*j+1];
     end
 
     // INTEGER
@@ -191,7 +199,10 @@ module cn_cluster_drain
     assign float_take = float_mode && (GROUP_W'(k) <= group) && level_valid[k-1] && level_ready[k-1];
 
     // Three words cover the rate of FP8 drain steps, at most one every
-    // second cycle, and save a fourth word of every level.
+    // second cycle, and save a fourth word of every level. The operands are
+    // the binary32 words of the level below, taken without a mode
+    // multiplexer, because the fan-out of the mode bit ahead of the align
+    // stage misses timing.
     cn_cluster_float_add #(
         .WORDS(WORDS),
         .DEPTH(3)
@@ -201,8 +212,8 @@ module cn_cluster_drain
         .flush    (flush),
         .in_valid (float_take),
         .in_ready (float_ready),
-        .in_a     (even_word),
-        .in_b     (odd_word),
+        .in_a     (float_even_word),
+        .in_b     (float_odd_word),
         .out_valid(float_valid),
         .out_data (float_word),
         .out_ready(float_mode && level_ready[k]),
@@ -210,6 +221,7 @@ module cn_cluster_drain
     );
 
     assign level_in_ready[k] = float_mode ? float_ready : !valid_q || level_ready[k];
+    assign level_float_word[k] = (PES * PSUM_WORD_W)'(float_word);
     assign level_word[k] = (PES * PSUM_WORD_W)'(float_mode ? float_word : sum_q);
     assign level_valid[k] = float_mode ? float_valid : valid_q;
     assign level_busy[k] = valid_q || float_busy;
@@ -311,9 +323,11 @@ module cn_cluster_drain
   assign net_head_valid = !net_empty;
   assign net_float = float_mode && net_in;
   assign net_add_ready = !net_add_valid || glb_stage_take;
-  assign net_add_take = !net_float && serial_valid && net_add_ready && (!net_in || net_head_valid);
+  assign net_serial_take = !net_float && serial_valid && net_add_ready && (!net_in || net_head_valid);
   assign net_float_take = net_float && serial_valid && net_head_valid && net_float_ready;
-  assign net_stage_take = net_add_take || net_float_take;
+  assign net_float_pop = net_float && net_float_valid && net_add_ready;
+  assign net_add_take = net_serial_take || net_float_pop;
+  assign net_stage_take = net_serial_take || net_float_take;
   assign net_pop = net_head_valid && (discard || (net_stage_take && net_in));
 
   always_ff @(posedge clk) begin
@@ -335,14 +349,20 @@ module cn_cluster_drain
   end
 
   always_ff @(posedge clk) begin
-    if (net_add_take) begin
+    if (net_float_pop) begin
+      net_add_word_valid <= 2'b01;
+      net_add_data[0] <= net_float_data;
+      net_add_data[1] <= '0;
+    end else if (net_serial_take) begin
       net_add_word_valid <= serial_word_valid;
       net_add_data[0] <= net_in ? add_lanes(serial_data[0], net_head) : serial_data[0];
       net_add_data[1] <= serial_data[1];
     end
   end
 
-  // A psum-in add leaves one word per cycle, so the binary32 path carries word 0 only.
+  // A psum-in add leaves one word per cycle, so the binary32 path carries
+  // word 0 only. Its sums go through the net_add register, which costs a
+  // cycle but keeps the mode multiplexer out of the GLB adder's align stage.
   cn_cluster_float_add u_net_float (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -353,22 +373,17 @@ module cn_cluster_drain
       .in_b     (net_head),
       .out_valid(net_float_valid),
       .out_data (net_float_data),
-      .out_ready(net_float && glb_stage_take),
+      .out_ready(net_float_pop),
       .busy     (net_float_busy)
   );
-
-  assign net_stage_valid = net_float ? net_float_valid : net_add_valid;
-  assign net_stage_word_valid = net_float ? 2'b01 : net_add_word_valid;
-  assign net_stage_data[0] = net_float ? net_float_data : net_add_data[0];
-  assign net_stage_data[1] = net_float ? '0 : net_add_data[1];
 
   // GLB PSUM ADD
   assign glb_float = float_mode && glb_in;
   assign glb_add_ready = !int_out_valid || out_ready;
-  assign glb_add_take = !glb_float && net_stage_valid && glb_add_ready && (!glb_in || glb_valid);
-  assign glb_float_take = glb_float && net_stage_valid && glb_valid && glb_float_ready;
+  assign glb_add_take = !glb_float && net_add_valid && glb_add_ready && (!glb_in || glb_valid);
+  assign glb_float_take = glb_float && net_add_valid && glb_valid && glb_float_ready;
   assign glb_stage_take = glb_add_take || glb_float_take;
-  assign glb_ready = glb_float ? net_stage_valid && glb_float_ready : net_stage_valid && glb_add_ready && glb_in;
+  assign glb_ready = glb_float ? net_add_valid && glb_float_ready : net_add_valid && glb_add_ready && glb_in;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -382,9 +397,9 @@ module cn_cluster_drain
 
   always_ff @(posedge clk) begin
     if (glb_add_take) begin
-      int_out_word_valid <= net_stage_word_valid;
-      int_out_data[0] <= glb_in ? add_lanes(net_stage_data[0], glb_data) : net_stage_data[0];
-      int_out_data[1] <= net_stage_data[1];
+      int_out_word_valid <= net_add_word_valid;
+      int_out_data[0] <= glb_in ? add_lanes(net_add_data[0], glb_data) : net_add_data[0];
+      int_out_data[1] <= net_add_data[1];
     end
   end
 
@@ -394,7 +409,7 @@ module cn_cluster_drain
       .flush    (flush),
       .in_valid (glb_float_take),
       .in_ready (glb_float_ready),
-      .in_a     (net_stage_data[0]),
+      .in_a     (net_add_data[0]),
       .in_b     (glb_data),
       .out_valid(glb_float_valid),
       .out_data (glb_float_data),
