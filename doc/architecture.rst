@@ -231,6 +231,16 @@ for the words still in its stages. Back-pressure from the psum network or
 the post-processor therefore fills the queues and then stops the drain
 queues, as in the integer modes, and no word is lost.
 
+The FP8 mode bit reaches several thousand drain bits, and its buffer tree
+together with the align logic does not fit in one cycle. We therefore keep
+the mode out of the operand paths between binary32 adders:
+
+* a tree level adds the binary32 words of the level below directly, and the
+  mode only picks which level's words leave as group words;
+* the psum-network sum goes through the integer psum-network register on its
+  way to the GLB psum add, so the psum-network add takes one cycle more than
+  the other binary32 adds.
+
 The psum-in adds keep their rate of one word per cycle with four-word
 queues. The tree levels have three-word queues and take two steps in three
 cycles, which is above the FP8 step rate of one every two cycles. Disabled

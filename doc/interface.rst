@@ -1460,10 +1460,12 @@ is not last or the final destination is the GLB; otherwise to the
 post-processor.
 
 In the FP8 modes each of these adds is a binary32 addition (FP8
-accumulation below) and takes three pipeline stages instead of one, so a
-drained word leaves the cluster 2 cycles later per add it passes through.
-The output rates stay as above. A reduction group above one PE takes at
-most two drain steps in three cycles, which is more than the FP8 step rate.
+accumulation below). A tree level and the GLB psum add take three pipeline
+stages instead of one, and the psum-network add takes four, so a drained
+word leaves the cluster 2 cycles later per tree level or GLB psum add it
+passes through, and 3 cycles later for a psum-network add. The output rates
+stay as above. A reduction group above one PE takes at most two drain steps
+in three cycles, which is more than the FP8 step rate.
 
 The cluster watchdog counts cycles of a running tile without a sequencer
 step or a drained word. It faults the tile when the count reaches
