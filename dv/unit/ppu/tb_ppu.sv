@@ -119,6 +119,23 @@ module tb_ppu #(
     end
   end
 
+  // pooling reads granted in this tile, and grants from the abort on
+  int pool_reads_granted;
+  int grants_since_abort;
+  bit abort_passed;
+
+  always @(posedge clk) begin
+    if (!rst_n || tile.start) begin
+      pool_reads_granted <= 0;
+      grants_since_abort <= 0;
+      abort_passed <= 1'b0;
+    end else begin
+      if (out_port.req && out_port.gnt && !out_port.we) pool_reads_granted <= pool_reads_granted + 1;
+      if ((tile.abort || abort_passed) && out_port.req && out_port.gnt) grants_since_abort <= grants_since_abort + 1;
+      if (tile.abort) abort_passed <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && out_port.req && out_port.gnt && out_port.we) begin
       write_t got;
@@ -313,6 +330,8 @@ module tb_ppu #(
   // ==========================================================================
   int tiles_run = 0;
   int aborts_seen = 0;
+  int abort_at_pool_read = 0;  // abort once this many pooling reads are granted, 0 for never
+  bit pool_abort_sent;
 
   always @(posedge clk) begin
     if (rst_n && tile.abort) aborts_seen++;
@@ -369,7 +388,13 @@ module tb_ppu #(
     limit = DONE_TIMEOUT + 40 * step_addr.size();
     aborts_before = aborts_seen;
     ready_after_last = 0;
+    pool_abort_sent = 1'b0;
     while (!done_seen && cycles < limit) begin
+      if (abort_at_pool_read > 0 && abort_after < 0 && pool_reads_granted >= abort_at_pool_read) begin
+        abort_after = cycles;
+        writes_open = 1'b1;
+        pool_abort_sent = 1'b1;
+      end
       tile.abort <= cycles == abort_after;
       @(posedge clk);
       cycles++;
@@ -475,6 +500,28 @@ module tb_ppu #(
       commit_cfg();
       run_tile(0, 20 + $urandom % 400, 1'b0);
     end
+  endtask
+
+  // The GLB port grants rarely, so the abort mostly meets a pooling request
+  // still waiting for its grant. That request may complete and nothing after it.
+  task automatic scenario_pool_abort_waiting(input int tiles);
+    int landed;
+    landed = 0;
+    repeat (tiles) begin
+      tc = random_pool_cfg(random_cfg(TB_NODE));
+      randomize_channels();
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      abort_at_pool_read = 1 + $urandom % 6;
+      run_tile(0, -1, 1'b0);
+      abort_at_pool_read = 0;
+      if (pool_abort_sent) begin
+        landed++;
+        check(grants_since_abort <= 1, $sformatf("pooling pass made %0d GLB accesses after the abort", grants_since_abort));
+      end
+    end
+    check(landed >= tiles / 2, $sformatf("abort reached only %0d pooling passes", landed));
   endtask
 
   // A binary32 value exactly halfway between two neighbouring normal FP8
@@ -862,6 +909,11 @@ module tb_ppu #(
 
     // last, so that the random draws of the scenarios above stay as they were
     scenario_float_ties();
+
+    out_grant_percent = 10;
+    drain_two_percent = 100;
+    drain_overrun_percent = 0;
+    scenario_pool_abort_waiting(20);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
