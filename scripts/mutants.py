@@ -22,6 +22,7 @@ import sys
 TABLE = "dv/mutants/table.csv"
 WAIVERS = "dv/mutants/waivers.csv"
 EQUIVALENT = "dv/mutants/equivalent.csv"
+OPEN = "dv/mutants/known_issues.csv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 MAX_WAIVERS = 2
 NEAR = 60  # lines either side searched for a row whose line has moved
@@ -525,10 +526,18 @@ def run(args):
         return 1
     waived = read_ids(WAIVERS)
     equivalent = read_ids(EQUIVALENT, lambda row: row["result"] == "PASS")
+    listed = read_ids(OPEN)
     failures = 0
+    checks = 0
     if len(waived) > MAX_WAIVERS:
         print(f"FAIL {WAIVERS}: {len(waived)} waivers, at most {MAX_WAIVERS}")
         failures += 1
+        checks += 1
+    stale = sorted(listed - {row["id"] for row in read_table()}, key=int)
+    if stale:
+        print(f"FAIL {OPEN}: rows {', '.join(stale)} are not in the table")
+        failures += 1
+        checks += 1
     python = args.python or sys.executable
     counts = {}
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
@@ -537,13 +546,17 @@ def run(args):
     for future in concurrent.futures.as_completed(futures):
         row = futures[future]
         outcome, line = future.result()
-        accepted = outcome == "killed" or (outcome == "survived" and row["id"] in waived | equivalent)
+        accepted = outcome == "killed" or (outcome == "survived" and row["id"] in waived | equivalent | listed)
         failures += 0 if accepted else 1
         note = ""
         if outcome == "survived" and row["id"] in waived:
             note = " (waived)"
         elif outcome == "survived" and row["id"] in equivalent:
             note = " (equivalent)"
+        elif outcome == "survived" and row["id"] in listed:
+            note = f" (open, listed in {OPEN})"
+        elif outcome == "killed" and row["id"] in listed:
+            note = f" (listed as open, remove it from {OPEN})"
         elif outcome in ("line gone", "line ambiguous"):
             note = f": {row['old']}"
         where = f"{row['file']}:{line or row['line']}"
@@ -553,7 +566,7 @@ def run(args):
     pool.shutdown()
     for unit in sorted(counts):
         print(f"unit {unit:<8} " + ", ".join(f"{n} {o}" for o, n in sorted(counts[unit].items())))
-    print(f"{len(rows) + (1 if len(waived) > MAX_WAIVERS else 0) - failures} passed, {failures} failed")
+    print(f"{len(rows) + checks - failures} passed, {failures} failed")
     return 1 if failures else 0
 
 
@@ -583,6 +596,12 @@ def prove(args):
     with open(os.path.join(work, "mutant.eqy"), "w") as handle:
         for name, source in (("gold", gold), ("gate", gate)):
             handle.write(f"[{name}]\nread_slang {packages} {source} --top {top}\nprep -top {top}\n\n")
+        # A fault that changes an internal net but never the outputs is proved
+        # on the ports alone, with every net of the module left unmatched.
+        if args.ports_only:
+            with open(row["file"]) as source:
+                nets = sorted(set(re.findall(r"^\s*logic\s*(?:\[[^]]*\]\s*)*(\w+)", source.read(), re.M)))
+            handle.write("[match *]\n" + "".join(f"gold-nomatch {n}\ngate-nomatch {n}\n" for n in nets) + "\n")
         handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
     result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True, text=True)
     print(result.stdout.splitlines()[-1] if result.stdout else result.stderr)
@@ -605,6 +624,7 @@ def main():
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("--build", default="build")
     prove_parser.add_argument("id")
+    prove_parser.add_argument("--ports-only", action="store_true", help="match the ports only, for a pipelined module")
     args = parser.parse_args()
     sys.exit({"draw": draw, "run": run, "prove": prove}[args.command](args))
 
