@@ -398,6 +398,7 @@ module tb_cluster
     bit                                          to_net;
     bit                                          glb_in;
     psum_word_t                                  group_words [         $];
+    bit                                          pairs;
 
     for (int w = 0; w < CLUSTER_WORDS; w++) words[w] = desc[DW_CLUSTER+w];
     cluster   = decode_cluster(words);
@@ -441,6 +442,7 @@ module tb_cluster
       wgt_head[p]  = 0;
     end
     group = (int'(flags.group_log2) > $clog2(PES)) ? $clog2(PES) : int'(flags.group_log2);
+    pairs = layer_mode == MAC_INT4W && !flags.elementwise;
 
     for (int step = 0; step < total_steps; step++) begin
       int address;
@@ -463,6 +465,7 @@ module tb_cluster
         end
       end
       entry = entry & (PSUM_DEPTH - 1);
+      if (pairs) entry = entry % (PSUM_DEPTH / 2);
 
       for (int p = 0; p < PES; p++) begin
         entry_t iact_word;
@@ -480,7 +483,16 @@ module tb_cluster
           int x;
           int product;
           x = flags.elementwise ? int'($signed(iact_word[8*i+:8])) : int'($signed(iact_word[8*(address%8)+:8]));
-          if (float_layer()) begin
+          if (pairs) begin
+            // accumulator 8h + i sits in lane i of word 2e + h
+            for (int h = 0; h < 2; h++) begin
+              product = x * int'($signed(wgt_word[4*(8*h+i)+:4]));
+              psum[p][2*entry+h][i] = init ? LANE_W'(product) : psum[p][2*entry+h][i] + LANE_W'(product);
+            end
+          end else if (layer_mode == MAC_INT4W) begin
+            product = x * int'($signed(wgt_word[4*i+:4]));
+            psum[p][entry][i] = init ? LANE_W'(product) : psum[p][entry][i] + LANE_W'(product);
+          end else if (float_layer()) begin
             psum[p][entry][i] =
                 tb_fp8_lane(layer_mode == MAC_E5M2, x & 8'hFF, int'(wgt_word[8*i+:8]), psum[p][entry][i], init);
           end else begin
@@ -491,7 +503,7 @@ module tb_cluster
       end
 
       // drain groups, summed as a balanced tree in PE order
-      if (drain) begin
+      for (int h = 0; drain && h < (pairs ? 2 : 1); h++) begin
         for (int j = 0; j < (PES >> group); j++) begin
           psum_word_t tree[$];
           bit         any;
@@ -499,7 +511,7 @@ module tb_cluster
           for (int p = j << group; p < ((j + 1) << group); p++) begin
             psum_word_t word;
             for (int i = 0; i < LANES; i++) begin
-              if (pe_enable[p]) word[LANE_W*i+:LANE_W] = psum[p][entry][i];
+              if (pe_enable[p]) word[LANE_W*i+:LANE_W] = psum[p][pairs ? 2*entry+h : entry][i];
               else word[LANE_W*i+:LANE_W] = float_layer() ? NEGATIVE_ZERO : '0;
             end
             any |= pe_enable[p];
@@ -1108,6 +1120,28 @@ module tb_cluster
       configure();
       run_tile(1'($urandom), 1'($urandom), 1'($urandom));
     end
+
+    // INT4 weights, where psum entries e and e + 8 are one word pair and the
+    // inner batch level below steps between them
+    layer_mode = MAC_INT4W;
+    for (int n = 0; n < 4; n++) begin
+      gap_percent   = n == 0 ? 0 : $urandom_range(0, 60);
+      ready_percent = n == 0 ? 100 : $urandom_range(20, 100);
+      scenario_name = $sformatf("int4 fc on aliased entries %0d", n);
+      map_fc(n == 0 ? 16'hFFFF : 16'($urandom | 1), 1'b1, DRAIN_PPU, 1'b0);
+      set_level(2, 2, 16, 0, 8, 0, 0, 1'b0);
+      configure();
+      run_tile(1'b0, 1'b1, 1'b0);
+      scenario_name = $sformatf("int4 conv %0d", n);
+      map_conv(16'($urandom | 1), $urandom_range(0, 5), 1'($urandom), 1'($urandom));
+      configure();
+      run_tile(1'b0, 1'b1, 1'b0);
+      scenario_name = $sformatf("int4 elementwise %0d", n);
+      map_multicast(16'($urandom | 1), $urandom_range(0, 4));
+      configure();
+      run_tile(1'b0, 1'b1, 1'b0);
+    end
+    layer_mode = MAC_INT8;
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
