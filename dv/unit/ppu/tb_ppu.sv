@@ -97,7 +97,8 @@ module tb_ppu #(
 
   assign out_port.rvalid = out_read_valid[GLB_RD_LATENCY-1];
   assign out_port.rdata = out_read_valid[GLB_RD_LATENCY-1] ? mem[out_read_row[GLB_RD_LATENCY-1]] : 'x;
-  assign out_port.rerr = 1'b0;
+  bit pool_read_error = 1'b0;  // every pooling read returns an uncorrectable row
+  assign out_port.rerr = out_read_valid[GLB_RD_LATENCY-1] && pool_read_error;
 
   always @(negedge clk) begin
     param_roll <= ($urandom % 100) < param_grant_percent;
@@ -697,6 +698,20 @@ module tb_ppu #(
     end
   endtask
 
+  // An uncorrectable row read by the pooling pass faults the tile.
+  task automatic scenario_pool_ecc(input int tiles);
+    repeat (tiles) begin
+      tc = random_pool_cfg(random_cfg(TB_NODE));
+      randomize_channels();
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      pool_read_error = 1'b1;
+      run_tile(0, -1, tile_is_active(tc, tile_last, TB_NODE));
+      pool_read_error = 1'b0;
+    end
+  endtask
+
   // Two words of integer lanes take two drain words per cycle, and the FP8
   // lanes and a single integer word take one.
   task automatic scenario_throughput(input bit float_mode);
@@ -914,6 +929,8 @@ module tb_ppu #(
     drain_two_percent = 100;
     drain_overrun_percent = 0;
     scenario_pool_abort_waiting(20);
+    out_grant_percent = 60;
+    scenario_pool_ecc(10);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
