@@ -504,6 +504,9 @@ def run_one(row, build, python):
                        timeout=TIMEOUT if row["test"].startswith("unit-") else CASE_TIMEOUT)
     except subprocess.TimeoutExpired:
         return "time-out", line
+    finally:
+        # the generated C++ and objects of every copy together fill a small disk
+        shutil.rmtree(os.path.join(work, os.path.dirname(model), "obj"), ignore_errors=True)
     return verdict(log), line
 
 
