@@ -190,8 +190,10 @@ exist yet, the row says so.
      - minor
      - The mapper keeps tiles within TILE_LIMIT and splits C in the
        preemption test.
-     - Not built yet. The mapper refuses the C = 64 tile that exceeds
-       TILE_LIMIT and ``conv3x3_c_split_psum`` runs the split mapping.
+     - The mapper refuses a mapping whose tile estimate exceeds the
+       case's TILE_LIMIT. ``conv3x3_c_split_psum`` runs the split mapping,
+       and it and the four ``preempt_latency*`` cases run with TILE_LIMIT
+       4,096 and expect TILE_OVERRUNS to read 0 at the end.
    * - S1
      - With 256 KiB of live psums, a priority-0 job meets the first-read
        target but cannot write the GLB for over 12,000 cycles, and a
