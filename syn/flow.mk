@@ -32,6 +32,13 @@ SYN_PE_BLOCK = SYNTH_BLACKBOXES=cn_pe SYN_BLOCK_DIRS=$(call syn_results,cn_pe) S
 	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/pe_block.tcl
 unit_blocks = $(if $(filter cn_cluster cn_node,$(1)),$(SYN_PE_BLOCK))
 
+# The flat cluster run synthesizes the cluster as above but times it with the
+# PE netlists linked in, because the PE model charges no input transition.
+SYN_PE_NETLIST = SYNTH_BLACKBOXES=cn_pe SYN_BLOCK_NETLISTS=$(call syn_netlist,cn_pe) SYNTH_MINIMUM_KEEP_SIZE= \
+	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/pe_block.tcl
+orfs_cluster_flat = $(ORFS) DESIGN_NAME=cn_cluster DESIGN_NICKNAME=cn_cluster_flat $(SYN_PE_NETLIST) \
+	VERILOG_FILES='$(call unit_files,cn_cluster)'
+
 # BUILDS
 SYN_LAYOUT_SIZES := MESH_ROWS=1 MESH_COLS=2 PES=4 IACT_DEPTH=8 WGT_DEPTH=8 PSUM_DEPTH=4 DRAIN_DEPTH=2 \
 	PPU_LANE_WORDS=1 ROB_SLOTS=8 ROB_ORDER_DEPTH=8 WRITE_BURSTS=8
@@ -62,7 +69,7 @@ orfs_pnr_unit = $(ORFS) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(call pnr_nickname,$(1
 syn_sta = RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
 syn_signoff = RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=7_signoff run
 
-.PHONY: synth synth-layout pnr pnr-layout syn-clean
+.PHONY: synth synth-layout synth-cn_cluster-flat pnr pnr-layout syn-clean
 .PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
 
 # SYNTHESIS
@@ -86,6 +93,11 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	$(call orfs_unit,$*) $(call syn_netlist,$*)
 	$(call orfs_unit,$*) $(syn_sta)
 	$(call syn_report,$*)
+
+synth-cn_cluster-flat: synth-cn_pe
+	$(orfs_cluster_flat) $(call syn_netlist,cn_cluster_flat)
+	$(orfs_cluster_flat) $(syn_sta)
+	$(call syn_report,cn_cluster_flat)
 
 synth-layout:
 	$(orfs_layout) $(call syn_netlist,cn_top_1x2)

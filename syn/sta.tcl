@@ -28,6 +28,12 @@ foreach block_dir [env_var_or_empty SYN_BLOCK_DIRS] {
   }
   dict set block_sizes $block [list $block_cells $block_area]
 }
+
+# A flat run links the blocks in as their own netlists instead, so the slow
+# input transitions at their ports are charged inside them.
+foreach netlist [env_var_or_empty SYN_BLOCK_NETLISTS] {
+  read_verilog $netlist
+}
 read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
