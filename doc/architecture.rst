@@ -214,8 +214,9 @@ E4M3 or E5M2 bytes, and four binary32 adders. A step takes two cycles, lanes
 every other cycle. The adder (``cn_fp32_add``) has three stages: align,
 add, and normalize with rounding. Its output goes into the psum word
 register, so the read-to-write loop grows from two cycles to five and the
-scoreboard watches five steps instead of two. The adder has no subnormal
-path, since accumulated FP8 products are never subnormal.
+scoreboard watches five steps instead of two. The MAC and the drain
+instantiate the adder without its subnormal path (``SUBNORMALS`` clear),
+since accumulated FP8 products are never subnormal.
 
 When a reduction ends, the drain sums the words of each reduction group in
 PE order, then adds the psum-network input and the GLB psum-region input
@@ -257,12 +258,13 @@ parameters of up to 64 channels are read from the GLB at tile start.
 FP8 layers go through a separate lane per channel (``cn_ppu_float_lane``):
 a binary32 bias add, a binary32 scale multiply split into two 24 x 12
 products, the clamp and the conversion to FP8 with saturation. The bias add
-(``cn_ppu_bias_add``) is the MAC's adder with a subnormal path, because a
+is the MAC's adder (``cn_fp32_add``) with ``SUBNORMALS`` set, because a
 psum of the post-processor can be any binary32 pattern. A subnormal psum
-enters with exponent 1 and no hidden bit, and a sum below 2^-126 is exact,
-so it leaves normalized with an exponent of zero or below and the scale
+enters with exponent 1 and no hidden bit, and a sum below 2^-126 is exact.
+The lane takes the sum from the adder's exponent and significand outputs,
+which give it normalized with an exponent of zero or below, so the scale
 multiply needs no normalizing step. Taking a subnormal psum as zero, as the
-MAC's adder does, gave -0 plus +0 = +0 where the exact sum is the negative
+MAC instances do, gave -0 plus +0 = +0 where the exact sum is the negative
 psum, and the wrong sign survived the scale into a zero output. It has seven stages against six for the integer lane, so the
 integer result takes one extra register and both kinds leave together. A
 scaled value that binary32 rounds to a non-zero subnormal is kept as the

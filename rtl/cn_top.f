@@ -80,7 +80,6 @@ rtl/cluster/cn_pe_rf.sv
 rtl/ppu/cn_ppu.sv
 rtl/ppu/cn_ppu_cfg.sv
 rtl/ppu/cn_ppu_lane.sv
-rtl/ppu/cn_ppu_bias_add.sv
 rtl/ppu/cn_ppu_float_lane.sv
 rtl/ppu/cn_ppu_nest.sv
 rtl/ppu/cn_ppu_out.sv

@@ -33,6 +33,21 @@ unsigned tb_fp32_add(unsigned a, unsigned b) {
   return bits;
 }
 
+/* The same add with subnormal operands and results kept, as IEEE 754 has it. */
+unsigned tb_fp32_add_subnormal(unsigned a, unsigned b) {
+  float x;
+  float y;
+  volatile float sum;
+  unsigned bits;
+
+  memcpy(&x, &a, sizeof x);
+  memcpy(&y, &b, sizeof y);
+  sum = x + y;
+  if (isnan(sum)) return FP32_NAN;
+  memcpy(&bits, (const void *)&sum, sizeof bits);
+  return bits;
+}
+
 #ifdef __cplusplus
 }
 #endif

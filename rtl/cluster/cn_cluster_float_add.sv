@@ -45,12 +45,16 @@ module cn_cluster_float_add
 
   // ADDERS
   for (genvar u = 0; u < ADDERS; u++) begin : g_lane
+    /* verilator lint_off PINCONNECTEMPTY */
     cn_fp32_add u_add (
-        .clk(clk),
-        .a  (in_a[u*LANE_W+:LANE_W]),
-        .b  (in_b[u*LANE_W+:LANE_W]),
-        .sum(sum[u])
+        .clk            (clk),
+        .a              (in_a[u*LANE_W+:LANE_W]),
+        .b              (in_b[u*LANE_W+:LANE_W]),
+        .sum            (sum[u]),
+        .sum_exponent   (),
+        .sum_significand()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   always_ff @(posedge clk) begin

@@ -1,9 +1,13 @@
 // Binary32 adder with round to nearest even over three stages, the last one combinational.
-module cn_fp32_add (
+module cn_fp32_add #(
+    parameter bit SUBNORMALS = 1'b0  // keep subnormal operands instead of flushing them
+) (
     input  logic        clk,
-    input  logic [31:0] a,    // first stage
+    input  logic [31:0] a,               // first stage
     input  logic [31:0] b,
-    output logic [31:0] sum   // two cycles after a and b
+    output logic [31:0] sum,             // two cycles after a and b
+    output logic [ 9:0] sum_exponent,    // signed, biased as in binary32
+    output logic [23:0] sum_significand  // leading one at bit 23, zero for a zero sum
 );
 
   localparam int unsigned EXP_W = 8;
@@ -19,8 +23,13 @@ module cn_fp32_add (
   // ==========================================================================
   // ALIGN
   // ==========================================================================
-  // Inputs with a zero exponent field are taken as zero. The datapaths that
-  // feed this adder never produce subnormal values.
+  // Without SUBNORMALS an input with a zero exponent field is taken as zero,
+  // because the psum datapaths never produce subnormal values. With it, a
+  // subnormal operand has exponent 1 and no hidden bit.
+  function automatic logic [EXP_W-1:0] effective_exp(input logic [EXP_W-1:0] field);
+    return SUBNORMALS && field == '0 ? EXP_W'(1) : field;
+  endfunction
+
   logic               a_zero;
   logic               b_zero;
   logic               a_inf;
@@ -38,8 +47,8 @@ module cn_fp32_add (
   logic [  EXT_W-1:0] aligned;
 
   always_comb begin
-    a_zero = a[30:23] == '0;
-    b_zero = b[30:23] == '0;
+    a_zero = !SUBNORMALS && a[30:23] == '0;
+    b_zero = !SUBNORMALS && b[30:23] == '0;
     a_inf = a[30:23] == '1 && a[22:0] == '0;
     b_inf = b[30:23] == '1 && b[22:0] == '0;
     a_nan = a[30:23] == '1 && a[22:0] != '0;
@@ -49,7 +58,7 @@ module cn_fp32_add (
     swap = b_mag > a_mag;
     larger = swap ? {b[31], b_mag} : {a[31], a_mag};
     smaller = swap ? a_mag : b_mag;
-    distance = larger[30:23] - smaller[30:23];
+    distance = effective_exp(larger[30:23]) - effective_exp(smaller[30:23]);
     smaller_sig = {smaller[30:23] != '0, smaller[22:0]};
     smaller_wide = {smaller_sig, 3'b000, EXT_W'(0)} >> distance;
     if (distance > EXP_W'(SHIFT_LIMIT)) begin
@@ -72,7 +81,7 @@ module cn_fp32_add (
 
   always_ff @(posedge clk) begin
     larger_sign_1 <= larger[31];
-    larger_exp_1 <= larger[30:23];
+    larger_exp_1 <= effective_exp(larger[30:23]);
     larger_sig_1 <= {larger[30:23] != '0, larger[22:0]};
     aligned_1 <= aligned;
     subtract_1 <= a[31] ^ b[31];
@@ -113,6 +122,10 @@ module cn_fp32_add (
   // ==========================================================================
   // NORMALIZE AND ROUND
   // ==========================================================================
+  // A sum below 2^-126 reads as zero on sum. With subnormal operands it is
+  // a multiple of 2^-149 with at most 23 significant bits, so it is exact on
+  // sum_exponent and sum_significand, normalized with an exponent of zero or
+  // below.
   logic [      LZ_W-1:0] leading;
   logic [     EXT_W-1:0] shifted;
   logic [     SIG_W-1:0] kept;
@@ -141,6 +154,8 @@ module cn_fp32_add (
     end
     rounded = {1'b0, kept} + (SIG_W + 1)'(guard && (sticky || kept[0]));
     if (rounded[SIG_W]) exponent = exponent + 1'b1;
+    sum_exponent = exponent;
+    sum_significand = rounded[SIG_W] ? rounded[SIG_W:1] : rounded[SIG_W-1:0];
 
     // an exact zero is +0 unless both operands were -0
     result_sign = total_2 == '0 ? larger_sign_2 && !subtract_2 : larger_sign_2;

@@ -213,12 +213,16 @@ module cn_mac
   end
 
   for (genvar u = 0; u < FLOAT_UNITS; u++) begin : g_float
+    /* verilator lint_off PINCONNECTEMPTY */
     cn_fp32_add u_add (
-        .clk(clk),
-        .a  (adder_old[u]),
-        .b  (float_product_q[u]),
-        .sum(adder_sum[u])
+        .clk            (clk),
+        .a              (adder_old[u]),
+        .b              (float_product_q[u]),
+        .sum            (adder_sum[u]),
+        .sum_exponent   (),
+        .sum_significand()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   always_ff @(posedge clk) begin

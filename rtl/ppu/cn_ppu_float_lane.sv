@@ -43,15 +43,31 @@ module cn_ppu_float_lane
   logic          [31:0] scale_0;
   logic          [31:0] scale_1;
   logic          [31:0] scale_2;
+  logic          [31:0] bias_sum;
+  logic          [ 9:0] bias_exponent;
+  logic          [23:0] bias_significand;
   cn_ppu_float_t        biased;
   cn_ppu_float_t        biased_3;
 
-  cn_ppu_bias_add u_bias (
-      .clk(clk),
-      .a  (psum),
-      .b  (flush_subnormal(param.bias)),
-      .sum(biased)
+  cn_fp32_add #(
+      .SUBNORMALS(1'b1)
+  ) u_bias (
+      .clk            (clk),
+      .a              (psum),
+      .b              (flush_subnormal(param.bias)),
+      .sum            (bias_sum),
+      .sum_exponent   (bias_exponent),
+      .sum_significand(bias_significand)
   );
+
+  always_comb begin
+    biased.sign = bias_sum[31];
+    biased.nan = bias_sum[30:23] == '1 && bias_sum[22:0] != '0;
+    biased.infinite = bias_sum[30:23] == '1 && bias_sum[22:0] == '0;
+    biased.zero = bias_sum[30:23] != '1 && bias_significand == '0;
+    biased.exponent = bias_exponent;
+    biased.significand = bias_significand;
+  end
 
   always_ff @(posedge clk) begin
     if (in_valid) scale_0 <= flush_subnormal({param.scale_high, param.multiplier});

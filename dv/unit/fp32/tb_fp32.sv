@@ -6,6 +6,10 @@ module tb_fp32;
     input int unsigned a,
     input int unsigned b
   );
+  import "DPI-C" function int unsigned tb_fp32_add_subnormal(
+    input int unsigned a,
+    input int unsigned b
+  );
 
   localparam int unsigned LATENCY = 2;  // cycles from operands to sum
   localparam int unsigned RANDOM_PAIRS = 200000;
@@ -14,18 +18,37 @@ module tb_fp32;
     logic [31:0] a;
     logic [31:0] b;
     logic [31:0] expected;
+    logic [31:0] exact;  // IEEE sum for the adder with SUBNORMALS
   } pair_t;
 
   logic        clk;
   logic [31:0] a;
   logic [31:0] b;
   logic [31:0] sum;
+  logic [31:0] exact_sum;
+  logic [ 9:0] exact_exponent;
+  logic [23:0] exact_significand;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   cn_fp32_add u_add (
-      .clk(clk),
-      .a  (a),
-      .b  (b),
-      .sum(sum)
+      .clk            (clk),
+      .a              (a),
+      .b              (b),
+      .sum            (sum),
+      .sum_exponent   (),
+      .sum_significand()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  cn_fp32_add #(
+      .SUBNORMALS(1'b1)
+  ) u_exact (
+      .clk            (clk),
+      .a              (a),
+      .b              (b),
+      .sum            (exact_sum),
+      .sum_exponent   (exact_exponent),
+      .sum_significand(exact_significand)
   );
 
   initial begin
@@ -138,6 +161,39 @@ module tb_fp32;
     return "finite";
   endfunction
 
+  // With SUBNORMALS the sum port flushes a subnormal result, and the
+  // exponent and significand ports give it normalized below exponent 1.
+  function automatic string check_exact(input pair_t p);
+    logic [ 9:0] exponent;
+    logic [23:0] significand;
+    logic [31:0] flushed;
+    string       pair_text;
+    pair_text = $sformatf("%h + %h", p.a, p.b);
+    flushed = p.exact[30:23] == '0 ? {p.exact[31], 31'd0} : p.exact;
+    if (exact_sum !== flushed) return $sformatf("%s gave %h, expected %h", pair_text, exact_sum, flushed);
+    if (p.exact[30:23] == 8'hFF) return "";
+    if (p.exact[30:0] == '0) begin
+      if (exact_significand !== '0) return $sformatf("%s gave significand %h for zero", pair_text, exact_significand);
+      return "";
+    end
+    if (p.exact[30:23] != '0) begin
+      exponent = 10'(p.exact[30:23]);
+      significand = {1'b1, p.exact[22:0]};
+    end else begin
+      exponent = 10'd1;
+      significand = {1'b0, p.exact[22:0]};
+      while (!significand[23]) begin
+        significand = significand << 1;
+        exponent = exponent - 1'b1;
+      end
+    end
+    if (exact_exponent !== exponent || exact_significand !== significand) begin
+      return $sformatf("%s gave exponent %0d significand %h, expected %0d and %h", pair_text,
+                       $signed(exact_exponent), exact_significand, $signed(exponent), significand);
+    end
+    return "";
+  endfunction
+
   // ==========================================================================
   // DRIVER AND CHECKER
   // ==========================================================================
@@ -147,13 +203,18 @@ module tb_fp32;
     a = p.a;
     b = p.b;
     p.expected = tb_fp32_add(p.a, p.b);
+    p.exact = tb_fp32_add_subnormal(p.a, p.b);
     flights.push_back(p);
     @(negedge clk);
     if (flights.size() >= LATENCY) begin
       pair_t done;
+      string exact_error;
       done = flights.pop_front();
       check(sum === done.expected, $sformatf("%h + %h gave %h, expected %h", done.a, done.b, sum, done.expected));
       class_count[classify(done.expected)]++;
+      exact_error = check_exact(done);
+      check(exact_error == "", {"SUBNORMALS ", exact_error});
+      if (done.exact[30:23] == '0 && done.exact[22:0] != '0) class_count["subnormal with SUBNORMALS"]++;
     end
   endtask
 
@@ -213,8 +274,8 @@ module tb_fp32;
     drain_flights();
 
     foreach (class_count[name]) $display("%0d sums of class %s", class_count[name], name);
-    check(class_count["zero"] > 0 && class_count["infinity"] > 0 && class_count["nan"] > 0,
-          "an edge class was never seen");
+    check(class_count["zero"] > 0 && class_count["infinity"] > 0 && class_count["nan"] > 0
+          && class_count["subnormal with SUBNORMALS"] > 0, "an edge class was never seen");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -11,7 +11,6 @@ rtl/ppu/cn_ppu_pkg.sv
 rtl/ppu/cn_ppu_cfg.sv
 rtl/ppu/cn_ppu_nest.sv
 rtl/ppu/cn_ppu_lane.sv
-rtl/ppu/cn_ppu_bias_add.sv
 rtl/ppu/cn_ppu_float_lane.sv
 rtl/ppu/cn_ppu_word.sv
 rtl/ppu/cn_ppu_param.sv
