@@ -1,3 +1,4 @@
+import dataclasses
 import itertools
 import math
 from dataclasses import dataclass, field
@@ -423,11 +424,14 @@ def plane_modes(d):
             "psum": psum_mode(d.routes[cn_desc.PLANE_PSUM])}
 
 
-def pack_weights_placed(w, placement, ct, split, m_tiles=1, groups=1, channels=None, lanes=8):
+def pack_weights_placed(w, placement, ct, split, m_tiles=1, groups=1, channels=None, lanes=8, window=None,
+                        params=None):
     """(M, C, R, S) int8 to the (r, s, c) entries of each node, in (tile, node) order.
 
     Entry (r, s, c) of node n holds W[8b+i][c'][r][s] in byte i, with b the
     node's output block and c' the channel c of the node's slice in that tile.
+    With a window, block b takes channels from b * window on instead. With
+    params, each node's part is followed by the parameter record of its block.
     """
     m, c, r, s = w.shape
     blocks = (m + lanes - 1) // lanes
@@ -438,11 +442,23 @@ def pack_weights_placed(w, placement, ct, split, m_tiles=1, groups=1, channels=N
     for m_tile, tile in itertools.product(range(m_tiles), range(split)):
         for n in sorted(placement.nodes):
             block = m_tile * groups + placement.block_of[n]
-            first = (tile * chain + placement.slice_of[n]) * ct
+            first = (tile * chain + placement.slice_of[n]) * ct if window is None else block * window
             part = np.ascontiguousarray(padded[lanes * block:lanes * block + lanes, first:first + ct].transpose(2, 3, 1, 0))
             # INT4 entries hold 16 channels two per byte, with zero nibbles past the channel count
             parts.append((cn_model.pack_int4(part) if lanes == 16 else part).tobytes())
+            if params is not None:
+                parts.append(params[block])
     return b"".join(parts)
+
+
+def dense_group_weights(w, groups, channels):
+    """(M, C / groups, R, S) grouped weights as (M, channels, R, S), zero outside each group's input channels."""
+    m, cg = w.shape[:2]
+    dense = np.zeros((m, channels) + w.shape[2:], dtype=w.dtype)
+    mg = m // groups
+    for g in range(groups):
+        dense[g * mg:(g + 1) * mg, g * cg:(g + 1) * cg] = w[g * mg:(g + 1) * mg]
+    return dense
 
 
 # CONVOLUTION, WEIGHT STATIONARY
@@ -473,17 +489,31 @@ def map_conv(name, shape, mapping, tensors, dram):
         raise MappingError("the node count must be a multiple of the chain length")
     groups = nodes // chain
     two_rows = False
-    conv_groups = shape.get("groups", 1)
+    weights = tensors["w"]
+    conv_groups = layer_groups = shape.get("groups", 1)
+    group_window = None
     if conv_groups > 1:
-        # Every node computes one block of a single group, so the blocks of a
-        # group sit on neighbouring nodes and share that group's input slice.
-        if chain > 1 or split > 1 or row_split > 1:
-            raise MappingError("a grouped convolution runs without chains, channel tiles or a row split")
-        if c % conv_groups or m_total % conv_groups or (c // conv_groups) % 16:
-            raise MappingError("input channels per group must be a multiple of 16")
-        if m_total != lanes * nodes or (m_total // conv_groups) % lanes:
-            raise MappingError("a grouped convolution needs one block of output channels per node, "
-                               "each inside one group")
+        if c % conv_groups or m_total % conv_groups:
+            raise MappingError("the groups must divide C and M")
+        group_c, group_m = c // conv_groups, m_total // conv_groups
+        alone = chain == 1 and split == 1 and row_split == 1
+        zero_weights = False
+        if alone and group_m % lanes == 0 and group_c % 16 == 0 and m_total == lanes * nodes:
+            # Every node computes one block of a single group, so the blocks of a
+            # group sit on neighbouring nodes and share that group's input slice.
+            pass
+        elif alone and lanes % group_m == 0 and m_total % (lanes * nodes) == 0:
+            # Block b holds whole groups and reads its own window of input
+            # channels from b * group_window on, with zero weights outside each group.
+            group_window = lanes // group_m * group_c
+            zero_weights = -(-group_window // 16) * 16 != group_window or group_m != lanes
+        else:
+            # Any other count runs as a dense convolution with zero weights outside each group.
+            zero_weights = True
+            weights = dense_group_weights(np.asarray(weights), conv_groups, c)
+            conv_groups = 1
+        if zero_weights and layer_format(tensors) in FP8_FORMATS:
+            raise MappingError("FP8 groups must fill whole blocks, because zero weights meet input bytes that may be NaN")
     # A channel count below a multiple of 16 is rounded up on one node: each
     # pixel element then also reads the first channels of the next pixel,
     # which meet zero weights. The read limit pads the bytes past the tensor.
@@ -495,7 +525,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         slice_channels = -(-c // chain)
         c_pad = -(-slice_channels // 16) * 16 * chain
     if conv_groups > 1:
-        c_pad = c // conv_groups
+        c_pad = c // conv_groups if group_window is None else -(-group_window // 16) * 16
     if c_pad % (16 * split * chain):
         raise MappingError("input channels of each node and tile must be a multiple of 16")
     if layer_format(tensors) in FP8_FORMATS and (c % 16 or slice_channels):
@@ -547,6 +577,10 @@ def map_conv(name, shape, mapping, tensors, dram):
             band_step, block_step = 1, row_split
         if two_rows:
             groups = row_blocks
+    elif group_window:
+        place = Placement("high bandwidth", list(range(nodes)), {n: n for n in range(nodes)}, {n: 0 for n in range(nodes)},
+                          {n: n for n in range(nodes)}, {}, list(range(nodes)), list(range(nodes)))
+        weight_place = place
     elif conv_groups > 1:
         place = place_grouped(nodes, conv_groups)
         weight_place = place
@@ -588,33 +622,63 @@ def map_conv(name, shape, mapping, tensors, dram):
         if out_rows != p_out // pool["stride"] or out_cols != q_out // pool["stride"]:
             raise MappingError("pooled output size does not match the aligned windows")
 
+    # In a chain or a group the two iact planes read one node, and two
+    # sources on one bank each get half its rate. With an odd stride the
+    # input rows alternate between the banks, so that the planes, which are
+    # an odd number of rows apart, read different banks. With an even stride
+    # plane 1 reads a copy of its kernel rows in the other bank. Load stream 2
+    # then carries the odd rows or the copy, and the parameters follow each
+    # node's weights.
+    own_banks = rows_per_tile == 2 and (chain > 1 or layer_groups > 1) and row_split == 1 and not (
+        conv_groups == 1 and chain == 1)
+    row_parity = own_banks and stride % 2 == 1 and h > 1
+    kernel_rows = (r - 1) * dilation + 1
+    row_step = row_rows + (BANK_ROWS if row_parity else 0)    # local rows from one input row to the next
+
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    w_placed = tensors["w"]
+    w_placed = weights
+    if group_window:
+        w_placed = dense_group_weights(np.asarray(weights), conv_groups, c)
     if slice_channels:
         w_placed = np.zeros((m_total, c_pad, r, s), dtype=np.asarray(tensors["w"]).dtype)
         for k in range(chain):
             real = tensors["w"][:, k * slice_channels:(k + 1) * slice_channels]
             w_placed[:, k * ct:k * ct + real.shape[1]] = real
-    w_bytes = pack_weights_placed(w_placed, weight_place, ct, split, m_tiles, groups, c_pad, lanes)
-    w_addr = dram.take(len(w_bytes))
     record_bytes = 8 * lanes                      # parameter records of one node
     block_params = layer_params(tensors, lanes * groups * m_tiles)
-    p_bytes = b"".join(block_params[record_bytes * (mt * groups + place.block_of[n]):][:record_bytes]
-                       for mt in range(m_tiles) for n in sorted(place.nodes))
+    records = [block_params[record_bytes * b:][:record_bytes] for b in range(groups * m_tiles)]
+    window_channels = None if group_window is None else m_total // lanes * group_window + ct
+    w_bytes = pack_weights_placed(w_placed, weight_place, ct, split, m_tiles, groups, window_channels or c_pad, lanes,
+                                  group_window, records if own_banks else None)
+    w_addr = dram.take(len(w_bytes))
+    p_bytes = b"".join(records[mt * groups + place.block_of[n]] for mt in range(m_tiles) for n in sorted(place.nodes))
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * m_total)
-    mp = new_mapping(name, tensors,
-                     {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
-                      "params": (p_addr, len(p_bytes)), "output": (y_addr, out_rows * out_cols * m_total)},
-                     [(w_addr, w_bytes), (p_addr, p_bytes)])
+    regions = {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
+               "params": (p_addr, len(p_bytes)), "output": (y_addr, out_rows * out_cols * m_total)}
+    images = [(w_addr, w_bytes), (p_addr, p_bytes)]
+    if own_banks:
+        del regions["params"]
+        images.pop()
+    mp = new_mapping(name, tensors, regions, images)
 
     # GLB
     glb = GlbAllocator()
     w_rows = r * s * ct // 2
-    w_base = glb.take("weights", w_rows, split > 1 or m_tiles > 1)
-    p_base = glb.take("params", lanes // 2, m_tiles > 1)
-    i_base = glb.take("iacts", rows_in * row_rows, True)
+    if own_banks:
+        w_base = glb.take("weights and params", w_rows + lanes // 2, split > 1 or m_tiles > 1)
+        p_base = w_base + w_rows
+    if row_parity:
+        i_base = glb.take("iacts", rows_in * row_rows, True)
+        copy_base = (i_base + stride * row_step) % (2 * BANK_ROWS)
+    elif own_banks:
+        i_base = glb.take("iacts, plane 0", kernel_rows * row_rows, True)
+        copy_base = glb.take("iacts, plane 1", kernel_rows * row_rows, True) | 1 << 11
+    else:
+        w_base = glb.take("weights", w_rows, split > 1 or m_tiles > 1)
+        p_base = glb.take("params", lanes // 2, m_tiles > 1)
+        i_base = glb.take("iacts", rows_in * row_rows, True)
     packed_output = m_total % lanes == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
     out_units_per_pixel = 1 if two_rows else 2
@@ -644,13 +708,13 @@ def map_conv(name, shape, mapping, tensors, dram):
         d.routes[cn_desc.PLANE_PSUM][following] = n
 
     # LOAD STREAMS
-    node_bytes = r * s * ct * 8
+    node_bytes = r * s * ct * 8 + (record_bytes if own_banks else 0)
     wl = d.loads[0]
     wl.enable, wl.elem_bytes = True, 8
     wl.static = split == 1 and m_tiles == 1
     wl.streaming = not wl.static
     wl.dram_base, wl.glb_base = w_addr, w_base + weight_first * NODE_ROW_STEP
-    wl.count1, wl.stride1 = r * s * ct, 8
+    wl.count1, wl.stride1 = node_bytes // 8, 8
     wl.count2, wl.stride2, wl.glb_stride2 = weight_inner[0], node_bytes, weight_inner[1] * NODE_ROW_STEP
     wl.count3, wl.stride3 = weight_outer[0], weight_inner[0] * node_bytes
     wl.glb_stride3 = weight_outer[1] * NODE_ROW_STEP
@@ -667,10 +731,15 @@ def map_conv(name, shape, mapping, tensors, dram):
     il.origin2, il.extent2 = -top, h
     il.coord2 = [0, rows_per_tile * stride, 0, 0]
     il.tile_stride = [chain * ct, rows_per_tile * stride * w * c, 0, 0]
+    if group_window:
+        il.tile_stride[2] = nodes * group_window
     if iact1_copy:
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
     elif chain > 1:
         il.count3, il.stride3, il.glb_stride3 = chain, slice_channels or ct, slice_step * NODE_ROW_STEP
+    elif group_window:
+        il.count3, il.stride3, il.glb_stride3 = nodes, group_window, NODE_ROW_STEP
+        il.slice = True
     elif conv_groups > 1:
         il.count3, il.stride3, il.glb_stride3 = conv_groups, ct, slice_step * NODE_ROW_STEP
         il.slice = True
@@ -678,14 +747,36 @@ def map_conv(name, shape, mapping, tensors, dram):
         il.origin2, il.extent2 = 0, 0
         il.count3, il.stride3, il.glb_stride3 = row_split, band * stride * w * c, slice_step * NODE_ROW_STEP
 
-    pl = d.loads[2]
-    pl.enable, pl.static, pl.streaming, pl.elem_bytes = True, m_tiles == 1, m_tiles > 1, 8
-    pl.tile_stride = [0, 0, len(place.nodes) * record_bytes, 0]
-    pl.dram_base, pl.glb_base = p_addr, p_base + place_first * NODE_ROW_STEP
-    pl.count1, pl.stride1 = lanes, 8
-    pl.count2, pl.stride2, pl.glb_stride2 = place_inner[0], record_bytes, place_inner[1] * NODE_ROW_STEP
-    pl.count3, pl.stride3 = place_outer[0], place_inner[0] * record_bytes
-    pl.glb_stride3 = place_outer[1] * NODE_ROW_STEP
+    if row_parity:
+        # Stream 1 loads the even rows of the tile and stream 2 the odd ones.
+        # The tile steps by an even number of rows, so the padding test can
+        # count in row pairs.
+        odd = d.loads[2] = dataclasses.replace(il, tile_stride=list(il.tile_stride))
+        for parity, load in enumerate((il, odd)):
+            first = parity - top
+            low, high = -(first // 2), -((first - h) // 2)
+            load.count2 = (rows_in - parity + 1) // 2
+            load.dram_base = (il.dram_base + parity * w * c) & cn_hw.ADDR_MASK
+            load.stride2, load.glb_stride2 = 2 * w * c, 2 * row_rows
+            load.glb_base = il.glb_base + parity * (row_rows + BANK_ROWS)
+            load.origin2, load.extent2 = -low, high - low
+            load.coord2 = [0, stride, 0, 0]
+    elif own_banks:
+        # Each copy holds the kernel rows of its own output row.
+        il.count2 = kernel_rows
+        copy = d.loads[2] = dataclasses.replace(il, coord2=list(il.coord2), tile_stride=list(il.tile_stride))
+        copy.dram_base = (il.dram_base + stride * w * c) & cn_hw.ADDR_MASK
+        copy.origin2 = il.origin2 + stride
+        copy.glb_base = il.glb_base - i_base + copy_base
+    else:
+        pl = d.loads[2]
+        pl.enable, pl.static, pl.streaming, pl.elem_bytes = True, m_tiles == 1, m_tiles > 1, 8
+        pl.tile_stride = [0, 0, len(place.nodes) * record_bytes, 0]
+        pl.dram_base, pl.glb_base = p_addr, p_base + place_first * NODE_ROW_STEP
+        pl.count1, pl.stride1 = lanes, 8
+        pl.count2, pl.stride2, pl.glb_stride2 = place_inner[0], record_bytes, place_inner[1] * NODE_ROW_STEP
+        pl.count3, pl.stride3 = place_outer[0], place_inner[0] * record_bytes
+        pl.glb_stride3 = place_outer[1] * NODE_ROW_STEP
 
     st = d.store
     st.enable, st.streaming = True, True
@@ -738,10 +829,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     for q in range(rows_per_tile):
         src = d.sources[cn_desc.PLANE_IACT0 + q]
         src.enable, src.streaming = True, True
-        src.base = i_base + q * stride * row_rows
+        src.base = copy_base if own_banks and q else i_base + q * stride * row_rows
         src.tag_row = q
         src.counts = [r, cpairs, pixels, strips]
-        src.strides = [dilation * row_rows, 1, pixel_rows, strip * stride * pixel_rows]
+        src.strides = [dilation * row_step % (2 * BANK_ROWS), 1, pixel_rows, strip * stride * pixel_rows]
         src.col_steps = [0, 0, 0, 1]
 
     # PSUM REGION
@@ -765,13 +856,15 @@ def map_conv(name, shape, mapping, tensors, dram):
         ppu.out_strides = [out_units_per_pixel, 1, q_out * out_units_per_pixel, strip * out_units_per_pixel]
         ppu.chan_steps = [0, 8, 0, 0]
     ppu.param_base, ppu.param_streaming = p_base, m_tiles > 1
+    if own_banks:
+        ppu.param_streaming = wl.streaming
     ppu.param_channels = lanes
     set_output_format(d, tensors)
     if pool:
         set_pooling(d, pool, (rows_per_tile, q_out), (rows_per_tile // pool["stride"], out_cols), out_units_per_pixel)
 
     mp.tiles = tiles * split * m_tiles
-    mp.macs = p_out * q_out * m_total * c // conv_groups * r * s
+    mp.macs = p_out * q_out * m_total * c // layer_groups * r * s
     check_mapping(mp, place.nodes, mapping.get("tile_limit", 0))
     mp.fill_per_tile = r * cpairs * pixels * strips
     count_traffic(mp)
