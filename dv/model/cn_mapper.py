@@ -737,6 +737,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
     elif chain > 1:
         il.count3, il.stride3, il.glb_stride3 = chain, slice_channels or ct, slice_step * NODE_ROW_STEP
+        il.slice = True
     elif group_window:
         il.count3, il.stride3, il.glb_stride3 = nodes, group_window, NODE_ROW_STEP
         il.slice = True
