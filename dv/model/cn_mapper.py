@@ -622,15 +622,15 @@ def map_conv(name, shape, mapping, tensors, dram):
         if out_rows != p_out // pool["stride"] or out_cols != q_out // pool["stride"]:
             raise MappingError("pooled output size does not match the aligned windows")
 
-    # In a chain or a group the two iact planes read one node, and two
-    # sources on one bank each get half its rate. With an odd stride the
-    # input rows alternate between the banks, so that the planes, which are
-    # an odd number of rows apart, read different banks. With an even stride
-    # plane 1 reads a copy of its kernel rows in the other bank. Load stream 2
-    # then carries the odd rows or the copy, and the parameters follow each
-    # node's weights.
-    own_banks = rows_per_tile == 2 and (chain > 1 or layer_groups > 1) and row_split == 1 and not (
-        conv_groups == 1 and chain == 1)
+    # Two iact sources on one bank each get half its rate. Without a chain,
+    # plane 1 reads a copy of the input in node 1. In a chain or a group both
+    # planes read one node, so with an odd stride the input rows alternate
+    # between its banks (the planes are an odd number of rows apart), and
+    # with an even stride plane 1 reads a copy of its kernel rows in the
+    # other bank. Load stream 2 then carries the odd rows or the copy, and
+    # the parameters follow each node's weights.
+    iact1_copy = chain == 1 and row_split == 1 and nodes > 1 and rows_per_tile == 2 and conv_groups == 1
+    own_banks = rows_per_tile == 2 and (chain > 1 or layer_groups > 1) and row_split == 1 and not iact1_copy
     row_parity = own_banks and stride % 2 == 1 and h > 1
     kernel_rows = (r - 1) * dilation + 1
     row_step = row_rows + (BANK_ROWS if row_parity else 0)    # local rows from one input row to the next
@@ -693,9 +693,6 @@ def map_conv(name, shape, mapping, tensors, dram):
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
-    # Without a chain, plane 1 reads its own copy of the input in node 1,
-    # because two sources on one bank each get half its rate.
-    iact1_copy = chain == 1 and row_split == 1 and nodes > 1 and rows_per_tile == 2 and conv_groups == 1
     d.node_mask = sum(1 << n for n in place.nodes)
     d.tile_counts = [split, tiles, m_tiles, 1]
     d.tile_reduce_mask = 1 if split > 1 else 0
