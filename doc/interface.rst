@@ -1141,12 +1141,8 @@ depths, the sequencer fields and the load walk.
        against the rows of node 0. With ``"weight_mode": "interleaved
        multicast"`` the 16 channels run on alternate nodes instead (below)
    * - grouped convolution
-     - one block of output channels per node, each block inside one group,
-       and input channels per group a multiple of 16, without chains,
-       channel tiles or a row split. The nodes of a group are neighbours in
-       one mesh row, and the first of them loads the group's input slice and
-       feeds the others (grouped multicast, or high bandwidth with one node
-       per group)
+     - any group count that divides C and M, in one of the forms of the
+       Grouped mapping section
    * - convolution, row stationary
      - INT8, or FP8 with R at most 4 and C a multiple of 16, without
        dilation, groups or pooling, output rows a multiple of
@@ -1256,6 +1252,59 @@ and band ``n / 2`` on node n. Node 0 holds the weights of block 0 and sends
 them to nodes 0, 2, 4 and 6, and node 3 holds those of block 1 and sends
 them to nodes 1, 3, 5 and 7. The two routes share no router output. Node 2k
 loads band k and sends it to nodes 2k and 2k + 1 (grouped multicast).
+
+Iact banks
+~~~~~~~~~~
+
+A GLB bank serves one access a cycle, so two iact sources on one bank each
+get half its rate. The weight-stationary mapper keeps the two iact planes of
+a two-row tile on different banks:
+
+* Without a chain or groups, plane 1 reads a copy of the input in node 1.
+* In a chain or a grouped layer both planes read the node that holds the
+  input slice. With an odd stride, row i of the tile's input lies in bank
+  ``i mod 2`` of the region (half 1 swaps the banks), so the planes, which
+  start ``stride`` rows apart and walk the kernel rows in step, read
+  different banks. The kernel-row stride of both sources is ``dilation *
+  (2048 + P)`` modulo 4096, where P is the GLB rows of one input row (its
+  pixels times the node's channels over 16). Load stream 1 writes the even
+  rows and load stream 2 the odd rows, each stepping two rows at a time.
+  The tile advances by ``2 * stride`` rows, so each stream tests padding in
+  row pairs (coordinate 2 step ``stride`` on the row-tile level).
+* With an even stride, each plane reads its own ``(R - 1) * dilation + 1``
+  kernel rows, plane 0 from load stream 1 and plane 1 from a copy in the
+  other bank written by load stream 2.
+
+In the last two cases the parameter records of a node follow its weights,
+and load stream 0 carries both. Chain inputs are loaded as channel slices
+(slice = 1), so that every pixel is read in full bursts.
+
+Grouped mapping
+~~~~~~~~~~~~~~~
+
+A grouped convolution has G groups of ``C / G`` input and ``M / G`` output
+channels. With L the output channels of a node (8, or 16 with INT4
+weights), the mapper takes the first of these forms that applies:
+
+* Blocks inside groups. When ``M / G`` is a multiple of L, ``C / G`` a
+  multiple of 16 and M equals L times the nodes, node n computes output
+  block n. The nodes of a group are neighbours in one mesh row, and the
+  first of them loads the group's input slice and feeds the others
+  (grouped multicast, or high bandwidth with one node per group).
+* Groups inside blocks. When ``M / G`` divides L and M is a multiple of L
+  times the nodes, block b holds ``L * G / M`` whole groups and reads the
+  ``L * C / M`` input channels from channel ``b * L * C / M`` on, rounded
+  up to 16. Every node loads its own window (high bandwidth, windows of
+  neighbouring nodes may overlap), blocks past the nodes run as
+  output-channel tiles, and the weights are zero outside each group's
+  channels. A window that runs past C reads the first channels of the next
+  pixel, and the read limit pads the last one.
+* Dense. Any other layer runs as an ordinary convolution whose weights are
+  zero outside each group's channels, under the limits of that convolution.
+
+The first two forms run without chains, channel tiles or a row split. An
+FP8 layer is refused where a zero weight would meet an input channel, for
+the reason given for rounded-up channels.
 
 Depthwise mapping
 ~~~~~~~~~~~~~~~~~
