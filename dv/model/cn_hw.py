@@ -182,6 +182,15 @@ def check_descriptor(d):
     for level in d.levels:
         if level.iact_release > IACT_DEPTH or level.weight_release > WEIGHT_DEPTH:
             return FAULT_DESC_INVALID
+
+    # save bound
+    save_words = int(np.prod(d.psum_write.counts)) if d.psum_write.enable else 0
+    save = 32 * bin(d.node_mask).count("1") * save_words
+    store = d.store
+    half = store.elem_bytes * store.count1 * store.count2 * store.count3 if store.enable else 0
+    if save + half > 65536 or (save_words and d.psum_write.base + save_words > 2048):
+        return FAULT_DESC_INVALID
+
     if any(route_conflict(table) for table in d.routes):
         return FAULT_ROUTE_CONFLICT
     return 0
