@@ -687,7 +687,8 @@ def order_checks(case_dir):
         else:
             shape = layer["shape"]
             whole = cn_model.fp8_conv_acc(x, w, kind, (shape.get("stride", 1),) * 2, (shape.get("dilation", 1),) * 2,
-                                          tuple(shape["pads"]), 1, int(data[f"{name}.pad_value"]))
+                                          tuple(shape["pads"]), cn_model.layer_groups(layer),
+                                          int(data[f"{name}.pad_value"]))
         clamp = data[f"{name}.clamp"]
         y = cn_model.fp8_output(whole, data[f"{name}.bias"], data[f"{name}.scale"], clamp[0], clamp[1], kind)
         checks.append((f"{case_dir.name} {name}: the order of the split sum shows in the outputs",
