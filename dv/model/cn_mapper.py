@@ -513,7 +513,8 @@ def map_conv(name, shape, mapping, tensors, dram):
             weights = dense_group_weights(np.asarray(weights), conv_groups, c)
             conv_groups = 1
         if zero_weights and layer_format(tensors) in FP8_FORMATS:
-            raise MappingError("FP8 groups must fill whole blocks, because zero weights meet input bytes that may be NaN")
+            raise MappingError("FP8 groups must fill whole blocks, because zero weights meet input bytes "
+                               "that may be NaN")
     # A channel count below a multiple of 16 is rounded up on one node: each
     # pixel element then also reads the first channels of the next pixel,
     # which meet zero weights. The read limit pads the bytes past the tensor.
@@ -578,8 +579,9 @@ def map_conv(name, shape, mapping, tensors, dram):
         if two_rows:
             groups = row_blocks
     elif group_window:
-        place = Placement("high bandwidth", list(range(nodes)), {n: n for n in range(nodes)}, {n: 0 for n in range(nodes)},
-                          {n: n for n in range(nodes)}, {}, list(range(nodes)), list(range(nodes)))
+        members = list(range(nodes))
+        place = Placement("high bandwidth", members, {n: n for n in members}, {n: 0 for n in members},
+                          {n: n for n in members}, {}, members, members)
         weight_place = place
     elif conv_groups > 1:
         place = place_grouped(nodes, conv_groups)
@@ -641,9 +643,9 @@ def map_conv(name, shape, mapping, tensors, dram):
     if group_window:
         w_placed = dense_group_weights(np.asarray(weights), conv_groups, c)
     if slice_channels:
-        w_placed = np.zeros((m_total, c_pad, r, s), dtype=np.asarray(tensors["w"]).dtype)
+        w_placed = np.zeros((m_total, c_pad, r, s), dtype=np.asarray(weights).dtype)
         for k in range(chain):
-            real = tensors["w"][:, k * slice_channels:(k + 1) * slice_channels]
+            real = weights[:, k * slice_channels:(k + 1) * slice_channels]
             w_placed[:, k * ct:k * ct + real.shape[1]] = real
     record_bytes = 8 * lanes                      # parameter records of one node
     block_params = layer_params(tensors, lanes * groups * m_tiles)
