@@ -1274,6 +1274,7 @@ a two-row tile on different banks:
 * With an even stride, each plane reads its own ``(R - 1) * dilation + 1``
   kernel rows, plane 0 from load stream 1 and plane 1 from a copy in the
   other bank written by load stream 2.
+* With a row split both planes still read one bank of their node.
 
 In the last two cases the parameter records of a node follow its weights,
 and load stream 0 carries both. Chain inputs are loaded as channel slices
