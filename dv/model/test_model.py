@@ -135,8 +135,8 @@ class Host:
         elif op in ("wait", "wait_reg", "latency", "backpressure", "mark", "mark_reg", "report_util", "report_bound",
                     "backpressure_r", "mark_reg64", "mark_count", "expect_delta", "expect_delta_equal",
                     "expect_counter_cycles", "wait_until", "wait_read_count", "wait_read_after",
-                    "wait_rdata_after", "wait_write_after", "expect_cycles", "report_worst", "writable",
-                    "expect_psum_credit_out", "layer_kind"):
+                    "wait_rdata_after", "wait_write_after", "expect_cycles", "report_cycles", "report_worst",
+                    "writable", "expect_psum_credit_out", "layer_kind"):
             pass
         else:
             self.check(False, f"unknown command {op}")
@@ -687,7 +687,8 @@ def order_checks(case_dir):
         else:
             shape = layer["shape"]
             whole = cn_model.fp8_conv_acc(x, w, kind, (shape.get("stride", 1),) * 2, (shape.get("dilation", 1),) * 2,
-                                          tuple(shape["pads"]), 1, int(data[f"{name}.pad_value"]))
+                                          tuple(shape["pads"]), cn_model.layer_groups(layer),
+                                          int(data[f"{name}.pad_value"]))
         clamp = data[f"{name}.clamp"]
         y = cn_model.fp8_output(whole, data[f"{name}.bias"], data[f"{name}.scale"], clamp[0], clamp[1], kind)
         checks.append((f"{case_dir.name} {name}: the order of the split sum shows in the outputs",
