@@ -73,6 +73,7 @@ class Stream:
     extent1: int = 0
     origin2: int = 0
     extent2: int = 0
+    coord2_stride3: int = 0       # coordinate 2 step of i3, slice = 0 only
     coord1: list = field(default_factory=lambda: [0] * TILE_LEVELS)
     coord2: list = field(default_factory=lambda: [0] * TILE_LEVELS)
     tile_stride: list = field(default_factory=lambda: [0] * TILE_LEVELS)
@@ -190,7 +191,8 @@ def pack_stream(s):
     w[0] = (int(s.enable) | int(s.static) << 1 | int(s.streaming) << 2 | int(s.slice) << 3
             | field_bits(s.pad_value & 0xFF, 8) << 8 | field_bits(s.elem_bytes, 16) << 16)
     w[1] = s.dram_base & 0xFFFFFFFF
-    w[2] = field_bits(s.dram_base >> 32, 8) | field_bits(s.glb_base, 15) << 8
+    w[2] = (field_bits(s.dram_base >> 32, 8) | field_bits(s.glb_base, 15) << 8
+            | field_bits(s.coord2_stride3, 8, True) << 24)
     w[3] = field_bits(s.count1, 16) | field_bits(s.count2, 16) << 16
     w[4] = field_bits(s.count3, 16) | field_bits(s.glb_stride2, 16, True) << 16
     if s.tile_stride[3] % 256:
@@ -335,6 +337,7 @@ def unpack_stream(w):
     s.elem_bytes = get_bits(w[0], 16, 16)
     s.dram_base = w[1] | get_bits(w[2], 0, 8) << 32
     s.glb_base = get_bits(w[2], 8, 15)
+    s.coord2_stride3 = get_bits(w[2], 24, 8, True)
     s.count1 = get_bits(w[3], 0, 16)
     s.count2 = get_bits(w[3], 16, 16)
     s.count3 = get_bits(w[4], 0, 16)

@@ -215,7 +215,7 @@ def stream_runs(s, t, half, padding=True):
             row = (s.glb_base + i2 * s.glb_stride2 + i3 * s.glb_stride3) & 0x7FFF
             if s.streaming and half == 1:
                 row ^= 1 << 11
-            c2 = s.origin2 + i2 + shift2
+            c2 = s.origin2 + i2 + shift2 + (0 if s.slice else i3 * s.coord2_stride3)
             pad2 = s.extent2 != 0 and not 0 <= c2 < s.extent2
             elements = []
             for i1 in range(s.count1):

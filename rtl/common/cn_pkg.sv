@@ -255,6 +255,7 @@ package cn_pkg;
     logic [15:0] extent1;
     logic signed [15:0] origin2;
     logic [15:0] extent2;
+    logic signed [7:0] coord2_stride3;  // coordinate 2 step of i3, slice = 0 only
     logic signed [TILE_LEVELS-1:0][7:0] tile_coord1;
     logic signed [TILE_LEVELS-1:0][7:0] tile_coord2;
     logic signed [TILE_LEVELS-1:0][31:0] tile_stride;
@@ -273,6 +274,7 @@ package cn_pkg;
     s.elem_bytes = w[0][31:16];
     s.dram_base = {w[2][7:0], w[1]};
     s.glb_base = w[2][8+:GLB_GROW_W];
+    s.coord2_stride3 = w[2][31:24];
     s.limit = '0;
     s.count1 = w[3][15:0];
     s.count2 = w[3][31:16];

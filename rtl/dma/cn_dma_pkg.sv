@@ -31,6 +31,7 @@ package cn_dma_pkg;
     logic [GLB_GROW_W-1:0] row;
     logic row_flip;
     logic signed [19:0] coord2;
+    logic signed [7:0] coord2_stride3;
     logic [15:0] extent2;
     logic pad_rows;
     logic [15:0] count2;

@@ -148,6 +148,7 @@ module cn_dma_stream_setup
     walk.row = cfg.glb_base;
     walk.row_flip = cfg.streaming && half;
     walk.coord2 = coord2_start;
+    walk.coord2_stride3 = slice ? '0 : cfg.coord2_stride3;
     walk.extent2 = cfg.extent2;
     walk.pad_rows = pad_enable;
     walk.count2 = cfg.count2;

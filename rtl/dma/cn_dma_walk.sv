@@ -89,7 +89,7 @@ module cn_dma_walk
     desc_stride[1][1] = WALK_W'(desc.stride2);
     desc_stride[2][0] = WALK_W'(desc.glb_stride3);
     desc_stride[2][1] = WALK_W'(desc.glb_stride2);
-    desc_stride[3][0] = WALK_W'(desc.slice);
+    desc_stride[3][0] = desc.slice ? WALK_W'(1) : {{(WALK_W - 8) {desc.coord2_stride3[7]}}, desc.coord2_stride3};
     desc_stride[3][1] = WALK_W'(!desc.slice);
   end
 

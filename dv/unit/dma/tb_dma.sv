@@ -26,6 +26,7 @@ module tb_dma;
     int extent1;
     int origin2;
     int extent2;
+    int coord2_stride3;
     int coord1[4];
     int coord2[4];
     int tile_stride[3];
@@ -194,7 +195,7 @@ module tb_dma;
     bit pad;
     longint a;
     c1  = s.origin1 + i1 + tc1;
-    c2  = s.origin2 + i2 + tc2;
+    c2  = s.origin2 + i2 + tc2 + (s.slice ? 0 : i3 * s.coord2_stride3);
     pad = (s.extent1 != 0 && !(c1 >= 0 && c1 < s.extent1)) || (s.extent2 != 0 && !(c2 >= 0 && c2 < s.extent2));
     a   = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) & ADDR_MASK;
 
@@ -375,7 +376,7 @@ module tb_dma;
     w = '0;
     w[0] = {16'(s.elem), 8'(s.pad), 4'b0, s.slice, s.streaming, s.is_static, s.enable};
     w[1] = s.base[31:0];
-    w[2] = {9'b0, 15'(s.glb_base), s.base[39:32]};
+    w[2] = {8'(s.coord2_stride3), 1'b0, 15'(s.glb_base), s.base[39:32]};
     w[3] = {16'(s.count2), 16'(s.count1)};
     w[4] = {16'(s.gstride2), 16'(s.count3)};
     w[5] = {16'(s.tile_stride3), 16'(s.gstride3)};
@@ -635,6 +636,7 @@ module tb_dma;
       s.extent2 = range(1, 5);
       s.origin2 = range(-2, 2);
       for (int l = 0; l < 4; l++) s.coord2[l] = range(-1, 1);
+      if ($urandom_range(1)) s.coord2_stride3 = range(-3, 3);
     end
     rows = (s.count1 * s.elem + 15) / 16;
     s.gstride2 = $urandom_range(1) ? rows + range(0, 2) : 2048 + range(0, 3);
@@ -1326,6 +1328,68 @@ module tb_dma;
     check_ars("limit edge");
   endtask
 
+  // ROW BANDS
+  // Input of a 3 x 3 layer with pads of 1 on a 12 x 4 x 16 tensor, split into four bands of three output rows, one
+  // band per node and one output row per tile. Only the top row of band 0 and the bottom row of band 3 are padded.
+  task automatic test_row_bands();
+    stream_t s[3];
+    stream_t st;
+    longint image;
+    int beats;
+    logic [GLB_ROW_BITS-1:0] pad_row;
+    pad_row = {GLB_ROW_BYTES{8'h3C}};
+    clear_expected();
+    set_pressure(70);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    image = 64'h70_0000;
+    s[1].enable = 1;
+    s[1].streaming = 1;
+    s[1].pad = 8'h3C;
+    s[1].elem = 16;
+    s[1].limit = image + 12 * 4 * 16;
+    s[1].count1 = 6;
+    s[1].stride1 = 16;
+    s[1].origin1 = -1;
+    s[1].extent1 = 4;
+    s[1].count2 = 3;
+    s[1].stride2 = 4 * 16;
+    s[1].origin2 = -1;
+    s[1].extent2 = 12;
+    s[1].coord2[1] = 1;
+    s[1].tile_stride[1] = 4 * 16;
+    s[1].count3 = 4;
+    s[1].stride3 = 3 * 4 * 16;
+    s[1].coord2_stride3 = 3;
+    s[1].base = image - 16 - 4 * 16;
+    s[1].gstride2 = 6;
+    s[1].gstride3 = 4096;
+    s[1].glb_base = 200;
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    for (int t = 2; t >= 0; t--) model_load_job(s, '{prologue: 0, tile: '{0, t, 0, 0}, half: t == 2, ctx: 0});
+    for (int t = 2; t >= 0; t--) push_load('{prologue: 0, tile: '{0, t, 0, 0}, half: t == 2, ctx: 0});
+    wait_loads(3, 50000, "row bands");
+    wait_idle(5000, "row bands");
+
+    // 36 input rows walked, two of them padding, two blocks per row
+    beats = 0;
+    foreach (u_mem.tile_ars[i]) begin
+      beats += u_mem.tile_ars[i].len + 1;
+      check(u_mem.tile_ars[i].addr >= image && u_mem.tile_ars[i].addr + 32 * (u_mem.tile_ars[i].len + 1) <=
+            s[1].limit, $sformatf("row bands: burst %h+%0d outside the tensor", u_mem.tile_ars[i].addr,
+                                  u_mem.tile_ars[i].len));
+    end
+    check(beats == 34 * 2, $sformatf("row bands: %0d beats read, 68 expected", beats));
+    // tile 0 in bank 0 and tile 2 in bank 1, pixel 0 of each row
+    check(expected_rows[201] == pad_row, "row bands: top row of band 0 padded");
+    check(expected_rows[4096+201] != pad_row, "row bands: top row of band 1 read");
+    check(expected_rows[3*4096+2048+213] == pad_row, "row bands: bottom row of band 3 padded");
+    check(expected_rows[2*4096+2048+213] != pad_row, "row bands: bottom row of band 2 read");
+    check_rows("row bands");
+    check_no_stray_rows("row bands");
+    check_ars("row bands");
+  endtask
+
   // SLICE STORES
   task automatic test_random_slice_stores(int rounds, int pressure);
     for (int round = 0; round < rounds; round++) begin
@@ -1761,6 +1825,7 @@ module tb_dma;
     test_slice_rate();
     test_random_limit_loads(10, 70);
     test_limit_edge();
+    test_row_bands();
     test_random_slice_stores(8, 70);
     test_slice_store_bursts();
     test_reset();
