@@ -727,6 +727,9 @@ stream is 16 words:
    * - 2
      - [22:8]
      - GLB base row, global (node, bank, row)
+   * - 2
+     - [31:24]
+     - coordinate 2 step of level 3 (signed)
    * - 3
      - [15:0], [31:16]
      - count1, count2 (1 or more)
@@ -768,7 +771,7 @@ A load of a stream for tile indices (t0, t1, t2, t3) and half h walks:
        if streaming and h == 1: row ^= 1 << 11      # other bank, same node
        for i1 in 0 .. count1-1:                     # one element of E bytes
          c1 = origin1 + i1 + sum(t[l]*coord1[l])
-         c2 = origin2 + i2 + sum(t[l]*coord2[l])
+         c2 = origin2 + i2 + i3*coord2_step3 + sum(t[l]*coord2[l])
          pad = (extent1 != 0 and not 0 <= c1 < extent1) or
                (extent2 != 0 and not 0 <= c2 < extent2)
          a = dram_base + i1*stride1 + i2*stride2 + i3*stride3
@@ -777,6 +780,11 @@ A load of a stream for tile indices (t0, t1, t2, t3) and half h walks:
        run = the count1 elements in order, count1*E bytes
        GLB bytes from byte 0 of row onwards = run, then pad value up to the
        end of its last row; row + k is the row after row + k - 1 (15-bit)
+
+When level 3 walks the nodes of a row split, each node loading its own band
+of input rows, the coordinate 2 step of level 3 is the number of input rows
+between two bands. Every band then meets the top and bottom padding at its
+own rows.
 
 A load stream with slice = 1 walks level 3 innermost and starts every
 element on a row of its own:
@@ -791,8 +799,10 @@ element on a row of its own:
          GLB bytes from byte 0 of row = element, then pad value up to the
          end of its last row
 
-The row wraps and changes bank for half 1 as above. When E is a multiple of
-16 the GLB receives the same rows as with slice = 0, and only the order of
+The row wraps and changes bank for half 1 as above. The coordinate 2 step of
+level 3 is not used with slice = 1, where c2 is ``origin2 + i2 +
+sum(t[l]*coord2[l])``. When E is a multiple of 16 the GLB receives the same
+rows as with slice = 0, and only the order of
 the DRAM reads changes. We use this for a tensor loaded in channel slices,
 one slice per node (E the slice bytes, stride3 the slice offset, count3 the
 slices), so that every pixel is read once and the reads form full bursts.
@@ -1134,12 +1144,15 @@ depths, the sequencer fields and the load walk.
      - stride and dilation at most 7, output rows a multiple of the rows per
        tile (1 or 2), at most 256 row tiles
    * - convolution, row split
-     - at most 8 output channels on every node, or 16 on the two mesh rows
-       of four nodes each (block b on row b, weights multicast along the row
-       from its first node, input bands sent down the columns from row 0),
-       and no padding at the top or bottom, because the load tests padding
-       against the rows of node 0. With ``"weight_mode": "interleaved
-       multicast"`` the 16 channels run on alternate nodes instead (below)
+     - one block of output channels on every node (at most 8, or 16 with
+       INT4 weights), or two blocks on the two mesh rows of four nodes each
+       (block b on row b, weights multicast along the row from its first
+       node, input bands sent down the columns from row 0). More channels
+       run as output-channel tiles of one block per node or per mesh row.
+       A band spans at most 127 input rows (``band * stride``), the range
+       of the coordinate 2 step of level 3. With ``"weight_mode":
+       "interleaved multicast"`` the two blocks run on alternate nodes
+       instead (below)
    * - grouped convolution
      - one block of output channels per node, each block inside one group,
        and input channels per group a multiple of 16, without chains,
@@ -1250,8 +1263,8 @@ otherwise.
 Weight interleaved multicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A row split of 16 output channels on 8 nodes into 4 bands (``"row_split":
-4``) with ``"weight_mode": "interleaved multicast"`` places block ``n mod 2``
+A row split of two blocks of output channels on 8 nodes into 4 bands
+(``"row_split": 4``) with ``"weight_mode": "interleaved multicast"`` places block ``n mod 2``
 and band ``n / 2`` on node n. Node 0 holds the weights of block 0 and sends
 them to nodes 0, 2, 4 and 6, and node 3 holds those of block 1 and sends
 them to nodes 1, 3, 5 and 7. The two routes share no router output. Node 2k

@@ -508,19 +508,19 @@ def map_conv(name, shape, mapping, tensors, dram):
     m_tiles = max(1, m_total // (lanes * groups))
     if int4 and strip > cn_hw.PSUM_DEPTH // 2:
         raise MappingError("INT4 strips hold at most eight psum entries")
-    if int4 and row_split > 1:
-        raise MappingError("the row split broadcasts eight-channel weights only")
     if row_split > 1:
         # Every node runs its own band of output rows with the same weights,
-        # broadcast from node 0. A load walks one band per node, and its
-        # padding test cannot follow the band, so no vertical padding.
+        # broadcast from node 0. A load walks one band per node, and the
+        # coordinate 2 step of its level 3 moves the padding test with the band.
         # With two blocks, mesh row b takes block b, its first node multicasts
         # the weights along the row and row 0 sends its bands down the columns.
+        # Output channels beyond the blocks run as output-channel tiles.
         row_blocks = nodes // row_split
-        two_rows = row_blocks == 2 and row_split == 4 and m_total == 2 * lanes
-        if chain > 1 or split > 1 or top or bottom or not (two_rows or (nodes == row_split and m_total <= 8)):
-            raise MappingError("a row split needs one block of at most eight output channels on every node, "
-                               "or two blocks on the two mesh rows, and no vertical padding")
+        two_rows = row_blocks == 2 and row_split == 4 and m_total % (2 * lanes) == 0
+        one_row = nodes == row_split and (m_total <= lanes or m_total % lanes == 0)
+        if chain > 1 or split > 1 or not (two_rows or one_row):
+            raise MappingError("a row split needs one block of output channels on every node, "
+                               "or two blocks on the two mesh rows")
         band_nodes = list(range(nodes))
         if mapping.get("weight_mode") == "interleaved multicast":
             # Node n takes block n % 2 of band n // 2. Nodes 0 and 3 feed the
@@ -545,8 +545,8 @@ def map_conv(name, shape, mapping, tensors, dram):
                                      {n: n for n in heads}, {}, [0], heads)
             weight_source = {n: n // row_split * row_split for n in band_nodes}
             band_step, block_step = 1, row_split
-        if two_rows:
-            groups = row_blocks
+        groups = row_blocks
+        m_tiles = max(1, m_total // (lanes * groups))
     elif conv_groups > 1:
         place = place_grouped(nodes, conv_groups)
         weight_place = place
@@ -617,7 +617,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     i_base = glb.take("iacts", rows_in * row_rows, True)
     packed_output = m_total % lanes == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
-    out_units_per_pixel = 1 if two_rows else 2
+    out_units_per_pixel = lanes // 8 if two_rows else 2
     block_rows = (rows_per_tile * q_out * out_units_per_pixel + 1) // 2
     tile_pixels = rows_per_tile * q_out
     if pool:
@@ -675,8 +675,10 @@ def map_conv(name, shape, mapping, tensors, dram):
         il.count3, il.stride3, il.glb_stride3 = conv_groups, ct, slice_step * NODE_ROW_STEP
         il.slice = True
     elif row_split > 1:
-        il.origin2, il.extent2 = 0, 0
         il.count3, il.stride3, il.glb_stride3 = row_split, band * stride * w * c, slice_step * NODE_ROW_STEP
+        il.coord2_stride3 = band * stride
+        if band * stride > 127:
+            raise MappingError("a band of a row split spans more than 127 input rows")
 
     pl = d.loads[2]
     pl.enable, pl.static, pl.streaming, pl.elem_bytes = True, m_tiles == 1, m_tiles > 1, 8
@@ -701,7 +703,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         st.elem_bytes = m_total
         st.count2, st.stride2, st.glb_stride2 = tile_pixels, m_total, 1
     if row_split > 1:
-        st.elem_bytes = m_total
+        st.elem_bytes = min(m_total, lanes)
         st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
         st.count3, st.stride3, st.glb_stride3 = nodes, band * q_out * m_total, NODE_ROW_STEP
     if two_rows:
