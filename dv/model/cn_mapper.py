@@ -473,6 +473,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         raise MappingError("the node count must be a multiple of the chain length")
     groups = nodes // chain
     two_rows = False
+    column_blocks = False
     conv_groups = shape.get("groups", 1)
     if conv_groups > 1:
         # Every node computes one block of a single group, so the blocks of a
@@ -514,13 +515,16 @@ def map_conv(name, shape, mapping, tensors, dram):
         # coordinate 2 step of its level 3 moves the padding test with the band.
         # With two blocks, mesh row b takes block b, its first node multicasts
         # the weights along the row and row 0 sends its bands down the columns.
+        # With two bands, mesh row r takes band r and column b block b, the
+        # weights go down the columns and each band along its row.
         # Output channels beyond the blocks run as output-channel tiles.
         row_blocks = nodes // row_split
         two_rows = row_blocks == 2 and row_split == 4 and m_total % (2 * lanes) == 0
+        column_blocks = row_blocks == 4 and row_split == 2 and m_total % (4 * lanes) == 0
         one_row = nodes == row_split and (m_total <= lanes or m_total % lanes == 0)
-        if chain > 1 or split > 1 or not (two_rows or one_row):
+        if chain > 1 or split > 1 or not (two_rows or column_blocks or one_row):
             raise MappingError("a row split needs one block of output channels on every node, "
-                               "or two blocks on the two mesh rows")
+                               "two blocks on the two mesh rows or four on the four columns")
         band_nodes = list(range(nodes))
         if mapping.get("weight_mode") == "interleaved multicast":
             # Node n takes block n % 2 of band n // 2. Nodes 0 and 3 feed the
@@ -535,6 +539,15 @@ def map_conv(name, shape, mapping, tensors, dram):
                                      {n: n for n in heads}, {}, [0], heads)
             weight_source = {n: heads[n % 2] for n in band_nodes}
             band_step, block_step = 2, 1
+        elif column_blocks:
+            place = Placement("row split", band_nodes, {n: n % 4 for n in band_nodes},
+                              {n: 0 for n in band_nodes}, {n: n // 4 * 4 for n in band_nodes}, {},
+                              [0, 4], band_nodes)
+            heads = list(range(row_blocks))
+            weight_place = Placement("grouped multicast", heads, {n: n for n in heads}, {n: 0 for n in heads},
+                                     {n: n for n in heads}, {}, [0], heads)
+            weight_source = {n: n % 4 for n in band_nodes}
+            band_step, block_step = 4, 1
         else:
             place = Placement("row split", band_nodes, {n: n // row_split for n in band_nodes},
                               {n: 0 for n in band_nodes}, {n: n % row_split for n in band_nodes}, {},
@@ -706,6 +719,13 @@ def map_conv(name, shape, mapping, tensors, dram):
         st.elem_bytes = min(m_total, lanes)
         st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
         st.count3, st.stride3, st.glb_stride3 = nodes, band * q_out * m_total, NODE_ROW_STEP
+    if column_blocks:
+        # Pixel by pixel with the blocks of a pixel innermost, so the four
+        # nodes fill whole beats, in pairs when the blocks are 16 bytes.
+        st.slice, st.elem_bytes = True, lanes
+        st.count1, st.stride1 = rows_per_tile * q_out, m_total
+        st.count2, st.stride2, st.glb_stride2 = row_split, band * q_out * m_total, band_step * NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = groups, lanes, block_step * NODE_ROW_STEP
     if two_rows:
         st.elem_bytes = lanes
         st.count1, st.stride1 = rows_per_tile * q_out, m_total

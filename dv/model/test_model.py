@@ -302,7 +302,13 @@ def round_trip():
     dram = cn_mapper.DramAllocator(1 << 36)
     d = cn_mapper.map_conv("conv", shape, {"nodes": 8, "strip": 1}, tensors, dram).descriptor
     words = d.pack()
-    return [("descriptor pack and unpack round trip", cn_desc.unpack(words).pack() == words)]
+    checks = [("descriptor pack and unpack round trip", cn_desc.unpack(words).pack() == words)]
+    split = cn_mapper.map_conv("conv", shape, {"nodes": 2, "strip": 1, "row_split": 2}, tensors, dram).descriptor
+    split.loads[2].coord2_stride3 = -128
+    back = cn_desc.unpack(split.pack())
+    steps = [back.loads[1].coord2_stride3, back.loads[2].coord2_stride3]
+    checks.append(("coordinate 2 step of level 3 round trip", steps == [2, -128]))
+    return checks
 
 
 def hazards():
