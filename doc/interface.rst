@@ -1145,11 +1145,13 @@ depths, the sequencer fields and the load walk.
        tile (1 or 2), at most 256 row tiles
    * - convolution, row split
      - one block of output channels on every node (at most 8, or 16 with
-       INT4 weights), or two blocks on the two mesh rows of four nodes each
+       INT4 weights), two blocks on the two mesh rows of four nodes each
        (block b on row b, weights multicast along the row from its first
-       node, input bands sent down the columns from row 0). More channels
-       run as output-channel tiles of one block per node or per mesh row.
-       A band spans at most 127 input rows (``band * stride``), the range
+       node, input bands sent down the columns from row 0), or four blocks
+       on the four columns with two bands (band r on row r, weights
+       multicast down the columns from row 0, each band sent along its row
+       from its first node). More channels run as output-channel tiles of
+       the same blocks. A band spans at most 127 input rows (``band * stride``), the range
        of the coordinate 2 step of level 3. With ``"weight_mode":
        "interleaved multicast"`` the two blocks run on alternate nodes
        instead (below)
