@@ -802,8 +802,8 @@ element on a row of its own:
 The row wraps and changes bank for half 1 as above. The coordinate 2 step of
 level 3 is not used with slice = 1, where c2 is ``origin2 + i2 +
 sum(t[l]*coord2[l])``. When E is a multiple of 16 the GLB receives the same
-rows as with slice = 0, and only the order of
-the DRAM reads changes. We use this for a tensor loaded in channel slices,
+rows as with slice = 0, and only the order of the DRAM reads changes. We use
+this for a tensor loaded in channel slices,
 one slice per node (E the slice bytes, stride3 the slice offset, count3 the
 slices), so that every pixel is read once and the reads form full bursts.
 
@@ -1151,10 +1151,10 @@ depths, the sequencer fields and the load walk.
        on the four columns with two bands (band r on row r, weights
        multicast down the columns from row 0, each band sent along its row
        from its first node). More channels run as output-channel tiles of
-       the same blocks. A band spans at most 127 input rows (``band * stride``), the range
-       of the coordinate 2 step of level 3. With ``"weight_mode":
-       "interleaved multicast"`` the two blocks run on alternate nodes
-       instead (below)
+       the same blocks. A band spans at most 127 input rows (``band *
+       stride``), the range of the coordinate 2 step of level 3. With
+       ``"weight_mode": "interleaved multicast"`` the two blocks run on
+       alternate nodes instead (below)
    * - grouped convolution
      - one block of output channels per node, each block inside one group,
        and input channels per group a multiple of 16, without chains,
@@ -1266,8 +1266,8 @@ Weight interleaved multicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A row split of two blocks of output channels on 8 nodes into 4 bands
-(``"row_split": 4``) with ``"weight_mode": "interleaved multicast"`` places block ``n mod 2``
-and band ``n / 2`` on node n. Node 0 holds the weights of block 0 and sends
+(``"row_split": 4``) with ``"weight_mode": "interleaved multicast"`` places
+block ``n mod 2`` and band ``n / 2`` on node n. Node 0 holds the weights of block 0 and sends
 them to nodes 0, 2, 4 and 6, and node 3 holds those of block 1 and sends
 them to nodes 1, 3, 5 and 7. The two routes share no router output. Node 2k
 loads band k and sends it to nodes 2k and 2k + 1 (grouped multicast).
