@@ -713,8 +713,11 @@ stream is 16 words:
      - [0], [1], [2], [3]
      - enable, static, streaming, slice
    * - 0
+     - [6:4], [7]
+     - short count2 (store only, 0 for none), short tile on level 3 (else 2)
+   * - 0
      - [15:8]
-     - pad value
+     - pad value, or the index of the short tile in a store
    * - 0
      - [31:16]
      - element bytes E, 1 or more
@@ -810,7 +813,11 @@ the read limit of its stream (below). A store of the same stream
 format walks the same loops with padding off (``pad`` is always false) and
 writes each element's E bytes from the GLB run to ``DRAM[a .. a+E-1]``,
 where the run is read starting at byte 0 of ``row``. Elements of one store
-that overlap in DRAM are written in an unspecified order.
+that overlap in DRAM are written in an unspecified order. A store with a
+non-zero short count walks count2 equal to the short count in every tile
+whose index on the short level equals its word 0 bits [15:8], so the last
+band of a tensor can end inside the band. The load streams must keep bits
+[7:4] at zero.
 The loads of one tile (or of the layer prologue) write their GLB rows in no
 fixed order, and the next tile's loads write only after every row of the
 previous one is written. When two runs of one tile's loads write the same
@@ -906,8 +913,8 @@ iact 0 and iact 1 (five words each):
      - bits
      - field
    * - 0
-     - [11:0], [12], [15]
-     - base local row (bank, row), streaming, enable
+     - [11:0], [12], [13], [15]
+     - base local row (bank, row), streaming, resident, enable
    * - 0
      - [19:16], [23:20]
      - base tag row, base tag column
@@ -1045,6 +1052,13 @@ sends it with tag ``base_tag + sum(j[l] * step[l])`` on entry 0 and that
 tag plus the entry-1 offset on entry 1, each field modulo 16. Words of one
 source arrive at every destination in the order sent.
 
+A resident source adds ``rank * W`` to its base (12-bit wrap), where W is
+the product of its four counts and ``rank = t0 + count0 * t1`` (8 bits)
+comes from the tile indices. A walk over a region of whole walks, one per
+rank, then reads the part of the region that belongs to the tile. Its walk
+starts two cycles after the tile, because the offset is built in
+registers.
+
 Every destination port has a 16-word buffer. A source sends a word only when
 it holds a credit for every destination in its table row, and gets a credit
 back when a destination pops a word. Credits are full at every configuration
@@ -1149,12 +1163,12 @@ depths, the sequencer fields and the load walk.
        per group)
    * - convolution, row stationary
      - INT8, or FP8 with R at most 4 and C a multiple of 16, without
-       dilation, groups or pooling, output rows a multiple of
-       4, a strip of at most 16 output pixels and ``(strip - 1) * stride +
-       S`` at most 16 input pixels, ``3 * stride + G`` at most 15 input rows
-       per pass, and M equal to 8 times the blocks per node times the nodes
-       (or at most 8 on one node). Input channels per channel tile are a
-       multiple of 16, rounded up without channel tiles
+       groups or pooling, dilation at most 7, a strip of at most 16 output
+       pixels and ``(strip - 1) * stride + (S - 1) * dilation + 1`` at most
+       16 input pixels, ``3 * stride + (G - 1) * dilation + 1`` at most 15
+       input rows per pass, and M equal to 8 times the blocks per node
+       times the nodes (or at most 8 on one node). Input channels per
+       channel tile are a multiple of 16, rounded up without channel tiles
    * - depthwise
      - stride 1 or 2 and at most R, no dilation, 16 to 128 channels in
        multiples of 16, output width a multiple of the strip with at most 8
@@ -1188,15 +1202,16 @@ replicated over the PEs a small kernel leaves free, and folded over tiles
 where it exceeds the array (section 5.6 of the same book):
 
 * PE ``4q + G*b + r`` convolves kernel row r of the pass with input row
-  ``q * stride + r`` of the tile for output row q and output block b of the
-  node, over the channels of the tile and the S taps. PEs with ``G*b + r``
+  ``q * stride + r * dilation`` of the tile for output row q and output
+  block b of the node, over the channels of the tile and the S taps, which
+  lie ``dilation`` pixels apart. PEs with ``G*b + r``
   at or above ``blocks * G``, and PEs with r at or above R on a single pass,
   are disabled.
 * The reduction group size is G, so the drain adds the kernel rows of each
   output row and block. A drain step hands one word per output row and
   block, q outer and b inner.
-* Iact words carry tag row ``q * stride + r`` and go to every PE with that
-  iact row ID (column ID 15), whatever its block. Weight words carry tag row
+* Iact words carry tag row ``q * stride + r * dilation`` and go to every PE
+  with that iact row ID (column ID 15), whatever its block. Weight words carry tag row
   ``G*b + r`` and go to the PEs with that weight row ID.
 * Both networks send one block of 16 channels at a time, all input rows or
   kernel rows and blocks of it before the next, so that no PE runs ahead of
@@ -1221,7 +1236,7 @@ strip, by default the largest divisor of Q that fits) and ``c_split``
        folded)
      - yes
    * - 2
-     - strips (Q / strip) or bands of 4 output rows
+     - strips (Q / strip) or bands of 4 output rows (``ceil(P / 4)``)
      - no
    * - 3
      - the other of the two
@@ -1234,11 +1249,15 @@ the unit of the level-3 DRAM tile stride, and strips go there when theirs
 (``strip * stride * C``, ``strip * M``) are. The mapper refuses the layer
 otherwise.
 
-* A tile loads the ``3 * stride + G`` input rows of its band and pass and
-  the strip's ``(strip - 1) * stride + S`` pixels into a streaming region.
-  Kernel rows of the last pass at or above R have zero weights.
-* Weights are static with one pass and one channel tile. Otherwise each tile
-  loads the weights of its pass and channel tile into a streaming region.
+* A tile loads the ``3 * stride + (G - 1) * dilation + 1`` input rows of
+  its band and pass and the strip's ``(strip - 1) * stride + (S - 1) *
+  dilation + 1`` pixels into a streaming region. Pass p starts ``4 * p *
+  dilation`` rows below the band. Kernel rows of the last pass at or above R
+  have zero weights.
+* Weights are static with one pass and one channel tile. A folded layer
+  either keeps the weights of all its passes and channel tiles resident
+  (below) or has each tile load the weights of its pass and channel tile
+  into a streaming region.
 * Tiles that are not the last of their reduction write their psums to the
   psum region (``strip * 4 * blocks`` words, in drain order), and the next
   tile of the reduction adds them back.
@@ -1246,6 +1265,29 @@ otherwise.
   without gaps, ``8 * blocks`` bytes per pixel, and the store writes the
   strip's columns of the 4 output rows. With M below 8 every pixel takes a
   GLB row of its own, because a store element of M bytes starts a run.
+
+When P is not a multiple of 4 the last band is short. It runs like the
+others, with the input rows below the tensor loaded as padding, and its
+store carries a short count of ``P mod 4`` rows on the band's tile level,
+so the rows past the tensor are computed but never written.
+
+With resident weights the prologue loads every pass and channel tile of a
+node's weights into one static region, in tile order (pass outer, channel
+tile inner). The weight source is resident, so its walk over the
+weights of one tile moves by one tile's worth of rows per rank, and a tile
+reads the weights of its own pass and channel tile. Strips and bands then
+load only input rows. The weight register file is not used to hold them,
+because one pass of a 3x3 kernel over 16 channels already takes 48 entries
+of its 32. The region holds the node's whole share of the weights, with C
+rounded up to 16 and R to whole passes.
+
+The static load of the region must end before the first tile starts, while
+a per-tile weight load is hidden behind the previous tile when it is short.
+The mapper therefore keeps the weights resident when a tile that reloads
+them would need at least half of its MAC cycles for its load at 32 bytes a
+cycle, and ``"resident_weights"`` (true or false) overrides that choice. It
+falls back to per-tile weights when the region does not fit the GLB or a
+reduction has more than 256 tiles, the range of the rank.
 
 Weight interleaved multicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

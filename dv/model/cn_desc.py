@@ -77,12 +77,16 @@ class Stream:
     coord2: list = field(default_factory=lambda: [0] * TILE_LEVELS)
     tile_stride: list = field(default_factory=lambda: [0] * TILE_LEVELS)
     limit: int = 0                # load streams read no byte at or above it, 0 for none
+    short_rows: int = 0           # store count2 of its short tile, 0 for none
+    short_level: int = 2          # tile level of the short tile, 2 or 3
+    short_index: int = 0          # index of the short tile on that level
 
 
 @dataclass
 class Source:
     enable: bool = False
     streaming: bool = False
+    resident: bool = False        # base steps by the walk's words per reduction tile
     base: int = 0                 # local row: bank, row
     tag_row: int = 0
     tag_col: int = 0
@@ -189,6 +193,12 @@ def pack_stream(s):
     w = [0] * 16
     w[0] = (int(s.enable) | int(s.static) << 1 | int(s.streaming) << 2 | int(s.slice) << 3
             | field_bits(s.pad_value & 0xFF, 8) << 8 | field_bits(s.elem_bytes, 16) << 16)
+    # A store has no padding, so its pad byte holds the index of the short tile.
+    if s.short_rows:
+        if s.pad_value or s.short_level not in (2, 3):
+            raise ValueError("a short tile is a store field on tile level 2 or 3")
+        w[0] |= (field_bits(s.short_rows, 3) << 4 | (s.short_level - 2) << 7
+                 | field_bits(s.short_index, 8) << 8)
     w[1] = s.dram_base & 0xFFFFFFFF
     w[2] = field_bits(s.dram_base >> 32, 8) | field_bits(s.glb_base, 15) << 8
     w[3] = field_bits(s.count1, 16) | field_bits(s.count2, 16) << 16
@@ -223,7 +233,7 @@ def pack_nest_strides(strides):
 
 def pack_source(s):
     w = [0] * 5
-    w[0] = (field_bits(s.base, 12) | int(s.streaming) << 12 | int(s.enable) << 15
+    w[0] = (field_bits(s.base, 12) | int(s.streaming) << 12 | int(s.resident) << 13 | int(s.enable) << 15
             | field_bits(s.tag_row, 4) << 16 | field_bits(s.tag_col, 4) << 20
             | field_bits(s.entry1_row, 4) << 24 | field_bits(s.entry1_col, 4) << 28)
     w[1] = pack_nest_counts(s.counts)
@@ -333,6 +343,8 @@ def unpack_stream(w):
     s.slice = bool(w[0] >> 3 & 1)
     s.pad_value = get_bits(w[0], 8, 8)
     s.elem_bytes = get_bits(w[0], 16, 16)
+    s.short_rows = get_bits(w[0], 4, 3)
+    s.short_level = 2 + get_bits(w[0], 7, 1)
     s.dram_base = w[1] | get_bits(w[2], 0, 8) << 32
     s.glb_base = get_bits(w[2], 8, 15)
     s.count1 = get_bits(w[3], 0, 16)
@@ -364,6 +376,7 @@ def unpack_source(w):
     s = Source()
     s.base = get_bits(w[0], 0, 12)
     s.streaming = bool(w[0] >> 12 & 1)
+    s.resident = bool(w[0] >> 13 & 1)
     s.enable = bool(w[0] >> 15 & 1)
     s.tag_row = get_bits(w[0], 16, 4)
     s.tag_col = get_bits(w[0], 20, 4)
@@ -423,6 +436,8 @@ def unpack(w):
         d.routes.append(table)
     d.loads = [unpack_stream(w[W_LOAD_WEIGHT + 16 * i:W_LOAD_WEIGHT + 16 * i + 16]) for i in range(3)]
     d.store = unpack_stream(w[W_STORE:W_STORE + 9] + [0] * 4 + w[W_STORE + 13:W_STORE + 16])
+    if d.store.short_rows:
+        d.store.short_index, d.store.pad_value = d.store.pad_value, 0
     for index, stream in enumerate(d.loads):
         stream.limit = w[W_STORE + 9 + index] | get_bits(w[W_STORE + 12], 8 * index, 8) << 32
 

@@ -1,3 +1,4 @@
+import dataclasses
 import math
 
 import numpy as np
@@ -290,6 +291,8 @@ def run_load(s, t, half, dram, glb, read_errors):
 
 
 def run_store(s, t, half, dram, glb, write_errors):
+    if s.short_rows and t[s.short_level] == s.short_index:
+        s = dataclasses.replace(s, count2=s.short_rows)
     size = s.elem_bytes
     written = 0
     walk = slice_runs(s, t, half, padding=False) if s.slice else stream_runs(s, t, half, padding=False)
@@ -319,8 +322,10 @@ def source_tags(src):
     return tags                   # words x entry x (row, col)
 
 
-def source_words(src, node, half, glb):
+def source_words(src, node, half, glb, rank=0):
     _, offsets = nest_steps(src.counts, src.strides)
+    if src.resident:
+        offsets = offsets + rank * int(np.prod(src.counts))
     rows = (src.base + offsets) & 0xFFF
     if src.streaming and half == 1:
         rows ^= 1 << 11
@@ -873,7 +878,8 @@ class LayerRun:
                 source = d.routes[plane][node]
                 if source is None or not d.sources[plane].enable:
                     continue
-                words_by_plane[plane] = source_words(d.sources[plane], source, half, self.glb)
+                rank = t[0] + d.tile_counts[0] * t[1]
+                words_by_plane[plane] = source_words(d.sources[plane], source, half, self.glb, rank)
             drained[node] = cluster.run(words_by_plane)
         words = max(len(w) for w in drained.values())
         self.tile_cycles.append(cluster.steps + words // 2 + TILE_OVERHEAD)

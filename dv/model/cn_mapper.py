@@ -786,11 +786,11 @@ RS_ROWS = 4                       # output rows per tile, one per PE row
 RS_PIXELS = 16                    # input pixels of a strip, two iact entries each
 
 
-def rs_strip(q_out, stride, s, mapping):
+def rs_strip(q_out, stride, span, mapping):
     """Output pixels per strip: the mapping's, or the largest divisor of Q whose input fits the iact file."""
     if "strip" in mapping:
         return mapping["strip"]
-    fits = [k for k in range(1, cn_hw.PSUM_DEPTH + 1) if q_out % k == 0 and (k - 1) * stride + s <= RS_PIXELS]
+    fits = [k for k in range(1, cn_hw.PSUM_DEPTH + 1) if q_out % k == 0 and (k - 1) * stride + span <= RS_PIXELS]
     if not fits:
         raise MappingError("no strip of the output row fits the register files")
     return max(fits)
@@ -807,6 +807,7 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     h, w, c, m_total = shape["H"], shape["W"], shape["C"], shape["M"]
     r, s = shape["R"], shape["S"]
     stride = shape.get("stride", 1)
+    dilation = shape.get("dilation", 1)
     top, bottom, left, right = shape["pads"]
     nodes = mapping.get("nodes", 1)
     split = mapping.get("c_split", 1)
@@ -817,8 +818,10 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     if fp8 and (r > RS_ROWS or c % 16):
         raise MappingError("FP8 runs row stationary in one pass of kernel rows and with C a multiple of 16, "
                            "because zero weights meet input bytes that may be NaN")
-    if shape.get("dilation", 1) != 1 or shape.get("groups", 1) != 1 or mapping.get("pool"):
-        raise MappingError("the row-stationary mapping runs without dilation, groups or pooling")
+    if shape.get("groups", 1) != 1 or mapping.get("pool"):
+        raise MappingError("the row-stationary mapping runs without groups or pooling")
+    if not 1 <= dilation <= 7:
+        raise MappingError("the tap step of 16 * dilation bytes must fit the signed sequencer stride")
 
     # REPLICATION AND FOLDING
     passes = -(-r // RS_ROWS)
@@ -829,18 +832,18 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
         raise MappingError(f"{blocks} output blocks do not fit reduction groups of {group} PEs")
     if m_total != lanes * blocks * nodes and not (nodes == 1 and blocks == 1 and m_total <= lanes):
         raise MappingError("M must be 8 times the blocks per node times the nodes, or at most 8 on one node")
-    p_out = (h + top + bottom - r) // stride + 1
-    q_out = (w + left + right - s) // stride + 1
-    strip = rs_strip(q_out, stride, s, mapping)
+    span = (s - 1) * dilation + 1
+    p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
+    q_out = (w + left + right - span) // stride + 1
+    strip = rs_strip(q_out, stride, span, mapping)
     strips = q_out // strip
-    pixels = (strip - 1) * stride + s
-    rows_in = (RS_ROWS - 1) * stride + pass_rows
-    bands = p_out // RS_ROWS
-    if p_out % RS_ROWS:
-        raise MappingError("output rows must be a multiple of 4")
+    pixels = (strip - 1) * stride + span
+    rows_in = (RS_ROWS - 1) * stride + (pass_rows - 1) * dilation + 1
+    bands = -(-p_out // RS_ROWS)
+    short_rows = p_out % RS_ROWS
     if q_out % strip or strip > cn_hw.PSUM_DEPTH or pixels > RS_PIXELS:
         raise MappingError("a strip must divide Q and fit the register files")
-    if (RS_ROWS - 1) * stride + group > 15:
+    if (RS_ROWS - 1) * stride + (group - 1) * dilation + 1 > 15:
         raise MappingError("input rows of a pass must leave iact row ID 15, which matches every tag, unused")
     if max(bands, strips, passes, split) > 256:
         raise MappingError("more than 256 tiles on a tile level")
@@ -853,19 +856,50 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     row_rows = pixels * pixel_rows
     tags = blocks * pass_rows                     # weight tag rows G*b + r, contiguous
     reduce = split > 1 or passes > 1
-    per_tile_weights = reduce
+    reductions = split * passes
+    tile_weight_rows = blocks * lanes * ct * pass_rows * s // 16
+    record_bytes = 8 * lanes * blocks
+    packed_output = m_total >= lanes
+    row_units = strip * blocks + (strip * blocks) % 2 if packed_output else 2 * strip
+    words = strip * RS_ROWS * blocks
+
+    def place(resident):
+        glb = GlbAllocator()
+        if resident:
+            weights = glb.take("weights", reductions * tile_weight_rows, False)
+        else:
+            weights = glb.take("weights", tile_weight_rows, reduce)
+        bases = [weights, glb.take("params", record_bytes // 16, False), glb.take("iacts", rows_in * row_rows, True),
+                 glb.take("output", RS_ROWS * row_units // 2, True)]
+        bases.append(glb.take("psums", words, True) if reduce else None)
+        return glb, bases
+
+    # The static load of the whole region holds back the first tile, so by default the weights stay
+    # resident only when a tile that reloads them would spend at least half its MAC cycles loading.
+    reload_cycles = (nodes * tile_weight_rows * 16 + rows_in * pixels * ct) // BEAT_BYTES
+    exposed = 2 * reload_cycles >= cpairs * s * 16 * strip
+    resident = reduce and mapping.get("resident_weights", exposed) and reductions <= 256
+    if resident:
+        try:
+            glb, bases = place(True)
+        except MappingError:
+            resident = False
+    if not resident:
+        glb, bases = place(False)
+    w_base, p_base, i_base, o_base, psum_base = bases
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
     padded = np.zeros((nodes * blocks * lanes, c_pad, passes * pass_rows, s), dtype=np.int8)
     padded[:m_total, :c, :r] = tensors["w"]
     # entry (c, r, s) of block b in node n holds W[8(n*blocks+b)+i][c][r][s] in byte i, rows in
-    # (pass, channel tile, node, channel pair block, s, channel pair, b, r) order
+    # (pass, channel tile, node, channel pair block, s, channel pair, b, r) order, or node first with
+    # resident weights
     parts = padded.reshape(nodes, blocks, lanes, split, cpairs, 8, 2, passes, pass_rows, s)
-    w_bytes = np.ascontiguousarray(parts.transpose(7, 3, 0, 4, 9, 5, 1, 8, 6, 2)).tobytes()
-    node_bytes = len(w_bytes) // (nodes * split * passes)
+    order = (0, 7, 3, 4, 9, 5, 1, 8, 6, 2) if resident else (7, 3, 0, 4, 9, 5, 1, 8, 6, 2)
+    w_bytes = np.ascontiguousarray(parts.transpose(order)).tobytes()
+    node_bytes = len(w_bytes) // (nodes * reductions)
     w_addr = dram.take(len(w_bytes))
-    record_bytes = 8 * lanes * blocks
     p_bytes = layer_params(tensors, lanes * blocks * nodes)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
@@ -874,17 +908,6 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
                       "params": (p_addr, len(p_bytes)), "output": (y_addr, p_out * q_out * m_total)},
                      [(w_addr, w_bytes), (p_addr, p_bytes)])
 
-    # GLB
-    packed_output = m_total >= lanes
-    row_units = strip * blocks + (strip * blocks) % 2 if packed_output else 2 * strip
-    glb = GlbAllocator()
-    w_base = glb.take("weights", node_bytes // 16, per_tile_weights)
-    p_base = glb.take("params", record_bytes // 16, False)
-    i_base = glb.take("iacts", rows_in * row_rows, True)
-    o_base = glb.take("output", RS_ROWS * row_units // 2, True)
-    words = strip * RS_ROWS * blocks
-    if reduce:
-        psum_base = glb.take("psums", words, True)
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
@@ -894,8 +917,10 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     strip_strides = (strip * stride * c, strip * m_total) if strips > 1 else (0, 0)
     if bands == 1 or (strips > 1 and all(x % 256 == 0 for x in band_strides)):
         outer = (bands, (0, RS_ROWS * stride), band_strides, strips, (strip * stride, 0), strip_strides)
+        band_level = 3
     elif strips == 1 or all(x % 256 == 0 for x in strip_strides):
         outer = (strips, (strip * stride, 0), strip_strides, bands, (0, RS_ROWS * stride), band_strides)
+        band_level = 2
     else:
         raise MappingError("strips and bands both folded need a tile stride of whole 256-byte units")
     level3, coord3, strides3, level2, coord2, strides2 = outer
@@ -908,11 +933,16 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
 
     # LOAD STREAMS
     wl = d.loads[0]
-    wl.enable, wl.elem_bytes = True, node_bytes
-    wl.static, wl.streaming = not per_tile_weights, per_tile_weights
-    wl.dram_base, wl.glb_base = w_addr, w_base
-    wl.count3, wl.stride3, wl.glb_stride3 = nodes, node_bytes, NODE_ROW_STEP
-    wl.tile_stride = [nodes * node_bytes, split * nodes * node_bytes, 0, 0]
+    wl.enable, wl.dram_base, wl.glb_base = True, w_addr, w_base
+    if resident:
+        wl.static, wl.elem_bytes = True, node_bytes
+        wl.count2, wl.stride2, wl.glb_stride2 = reductions, node_bytes, node_bytes // 16
+        wl.count3, wl.stride3, wl.glb_stride3 = nodes, reductions * node_bytes, NODE_ROW_STEP
+    else:
+        wl.elem_bytes = node_bytes
+        wl.static, wl.streaming = not reduce, reduce
+        wl.count3, wl.stride3, wl.glb_stride3 = nodes, node_bytes, NODE_ROW_STEP
+        wl.tile_stride = [nodes * node_bytes, split * nodes * node_bytes, 0, 0]
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
@@ -924,8 +954,8 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
     il.origin2, il.extent2 = -top, h
     il.coord1 = [0, 0, coord2[0], coord3[0]]
-    il.coord2 = [0, RS_ROWS, coord2[1], coord3[1]]
-    il.tile_stride = [ct, RS_ROWS * w * c, strides2[0], strides3[0]]
+    il.coord2 = [0, RS_ROWS * dilation, coord2[1], coord3[1]]
+    il.tile_stride = [ct, RS_ROWS * dilation * w * c, strides2[0], strides3[0]]
 
     pl = d.loads[2]
     pl.enable, pl.static, pl.elem_bytes = True, True, record_bytes
@@ -942,9 +972,11 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
         st.count3, st.stride3, st.glb_stride3 = nodes, lanes * blocks, NODE_ROW_STEP
     else:
         st.elem_bytes = m_total
-        st.count2, st.stride2, st.glb_stride2 = strip, m_total, 1
-        st.count3, st.stride3, st.glb_stride3 = RS_ROWS, q_out * m_total, strip
+        st.count2, st.stride2, st.glb_stride2 = RS_ROWS, q_out * m_total, strip
+        st.count3, st.stride3, st.glb_stride3 = strip, m_total, 1
     st.tile_stride = [0, 0, strides2[1], strides3[1]]
+    if short_rows:
+        st.short_rows, st.short_level, st.short_index = short_rows, band_level, bands - 1
 
     # CLUSTER
     pe_mask = 0
@@ -953,11 +985,11 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
             for kernel_row in range(pass_rows):
                 pe = RS_ROWS * q + group * b + kernel_row
                 pe_mask |= 1 << pe
-                d.pe_ids[pe] = PeIds(iact_row=q * stride + kernel_row, weight_row=group * b + kernel_row)
+                d.pe_ids[pe] = PeIds(iact_row=q * stride + kernel_row * dilation, weight_row=group * b + kernel_row)
     d.pe_mask = pe_mask
     d.levels = [
         SeqLevel(count=cpairs, iact_release=2 * pixels, reduce=True),
-        SeqLevel(count=s, iact_stride=16, reduce=True),
+        SeqLevel(count=s, iact_stride=16 * dilation, reduce=True),
         SeqLevel(count=2, iact_stride=8, reduce=True),
         SeqLevel(count=8, iact_stride=1, weight_release=1, reduce=True),
         SeqLevel(count=strip, iact_stride=16 * stride, psum_stride=1),
@@ -966,7 +998,8 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
 
     # NETWORK SOURCES
     ws = d.sources[cn_desc.PLANE_WEIGHT0]
-    ws.enable, ws.streaming, ws.base = True, per_tile_weights, w_base
+    ws.enable, ws.base = True, w_base
+    ws.streaming, ws.resident = reduce and not resident, resident
     ws.counts = [cpairs, s, 8, tags]
     ws.strides = [s * 8 * tags, 8 * tags, tags, 1]
     ws.row_steps = [0, 0, 0, 1]
@@ -996,7 +1029,7 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     ppu.param_base, ppu.param_channels = p_base, lanes * blocks
     set_output_format(d, tensors)
 
-    mp.tiles = split * passes * strips * bands
+    mp.tiles = reductions * strips * bands
     mp.macs = p_out * q_out * m_total * c * r * s
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
     mp.fill_per_tile = cpairs * max(rows_in * pixels, s * 8 * tags)

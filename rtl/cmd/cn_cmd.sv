@@ -152,6 +152,7 @@ module cn_cmd
   logic                      tile_half;
   logic                      tile_first;
   logic                      tile_last;
+  logic      [          7:0] tile_rank;
   logic      [MAX_NODES-1:0] tile_abort;
   logic      [MAX_NODES-1:0] tile_done;
   logic      [MAX_NODES-1:0] tile_fault;
@@ -166,6 +167,7 @@ module cn_cmd
       assign tile[n].half           = tile_half;
       assign tile[n].first          = tile_first;
       assign tile[n].last           = tile_last;
+      assign tile[n].rank           = tile_rank;
       assign tile[n].abort          = tile_abort[n];
       assign tile[n].watchdog_limit = csr.watchdog_limit;
       assign tile_done[n]           = tile[n].done;
@@ -256,6 +258,7 @@ module cn_cmd
       .tile_half          (tile_half),
       .tile_first         (tile_first),
       .tile_last          (tile_last),
+      .tile_rank          (tile_rank),
       .tile_abort         (tile_abort),
       .tile_done          (tile_done),
       .tile_fault         (tile_fault),

@@ -72,6 +72,7 @@ module cn_cmd_layer
     output logic tile_half,
     output logic tile_first,
     output logic tile_last,
+    output logic [7:0] tile_rank,
     output logic [MAX_NODES-1:0] tile_abort,
     input logic [MAX_NODES-1:0] tile_done,
     input logic [MAX_NODES-1:0] tile_fault,
@@ -373,6 +374,7 @@ module cn_cmd_layer
   logic                        input_timeout;
   logic                        tile_first_next;
   logic                        tile_last_next;
+  logic        [          7:0] tile_rank_next;
 
   assign inputs_ready = (!has_static || prologue_done) && !restoring && (!has_tile_load || loads_ready != '0);
   assign store_clear = previous_last ? unread_one : unread_none;
@@ -391,6 +393,8 @@ module cn_cmd_layer
     end
   end
 
+  assign tile_rank_next = compute_index[0] + 8'((count_m1[0] + 9'd1) * compute_index[1]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       compute_index        <= '0;
@@ -404,6 +408,7 @@ module cn_cmd_layer
       tile_half            <= 1'b0;
       tile_first           <= 1'b0;
       tile_last            <= 1'b0;
+      tile_rank            <= '0;
       tile_done_pulse      <= 1'b0;
     end else begin
       tile_start      <= 1'b0;
@@ -420,6 +425,7 @@ module cn_cmd_layer
         tile_half            <= compute_half;
         tile_first           <= tile_first_next;
         tile_last            <= tile_last_next;
+        tile_rank            <= tile_rank_next;
         run_index            <= compute_index;
         busy                 <= node_mask;
         tile_running         <= 1'b1;

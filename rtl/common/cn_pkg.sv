@@ -239,7 +239,9 @@ package cn_pkg;
     logic static_region;
     logic streaming;
     logic slice;  // level 3 innermost, one run per element
-    logic [7:0] pad_value;
+    logic [2:0] short_rows;  // store count2 of the short tile, 0 for none
+    logic short_level3;  // the short tile is on level 3, else level 2
+    logic [7:0] pad_value;  // or a store's short-tile index
     logic [15:0] elem_bytes;
     logic [AXI_ADDR_W-1:0] dram_base;
     logic [GLB_GROW_W-1:0] glb_base;
@@ -269,6 +271,8 @@ package cn_pkg;
     s.static_region = w[0][1];
     s.streaming = w[0][2];
     s.slice = w[0][3];
+    s.short_rows = w[0][6:4];
+    s.short_level3 = w[0][7];
     s.pad_value = w[0][15:8];
     s.elem_bytes = w[0][31:16];
     s.dram_base = {w[2][7:0], w[1]};
@@ -347,6 +351,7 @@ package cn_pkg;
   typedef struct packed {
     logic enable;
     logic streaming;
+    logic resident;  // base steps by one walk per rank
     logic [GLB_LOCAL_W-1:0] base;  // local row address
     cn_tag_t tag_base;
     cn_tag_t tag_entry1;  // added to the tag of the second entry
@@ -360,6 +365,7 @@ package cn_pkg;
     cn_src_cfg_t s;
     s.base = w[0][11:0];
     s.streaming = w[0][12];
+    s.resident = w[0][13];
     s.enable = w[0][15];
     s.tag_base.row = w[0][19:16];
     s.tag_base.col = w[0][23:20];

@@ -60,6 +60,8 @@ module cn_dma_stream_setup
   logic [AXI_ADDR_W-1:0] limit_m1;
   logic merge;  // store slices 2j and 2j + 1 as one 32-byte element
   logic [31:0] elem_bytes;
+  logic short_tile;
+  logic [15:0] count2;
 
   assign slice = cfg.slice;
   assign contiguous = !slice && cfg.stride1 == 32'($unsigned(cfg.elem_bytes));
@@ -82,6 +84,8 @@ module cn_dma_stream_setup
 
     // tile products, from a registered copy of the job queue head
     tile_q <= tile;
+    short_tile <= cfg.short_rows != '0 && tile_q[cfg.short_level3 ? 3 : 2] == cfg.pad_value;
+    count2 <= short_tile ? 16'(cfg.short_rows) : cfg.count2;
     for (int l = 0; l < TILE_LEVELS; l++) begin
       addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile_q[l]}) * $signed(cfg.tile_stride[l]));
       coord1_product[l] <= $signed({1'b0, tile_q[l]}) * $signed(cfg.tile_coord1[l]);
@@ -150,7 +154,7 @@ module cn_dma_stream_setup
     walk.coord2 = coord2_start;
     walk.extent2 = cfg.extent2;
     walk.pad_rows = pad_enable;
-    walk.count2 = cfg.count2;
+    walk.count2 = count2;
     walk.count3 = cfg.count3;
     walk.stride1 = cfg.stride1;
     walk.stride2 = cfg.stride2;
@@ -166,7 +170,7 @@ module cn_dma_stream_setup
 
     // slice mode: the nest walks (i2, i1) and the walker steps through the slices of each element
     if (slice) begin
-      walk.count3  = cfg.count2;
+      walk.count3  = count2;
       walk.count2  = cfg.count1;
       walk.stride3 = cfg.stride2;
       walk.stride2 = cfg.stride1;

@@ -146,6 +146,7 @@ module cn_noc_pair
         .dest      (dest[p]),
         .start     (source_start[p]),
         .half      (tile.half),
+        .rank      (tile.rank),
         .flush     (flush),
         .restore   (restore[p]),
         .credit_in (credit_in[p][NODES-1:0]),

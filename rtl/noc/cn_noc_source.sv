@@ -14,6 +14,7 @@ module cn_noc_source
     input  logic         [       NODES-1:0] dest,
     input  logic                            start,
     input  logic                            half,
+    input  logic         [             7:0] rank,        // walks of a resident source before this one
     input  logic                            flush,       // abort in progress
     input  logic                            restore,     // credits back to full
     input  logic         [       NODES-1:0] credit_in,
@@ -49,6 +50,7 @@ module cn_noc_source
   logic want;
   logic nest_clear;
   logic [SLOT_W-1:0] slots;
+  logic walk_start;
 
   // ==========================================================================
   // ADDRESS AND TAG WALK
@@ -58,8 +60,37 @@ module cn_noc_source
   logic [NEST_OUTPUTS-1:0][GLB_LOCAL_W-1:0] nest_value;
   logic nest_valid;
 
+  // RESIDENT BASE
+  // A resident walk starts two cycles after the tile, at base + rank x the
+  // words of one walk. The product is built in registers from the held
+  // configuration, so no multiplier sits on the start path.
+  logic [1:0][GLB_LOCAL_W-1:0] count_pair;
+  logic [GLB_LOCAL_W-1:0] walk_words;
+  logic [7:0] rank_q;
+  logic [GLB_LOCAL_W-1:0] rank_offset;
+  logic [1:0] resident_start;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      count_pair[p] <= (GLB_LOCAL_W'(src_cfg.count_m1[2*p]) + 1'b1) * (GLB_LOCAL_W'(src_cfg.count_m1[2*p+1]) + 1'b1);
+    end
+    walk_words <= count_pair[0] * count_pair[1];
+    if (start) rank_q <= rank;
+    rank_offset <= GLB_LOCAL_W'(rank_q) * walk_words;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      resident_start <= '0;
+    end else begin
+      resident_start <= {resident_start[0], start && src_cfg.resident};
+    end
+  end
+
+  assign walk_start = src_cfg.resident ? resident_start[1] : start;
+
   always_comb begin
-    nest_base[ADDR_OUT] = src_cfg.base;
+    nest_base[ADDR_OUT] = src_cfg.base + (src_cfg.resident ? rank_offset : '0);
     nest_base[TAG_ROW_OUT] = GLB_LOCAL_W'(src_cfg.tag_base.row);
     nest_base[TAG_COL_OUT] = GLB_LOCAL_W'(src_cfg.tag_base.col);
     for (int l = 0; l < NEST_LEVELS; l++) begin
@@ -82,7 +113,7 @@ module cn_noc_source
       .count_m1  (src_cfg.count_m1),
       .base      (nest_base),
       .stride    (nest_stride),
-      .start     (start),
+      .start     (walk_start),
       .advance   (grant),
       .clear     (nest_clear),
       .valid     (nest_valid),
@@ -211,7 +242,7 @@ module cn_noc_source
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       running <= 1'b0;
-    end else if (start) begin
+    end else if (walk_start) begin
       running <= 1'b1;
     end else if (finished) begin
       running <= 1'b0;

@@ -85,6 +85,7 @@ module cn_node
     assign unit_tile[u].half = tile.half;
     assign unit_tile[u].first = tile.first;
     assign unit_tile[u].last = tile.last;
+    assign unit_tile[u].rank = tile.rank;
     assign unit_tile[u].abort = tile.abort;
     assign unit_tile[u].watchdog_limit = tile.watchdog_limit;
     assign unit_done[u] = unit_tile[u].done;
