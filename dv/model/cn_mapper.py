@@ -294,9 +294,12 @@ def count_traffic(m):
     m.tile_read_bytes = BEAT_BYTES * max(per_tile)
     m.read_bytes = BEAT_BYTES * blocks + cn_desc.DESC_WORDS * 4 + 32
     s = d.store
-    lasts = sum(cn_hw.tile_first_last(cn_hw.tile_indices(n, d.tile_counts), d.tile_counts,
-                                      d.tile_reduce_mask)[1] for n in range(tiles))
-    m.write_bytes = lasts * s.count1 * s.count2 * s.count3 * s.elem_bytes
+    m.write_bytes = 0
+    for n in range(tiles):
+        t = cn_hw.tile_indices(n, d.tile_counts)
+        if cn_hw.tile_first_last(t, d.tile_counts, d.tile_reduce_mask)[1]:
+            count2 = s.short_rows if s.short_rows and t[s.short_level] == s.short_index else s.count2
+            m.write_bytes += s.count1 * count2 * s.count3 * s.elem_bytes
 
 
 # PLACEMENT
