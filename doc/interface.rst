@@ -1204,15 +1204,14 @@ where it exceeds the array (section 5.6 of the same book):
 * PE ``4q + G*b + r`` convolves kernel row r of the pass with input row
   ``q * stride + r * dilation`` of the tile for output row q and output
   block b of the node, over the channels of the tile and the S taps, which
-  lie ``dilation`` pixels apart. PEs with ``G*b + r``
-  at or above ``blocks * G``, and PEs with r at or above R on a single pass,
-  are disabled.
+  lie ``dilation`` pixels apart. PEs with ``G*b + r`` at or above ``blocks
+  * G``, and PEs with r at or above R on a single pass, are disabled.
 * The reduction group size is G, so the drain adds the kernel rows of each
   output row and block. A drain step hands one word per output row and
   block, q outer and b inner.
 * Iact words carry tag row ``q * stride + r * dilation`` and go to every PE
-  with that iact row ID (column ID 15), whatever its block. Weight words carry tag row
-  ``G*b + r`` and go to the PEs with that weight row ID.
+  with that iact row ID (column ID 15), whatever its block. Weight words
+  carry tag row ``G*b + r`` and go to the PEs with that weight row ID.
 * Both networks send one block of 16 channels at a time, all input rows or
   kernel rows and blocks of it before the next, so that no PE runs ahead of
   another by more than a block.
@@ -1273,9 +1272,9 @@ so the rows past the tensor are computed but never written.
 
 With resident weights the prologue loads every pass and channel tile of a
 node's weights into one static region, in tile order (pass outer, channel
-tile inner). The weight source is resident, so its walk over the
-weights of one tile moves by one tile's worth of rows per rank, and a tile
-reads the weights of its own pass and channel tile. Strips and bands then
+tile inner). The weight source is resident, so its walk over the weights of
+one tile moves by one tile's worth of rows per rank, and a tile reads the
+weights of its own pass and channel tile. Strips and bands then
 load only input rows. The weight register file is not used to hold them,
 because one pass of a 3x3 kernel over 16 channels already takes 48 entries
 of its 32. The region holds the node's whole share of the weights, with C

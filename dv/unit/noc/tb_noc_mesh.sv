@@ -52,6 +52,7 @@ module tb_noc_mesh
   logic tile_half;
   logic tile_first;
   logic tile_last;
+  logic [7:0] tile_rank;
   logic tile_abort;
   logic [NODES-1:0][UNITS-1:0] tile_done;
   logic [NODES-1:0][UNITS-1:0] tile_fault;
@@ -132,6 +133,7 @@ module tb_noc_mesh
       assign tile[u].half = tile_half;
       assign tile[u].first = tile_first;
       assign tile[u].last = tile_last;
+      assign tile[u].rank = tile_rank;
       assign tile[u].abort = tile_abort;
       assign tile[u].watchdog_limit = '0;
       assign tile_done[n][u] = tile[u].done;
@@ -690,6 +692,8 @@ module tb_noc_mesh
     int b = DW_SRC + SRC_WORDS * plane;
     logic [11:0] base = desc[b][11:0];
     bit streaming = desc[b][12];
+    bit resident = desc[b][13];
+    logic [11:0] walk_words = 12'd1;
     logic [3:0] tag_row = desc[b][19:16];
     logic [3:0] tag_col = desc[b][23:20];
     logic [3:0] add_row = desc[b][27:24];
@@ -703,7 +707,9 @@ module tb_noc_mesh
       stride[l] = desc[b+2+l/2][16*(l%2)+:16];
       row_step[l] = desc[b+4][4*l+:4];
       col_step[l] = desc[b+4][16+4*l+:4];
+      walk_words = walk_words * 12'(count[l]);
     end
+    if (resident) base = base + 12'(tile_rank) * walk_words;
     for (int j0 = 0; j0 < count[0]; j0++) begin
       for (int j1 = 0; j1 < count[1]; j1++) begin
         for (int j2 = 0; j2 < count[2]; j2++) begin
@@ -754,11 +760,12 @@ module tb_noc_mesh
     return w;
   endfunction
 
-  // Fill every expectation of one tile.
+  // Fill every expectation of one tile. The rank is drawn here and held for the tile.
   task automatic expect_tile(input bit half, input bit first, input bit last);
     logic [31:0] psum_table = desc[DW_ROUTE+PLANE_PSUM];
     bit to_glb = desc[DW_FLAGS][25:24] == DRAIN_GLB;
     bit psum_in_glb = desc[DW_FLAGS][27];
+    tile_rank = 8'($urandom());
     for (int n = 0; n < NODES; n++) begin
       for (int p = 0; p < PLANES; p++) begin
         exp_word[n][p].delete();
@@ -972,6 +979,7 @@ module tb_noc_mesh
     tile_half = 1'b0;
     tile_first = 1'b0;
     tile_last = 1'b0;
+    tile_rank = '0;
     cluster_flush = 1'b0;
     expect_silence = 1'b0;
     inject_error = 1'b0;
