@@ -55,6 +55,25 @@ module cn_ppu
 
   assign tile_active = tile.start && !tile.abort && active.tile_enable && tile.last;
 
+  // ROW TILES
+  // Tiles reach the post-processor in row order, so a count of them places
+  // each one in the row level.
+  logic [7:0] row_tile;
+  logic       row_first;
+  logic       row_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.commit_compute) begin
+      row_tile  <= '0;
+      row_first <= 1'b0;
+      row_last  <= 1'b0;
+    end else if (tile_active && state == ST_IDLE) begin
+      row_tile  <= row_tile == active.pool.row_tiles_m1 ? '0 : row_tile + 1'b1;
+      row_first <= row_tile == '0;
+      row_last  <= row_tile == active.pool.row_tiles_m1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
@@ -345,6 +364,8 @@ module cn_ppu
       .abort        (tile.abort),
       .cfg          (active.pool),
       .flip         (out_flip),
+      .row_first    (row_first),
+      .row_last     (row_last),
       .busy         (pool_busy),
       .final_granted(pool_granted),
       .ecc_error    (pool_error),

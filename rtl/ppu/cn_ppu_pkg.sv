@@ -73,11 +73,19 @@ package cn_ppu_pkg;
     logic [7:0]            out_width_m1;
     logic [7:0]            out_height_m1;
     logic [2:0]            groups_m1;
+    logic                  sparse;         // a pixel spans twice its pooled groups
+    logic                  across;         // windows reach into the previous row tile
+    logic [1:0]            skip_first;     // pooled rows left out at the first row tile
+    logic [1:0]            extra_last;     // pooled rows added at the last row tile
+    logic [7:0]            row_tiles_m1;
     logic [OUT_ADDR_W-1:0] first_addr;     // unit of the first window's top-left element
     logic [OUT_ADDR_W-1:0] pool_base;
+    logic [OUT_ADDR_W-1:0] pitch;          // one input column
     logic [OUT_ADDR_W-1:0] row_stride;     // one input row
     logic [OUT_ADDR_W-1:0] column_step;    // one output column
     logic [OUT_ADDR_W-1:0] line_step;      // one output row
+    logic [OUT_ADDR_W-1:0] block_units;    // one tile's block
+    logic [OUT_ADDR_W-1:0] pool_line;      // one pooled row
     logic                  float_mode;
     logic                  e5m2;
     logic [7:0]            zero_point;

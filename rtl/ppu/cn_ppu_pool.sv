@@ -9,6 +9,8 @@ module cn_ppu_pool
     input  logic                    abort,
     input  cn_ppu_pool_cfg_t        cfg,
     input  logic                    flip,           // other bank for streaming half 1
+    input  logic                    row_first,      // first tile of the row level
+    input  logic                    row_last,
     output logic                    busy,
     output logic                    final_granted,
     output logic                    ecc_error,
@@ -44,7 +46,9 @@ module cn_ppu_pool
   logic   [OUT_ADDR_W-1:0] write_addr;
   logic   [   COORD_W-1:0] element_y;
   logic   [   COORD_W-1:0] element_x;
+  logic                    previous_row;  // a row of the previous row tile's block
   logic                    row_outside;
+  logic                    row_padded;
   logic                    column_outside;
   logic                    padded;
   logic                    last_col;
@@ -52,6 +56,11 @@ module cn_ppu_pool
   logic                    last_element;
   logic                    last_window;
   logic   [           1:0] window_last;
+  logic   [           7:0] out_y_last;
+  logic   [           1:0] skip_rows;
+  logic   [OUT_ADDR_W-1:0] skip_lines;  // skipped pooled rows in input units
+  logic   [OUT_ADDR_W-1:0] skip_writes;  // and in pooled units
+  logic   [           2:0] write_group;
   logic                    stopping;
   logic   [    OPEN_W-1:0] open_windows;  // last element issued, write not yet granted
   logic                    room;
@@ -66,12 +75,26 @@ module cn_ppu_pool
   assign element_y = start_y + COORD_W'(window_row);
   assign element_x = start_x + COORD_W'(window_col);
   assign row_outside = $signed(element_y) < 0 || $signed(element_y) > $signed({2'b00, cfg.in_height_m1});
+
+  // Across row tiles the block's top and bottom are padded only at the edges
+  // of the layer, and rows above the block come from the previous row tile.
+  assign previous_row = cfg.across && !row_first && $signed(element_y) < 0;
+  assign row_padded = row_outside && (!cfg.across || ($signed(element_y) < 0 ? row_first : row_last));
   assign column_outside = $signed(element_x) < 0 || $signed(element_x) > $signed({2'b00, cfg.in_width_m1});
-  assign padded = row_outside || column_outside;
+  assign padded = row_padded || column_outside;
   assign last_col = window_col == window_last;
   assign last_row = window_row == window_last;
   assign last_element = last_row && last_col;
-  assign last_window = group == cfg.groups_m1 && out_x == cfg.out_width_m1 && out_y == cfg.out_height_m1;
+  assign last_window = group == cfg.groups_m1 && out_x == cfg.out_width_m1 && out_y == out_y_last;
+
+  // FIRST AND LAST ROW TILES
+  assign skip_rows = row_first ? cfg.skip_first : 2'd0;
+  assign skip_lines = (skip_rows[0] ? cfg.line_step : '0) + (skip_rows[1] ? cfg.line_step << 1 : '0);
+  assign skip_writes = (skip_rows[0] ? cfg.pool_line : '0) + (skip_rows[1] ? cfg.pool_line << 1 : '0);
+
+  always_ff @(posedge clk) begin
+    if (state == ST_IDLE && start) out_y_last <= cfg.out_height_m1 + (row_last ? 8'(cfg.extra_last) : 8'd0);
+  end
   assign room = open_windows < OPEN_W'(WRITE_DEPTH);
 
   // PORT CHOICE
@@ -115,20 +138,20 @@ module cn_ppu_pool
 
   always_ff @(posedge clk) begin
     if (state == ST_IDLE && start) begin
-      out_y <= '0;
+      out_y <= 8'(skip_rows);
       out_x <= '0;
       group <= '0;
       window_row <= '0;
       window_col <= '0;
-      start_y <= -COORD_W'(cfg.pad_top);
+      start_y <= (COORD_W'(skip_rows) << cfg.stride2) - COORD_W'(cfg.pad_top);
       start_x <= -COORD_W'(cfg.pad_left);
-      line_addr <= cfg.first_addr;
-      column_addr <= cfg.first_addr;
-      row_addr <= cfg.first_addr;
-      element_addr <= cfg.first_addr;
+      line_addr <= cfg.first_addr + skip_lines;
+      column_addr <= cfg.first_addr + skip_lines;
+      row_addr <= cfg.first_addr + skip_lines;
+      element_addr <= cfg.first_addr + skip_lines;
     end else if (element_step && !last_col) begin
       window_col   <= window_col + 1'b1;
-      element_addr <= element_addr + OUT_ADDR_W'(cfg.groups_m1) + 1'b1;
+      element_addr <= element_addr + cfg.pitch;
     end else if (element_step && !last_row) begin
       window_col   <= '0;
       window_row   <= window_row + 1'b1;
@@ -284,15 +307,24 @@ module cn_ppu_pool
     end
   end
 
+  // A sparse pixel leaves its second set of groups unwritten.
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE && start) write_addr <= cfg.pool_base;
-    else if (write_granted) write_addr <= write_addr + 1'b1;
+    if (state == ST_IDLE && start) begin
+      write_addr <= cfg.pool_base + skip_writes;
+      write_group <= '0;
+    end else if (write_granted) begin
+      write_group <= write_group == cfg.groups_m1 ? '0 : write_group + 1'b1;
+      write_addr <= write_addr + 1'b1 +
+          (cfg.sparse && write_group == cfg.groups_m1 ? OUT_ADDR_W'(cfg.groups_m1) + 1'b1 : '0);
+    end
   end
 
   // ==========================================================================
   // PORT
   // ==========================================================================
-  assign read_unit = element_addr ^ (OUT_ADDR_W'(flip) << OUT_BANK_BIT);
+  // The previous row tile's block lies one block further on in the other half.
+  assign read_unit = (previous_row ? element_addr + cfg.block_units : element_addr) ^
+      (OUT_ADDR_W'(flip ^ previous_row) << OUT_BANK_BIT);
   assign write_unit = write_addr ^ (OUT_ADDR_W'(flip) << OUT_BANK_BIT);
 
   assign port.req = present_write || present_read;
@@ -313,6 +345,6 @@ module cn_ppu_pool
   // The enable is decided by the post-processor that starts the pass, and
   // the queue never fills because open windows are limited to its depth.
   logic unused_pool;
-  assign unused_pool = cfg.enable ^ write_full ^ (|write_count);
+  assign unused_pool = cfg.enable ^ write_full ^ (|write_count) ^ (|cfg.row_tiles_m1);
 
 endmodule

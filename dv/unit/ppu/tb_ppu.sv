@@ -237,14 +237,17 @@ module tb_ppu #(
     end
   endtask
 
+  int pool_passes = 0;  // active tiles since the commit
+
   task automatic commit_cfg();
-    bit [31:0] words[10];
-    int        addrs[10];
+    bit [31:0] words[11];
+    int        addrs[11];
     addrs = '{DW_FLAGS, DW_ROUTE + PLANE_PSUM, DW_PPU, DW_PPU + 1, DW_PPU + 2, DW_PPU + 3, DW_PPU + 4, DW_PPU + 5,
-              DW_HEADER, DW_CLUSTER + 1};
-    words[0] = {tc.pad_left, tc.pad_top, 2'd0, tc.drain_dest, 8'd0, tc.node_mask, tc.pool_count_pad,
+              DW_HEADER, DW_CLUSTER + 1, DW_TILES};
+    words[0] = {tc.pad_left, tc.pad_top, 2'd0, tc.drain_dest, tc.pool_across, 7'd0, tc.node_mask, tc.pool_count_pad,
                 tc.pool_stride2, tc.pool_window3, tc.pool_average, tc.pool_enable, 1'b0, tc.mac_mode};
-    words[8] = {16'($urandom), 5'd0, tc.groups_m1, 8'd1};
+    words[8] = {16'($urandom), tc.extra_last, tc.skip_first, tc.pool_sparse, tc.groups_m1, 8'd1};
+    words[10] = {16'($urandom), tc.row_tiles_m1, 8'($urandom)};
     words[9] = {tc.out_height_m1, tc.out_width_m1, tc.in_height_m1, tc.in_width_m1};
     words[1] = tc.psum_route;
     words[2] = {tc.clamp_min, tc.zero_point, tc.enable, 1'b0, tc.out_streaming, tc.out_base};
@@ -253,7 +256,8 @@ module tb_ppu #(
     words[5] = {tc.out_stride[3], tc.out_stride[2]};
     words[6] = {2'd0, tc.chan_step, tc.chan_base};
     words[7] = {tc.clamp_max, 1'b0, tc.param_channels, 3'd0, tc.param_streaming, tc.param_base};
-    for (int w = 0; w < 10; w++) begin
+    pool_passes = 0;
+    for (int w = 0; w < 11; w++) begin
       cfg.valid <= 1'b1;
       cfg.addr  <= 8'(addrs[w]);
       cfg.data  <= words[w];
@@ -274,9 +278,15 @@ module tb_ppu #(
     int k;
     int s;
     int groups;
+    int pitch;
     int width;
     int height;
     int block;
+    int row_tile;
+    bit row_first;
+    bit row_last;
+    int first_row;
+    int last_row;
     foreach (expected_writes[n]) begin
       write_t w;
       w = expected_writes[n];
@@ -286,10 +296,17 @@ module tb_ppu #(
     k = tc.pool_window3 ? 3 : 2;
     s = tc.pool_stride2 ? 2 : 1;
     groups = int'(tc.groups_m1) + 1;
+    pitch = tc.pool_sparse ? 2 * groups : groups;
     width = int'(tc.in_width_m1) + 1;
     height = int'(tc.in_height_m1) + 1;
-    block = width * height * groups;
-    for (int yo = 0; yo <= int'(tc.out_height_m1); yo++) begin
+    block = width * height * pitch;
+    row_tile = pool_passes % (int'(tc.row_tiles_m1) + 1);
+    row_first = !tc.pool_across || row_tile == 0;
+    row_last = !tc.pool_across || row_tile == int'(tc.row_tiles_m1);
+    first_row = tc.pool_across && row_first ? int'(tc.skip_first) : 0;
+    last_row = int'(tc.out_height_m1) + (tc.pool_across && row_last ? int'(tc.extra_last) : 0);
+    pool_passes++;
+    for (int yo = first_row; yo <= last_row; yo++) begin
       for (int xo = 0; xo <= int'(tc.out_width_m1); xo++) begin
         for (int g = 0; g < groups; g++) begin
           bit [7:0] values[LANES][$];
@@ -302,17 +319,19 @@ module tb_ppu #(
               int x;
               y = yo * s - int'(tc.pad_top) + r;
               x = xo * s - int'(tc.pad_left) + c;
-              if (y >= 0 && y < height && x >= 0 && x < width) begin
+              if ((y >= 0 || !row_first) && (y < height || !row_last) && x >= 0 && x < width) begin
                 logic [127:0] row_data;
-                unit = (int'(tc.out_base) + (y * width + x) * groups + g) & 32'h1FFF;
-                if (half && tc.out_streaming) unit = unit ^ 32'h1000;
+                bit previous;
+                previous = y < 0;
+                unit = (int'(tc.out_base) + ((previous ? y + height : y) * width + x) * pitch + g) & 32'h1FFF;
+                if ((half ^ previous) && tc.out_streaming) unit = unit ^ 32'h1000;
                 row_data = image.exists(unit >> 1) ? image[unit>>1] : mem[unit>>1];
                 for (int i = 0; i < LANES; i++) values[i].push_back(row_data[64*(unit%2)+8*i+:8]);
               end
             end
           end
           for (int i = 0; i < LANES; i++) pooled[8*i+:8] = pool_byte(tc, values[i], k * k);
-          unit = (int'(tc.out_base) + block + (yo * (int'(tc.out_width_m1) + 1) + xo) * groups + g) & 32'h1FFF;
+          unit = (int'(tc.out_base) + block + (yo * (int'(tc.out_width_m1) + 1) + xo) * pitch + g) & 32'h1FFF;
           if (half && tc.out_streaming) unit = unit ^ 32'h1000;
           w.row = 12'(unit >> 1);
           w.lanes = unit % 2 == 1 ? 4'b1100 : 4'b0011;
@@ -488,6 +507,23 @@ module tb_ppu #(
       tile_last = 1'b1;
       commit_cfg();
       run_tile(tc.mac_mode[1] ? 3 : 0, -1, 1'b0);
+    end
+  endtask
+
+  // Row tiles of one layer in alternate halves, over two sweeps, so that
+  // every pass reads the block the one before it left in the other half.
+  task automatic scenario_pool_rows(input int layers);
+    repeat (layers) begin
+      tc = ($urandom % 3 == 0) ? random_float_cfg(TB_NODE) : random_cfg(TB_NODE);
+      tc = random_rows_cfg(tc);
+      randomize_channels();
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      repeat (2 * (int'(tc.row_tiles_m1) + 1)) begin
+        run_tile(tc.mac_mode[1] ? 3 : 0, -1, 1'b0);
+        tile_half = !tile_half;
+      end
     end
   endtask
 
@@ -931,6 +967,10 @@ module tb_ppu #(
     scenario_pool_abort_waiting(20);
     out_grant_percent = 60;
     scenario_pool_ecc(10);
+    scenario_pool_rows(40);
+    out_grant_percent = 100;
+    drain_valid_percent = 100;
+    scenario_pool_rows(40);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

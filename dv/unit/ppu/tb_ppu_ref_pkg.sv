@@ -33,6 +33,11 @@ package tb_ppu_ref_pkg;
     bit [7:0]       out_width_m1;
     bit [7:0]       out_height_m1;
     bit [2:0]       groups_m1;
+    bit             pool_sparse;
+    bit             pool_across;
+    bit [1:0]       skip_first;
+    bit [1:0]       extra_last;
+    bit [7:0]       row_tiles_m1;
   } tile_cfg_t;
 
   typedef struct {
@@ -463,6 +468,49 @@ package tb_ppu_ref_pkg;
     c.count_m1 = {8'(g - 1), 8'(w - 1), 8'(h - 1), 8'd0};
     c.out_stride = {16'd1, 16'(g), 16'(w * g), 16'd0};
     c.chan_step = {6'd8, 6'd0, 6'd0, 6'd0};
+    c.pool_sparse = 1'b0;
+    c.pool_across = 1'b0;
+    c.skip_first = '0;
+    c.extra_last = '0;
+    c.row_tiles_m1 = '0;
+    return c;
+  endfunction
+
+  // Pooling across row tiles of a streaming block. Every window of a middle
+  // row tile stays within the previous and the current block.
+  function automatic tile_cfg_t random_rows_cfg(input tile_cfg_t base);
+    tile_cfg_t c;
+    int k;
+    int s;
+    int w;
+    int h;
+    int g;
+    int t;
+    int origin;
+    int rows;
+    c = random_pool_cfg(base);
+    c.out_streaming = 1'b1;
+    c.out_base = {1'($urandom), 12'($urandom % 3072)};  // block and pooled rows stay in one bank
+    c.pool_across = 1'b1;
+    c.pool_sparse = 1'($urandom);
+    k = c.pool_window3 ? 3 : 2;
+    s = c.pool_stride2 ? 2 : 1;
+    w = int'(c.in_width_m1) + 1;
+    g = int'(c.groups_m1) + 1;
+    t = c.pool_sparse ? 2 * g : g;
+    do begin
+      h = 1 + $urandom % 4;
+      origin = $urandom % 4;
+    end while (origin > h || h - k + origin < 0);
+    rows = (h - k + origin) / s + 1;
+    c.in_height_m1 = 8'(h - 1);
+    c.pad_top = 2'(origin);
+    c.out_height_m1 = 8'($urandom % rows);
+    c.skip_first = 2'($urandom % (int'(c.out_height_m1) + 1));
+    c.extra_last = 2'($urandom % 4);
+    c.row_tiles_m1 = 8'($urandom % 4);
+    c.count_m1 = {8'(g - 1), 8'(w - 1), 8'(h - 1), 8'd0};
+    c.out_stride = {16'd1, 16'(t), 16'(w * t), 16'd0};
     return c;
   endfunction
 
