@@ -264,6 +264,7 @@ module cn_dma
   cn_dma_store_ctrl u_store_ctrl (
       .clk       (clk),
       .rst_n     (rst_n),
+      .cfg       (cfg),
       .stream_cfg(store_stream),
       .job_valid (store.job_valid),
       .job_ready (store.job_ready),

@@ -7,6 +7,7 @@ module cn_dma_store_ctrl
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
+           cn_cfg_if.unit                         cfg,
     input  cn_stream_cfg_t                        stream_cfg,
     input  logic                                  job_valid,
     output logic                                  job_ready,
@@ -83,6 +84,58 @@ module cn_dma_store_ctrl
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // ==========================================================================
+  // POOLED ROW TILES
+  // ==========================================================================
+  // With pooling across row tiles the first row tile stores fewer pooled
+  // pixels and the last one more. Level 3 of the stream walks the pixels.
+  localparam int unsigned DW_POOL_GEOMETRY = DW_CLUSTER + 1;
+
+  logic [ 3:0] shadow_edges;  // rows left out first and added last
+  logic        shadow_rows;
+  logic [ 7:0] shadow_row_last;
+  logic [ 7:0] shadow_width_m1;
+  logic [ 3:0] edges;
+  logic        rows_on;
+  logic [ 7:0] row_last;
+  logic [ 7:0] width_m1;
+  logic [15:0] skip_pixels;
+  logic [15:0] extra_pixels;
+  logic [GLB_GROW_W-1:0] skip_rows;
+  logic [AXI_ADDR_W-1:0] skip_bytes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_edges <= '0;
+      shadow_rows <= 1'b0;
+      shadow_row_last <= '0;
+      shadow_width_m1 <= '0;
+      edges <= '0;
+      rows_on <= 1'b0;
+      row_last <= '0;
+      width_m1 <= '0;
+    end else begin
+      if (cfg.valid && cfg.addr == CFG_ADDR_W'(DW_HEADER)) shadow_edges <= cfg.data[15:12];
+      if (cfg.valid && cfg.addr == CFG_ADDR_W'(DW_FLAGS)) shadow_rows <= cfg.data[3] && cfg.data[23];
+      if (cfg.valid && cfg.addr == CFG_ADDR_W'(DW_TILES)) shadow_row_last <= cfg.data[15:8];
+      if (cfg.valid && cfg.addr == CFG_ADDR_W'(DW_POOL_GEOMETRY)) shadow_width_m1 <= cfg.data[23:16];
+      if (cfg.commit_store) begin
+        edges <= shadow_edges;
+        rows_on <= shadow_rows;
+        row_last <= shadow_row_last;
+        width_m1 <= shadow_width_m1;
+      end
+    end
+  end
+
+  // The products settle in the cycles after the commit, long before a store job.
+  always_ff @(posedge clk) begin
+    skip_pixels  <= 16'(edges[1:0]) * (16'(width_m1) + 1'b1);
+    extra_pixels <= 16'(edges[3:2]) * (16'(width_m1) + 1'b1);
+    skip_rows    <= GLB_GROW_W'(skip_pixels * stream_cfg.glb_stride3);
+    skip_bytes   <= AXI_ADDR_W'($signed({1'b0, skip_pixels}) * stream_cfg.stride3);
+  end
+
   // SEQUENCE
   always_comb begin
     job_cfg = stream_cfg;
@@ -90,6 +143,13 @@ module cn_dma_store_ctrl
       job_cfg = save_cfg;
       job_cfg.dram_base = job.save_dram;
       job_cfg.glb_base = job.save_row;
+    end else if (rows_on) begin
+      if (job.tile[1] == '0) begin
+        job_cfg.count3 = job_cfg.count3 - skip_pixels;
+        job_cfg.glb_base = job_cfg.glb_base + skip_rows;
+        job_cfg.dram_base = job_cfg.dram_base + skip_bytes;
+      end
+      if (job.tile[1] == row_last) job_cfg.count3 = job_cfg.count3 + extra_pixels;
     end
   end
   assign both_ready  = walk_ready && read_ready;

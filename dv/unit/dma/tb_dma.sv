@@ -418,6 +418,8 @@ module tb_dma;
         cfg.valid = 1'b1;
         cfg.addr  = CFG_ADDR_W'(a);
         cfg.data  = $urandom();
+        // pooling across row tiles would trim the store, which this testbench does not model
+        if (a == DW_FLAGS) cfg.data[23] = 1'b0;
       end
     end
     @(negedge clk);
