@@ -48,6 +48,7 @@ module cn_cmd_front
     output logic entry_psum_writer,
     output logic [GLB_ROW_W-1:0] entry_psum_base,  // save rows of every node
     output logic [GLB_ROW_W:0] entry_psum_words,
+    output logic entry_pool_rows,  // pooling reads the previous row tile's outputs
     output logic idle
 );
 
@@ -334,6 +335,7 @@ module cn_cmd_front
       entry_psum_writer   <= 1'b0;
       entry_psum_base     <= '0;
       entry_psum_words    <= '0;
+      entry_pool_rows     <= 1'b0;
       beat                <= '0;
       desc_request        <= 1'b0;
       fetch_error         <= 1'b0;
@@ -439,6 +441,7 @@ module cn_cmd_front
             entry_psum_writer <= desc[DW_PSUM_WR][15];
             entry_psum_base <= desc[DW_PSUM_WR][GLB_ROW_W-1:0];
             entry_psum_words <= psum_words[GLB_ROW_W:0];
+            entry_pool_rows <= desc[DW_FLAGS][3] && desc[DW_FLAGS][23];
             if (desc_invalid) begin
               entry_fault      <= 1'b1;
               entry_fault_code <= FAULT_DESC_INVALID;

@@ -34,8 +34,10 @@ module cn_cmd_layer
     input logic entry_psum_writer,
     input logic [GLB_ROW_W-1:0] entry_psum_base,
     input logic [GLB_ROW_W:0] entry_psum_words,
+    input logic entry_pool_rows,
     input logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_save,
     input logic preempt_request,  // a higher ring has work
+    output logic pool_rows,  // the layer pools across row tiles and never gives way
     // ring scheduler
     output logic exec_valid,
     output logic [RING_ID_W-1:0] exec_ring,
@@ -707,6 +709,7 @@ module cn_cmd_layer
       parked            <= 1'b0;
       entry_position    <= '0;
       psum_writer       <= 1'b0;
+      pool_rows         <= 1'b0;
       psum_base         <= '0;
       psum_words        <= '0;
       resumed           <= 1'b0;
@@ -800,6 +803,7 @@ module cn_cmd_layer
             parked         <= 1'b0;
             entry_position <= entry_index;
             psum_writer    <= entry_psum_writer;
+            pool_rows      <= entry_pool_rows && entry_layer && !entry_fault;
             psum_base      <= entry_psum_base;
             psum_words     <= entry_psum_words;
             resumed        <= 1'b0;
