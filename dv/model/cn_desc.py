@@ -147,6 +147,10 @@ class Pool:
     top: int = 0
     left: int = 0
     groups: int = 1               # channel groups of eight per pixel
+    sparse: bool = False          # a pixel spans 2 * groups units
+    cross: bool = False           # windows cross the row tiles of tile level 1
+    skip_first: int = 0           # pooled rows left out at the first row tile
+    extra_last: int = 0           # pooled rows added at the last row tile
     in_width: int = 1
     in_height: int = 1
     out_width: int = 1
@@ -302,9 +306,11 @@ def pack(d):
 
 
 def pack_pool(p, w):
-    w[0] |= field_bits(p.groups - 1, 3) << 8
+    w[0] |= (field_bits(p.groups - 1, 3) << 8 | int(p.sparse) << 11 | field_bits(p.skip_first, 2) << 12
+             | field_bits(p.extra_last, 2) << 14)
     w[1] |= (int(p.average) << 4 | field_bits(p.window - 2, 1) << 5 | field_bits(p.stride - 1, 1) << 6
-             | int(p.count_padded) << 7 | field_bits(p.top, 2) << 28 | field_bits(p.left, 2) << 30)
+             | int(p.count_padded) << 7 | int(p.cross) << 23 | field_bits(p.top, 2) << 28
+             | field_bits(p.left, 2) << 30)
     w[W_CLUSTER + 1] = (field_bits(p.in_width - 1, 8) | field_bits(p.in_height - 1, 8) << 8
                         | field_bits(p.out_width - 1, 8) << 16 | field_bits(p.out_height - 1, 8) << 24)
 
@@ -312,6 +318,10 @@ def pack_pool(p, w):
 def unpack_pool(w):
     p = Pool()
     p.groups = get_bits(w[0], 8, 3) + 1
+    p.sparse = bool(w[0] >> 11 & 1)
+    p.skip_first = get_bits(w[0], 12, 2)
+    p.extra_last = get_bits(w[0], 14, 2)
+    p.cross = bool(w[1] >> 23 & 1)
     p.average = bool(w[1] >> 4 & 1)
     p.window = get_bits(w[1], 5, 1) + 2
     p.stride = get_bits(w[1], 6, 1) + 1

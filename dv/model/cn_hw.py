@@ -1,3 +1,4 @@
+import copy
 import math
 
 import numpy as np
@@ -742,27 +743,41 @@ def ppu_run(d, node, half, glb, words):
 POOL_RECIPROCALS = (32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096, 3641)
 
 
-def pool_run(d, node, half, glb):
-    """Pools the tile's output block in the GLB into the units that follow it."""
+def pool_run(d, node, half, glb, row_first=True, row_last=True):
+    """Pools the tile's output block in the GLB into the units that follow it.
+
+    Across row tiles, rows above the block are the last rows of the previous
+    row tile's block in the other half, and only the first and last row tiles
+    pad the top and bottom.
+    """
     p, ppu = d.pool, d.ppu
     fp8 = d.mac_mode in (MODE_E4M3, MODE_E5M2)
     kind = "e4m3" if d.mac_mode == MODE_E4M3 else "e5m2"
     table = fp8_values(kind) if fp8 else None
-    block = p.in_width * p.in_height * p.groups
+    pitch = 2 * p.groups if p.sparse else p.groups
+    block = p.in_width * p.in_height * pitch
+    first_row = p.skip_first if p.cross and row_first else 0
+    rows = p.out_height + (p.extra_last if p.cross and row_last else 0)
 
-    def address(unit):
-        return (node << 16) + output_unit(ppu, half, ppu.out_base + unit) * 8
+    def address(unit, other=False):
+        return (node << 16) + output_unit(ppu, half ^ other, ppu.out_base + unit) * 8
 
-    for yo in range(p.out_height):
+    def inside(y):
+        if not p.cross:
+            return 0 <= y < p.in_height
+        return (y >= 0 or not row_first) and (y < p.in_height or not row_last)
+
+    for yo in range(first_row, rows):
         for xo in range(p.out_width):
             cells = []
             for r in range(p.window):
                 for c in range(p.window):
                     y, x = yo * p.stride - p.top + r, xo * p.stride - p.left + c
-                    if 0 <= y < p.in_height and 0 <= x < p.in_width:
+                    if inside(y) and 0 <= x < p.in_width:
                         cells.append((y, x))
             for g in range(p.groups):
-                units = [glb[address((y * p.in_width + x) * p.groups + g):][:8] for y, x in cells]
+                units = [glb[address(((y + p.in_height if y < 0 else y) * p.in_width + x) * pitch + g, y < 0):][:8]
+                         for y, x in cells]
                 out = bytearray([ppu.zero_point & 0xFF if p.average else 0] * 8)
                 for lane in range(8 if cells else 0):
                     values = [int(u[lane]) for u in units]
@@ -779,8 +794,21 @@ def pool_run(d, node, half, glb):
                         out[lane] = min(max(q + ppu.zero_point, -128), 127) & 0xFF
                     else:
                         out[lane] = max(v - 256 if v > 127 else v for v in values) & 0xFF
-                at = address(block + (yo * p.out_width + xo) * p.groups + g)
+                at = address(block + (yo * p.out_width + xo) * pitch + g)
                 glb[at:at + 8] = np.frombuffer(bytes(out), dtype=np.uint8)
+
+
+def pooled_store(d, t):
+    """The store stream of a tile pooled across row tiles, with the pixels of the first and last row tiles."""
+    s = copy.copy(d.store)
+    if t[1] == 0:
+        skip = d.pool.skip_first * d.pool.out_width
+        s.count3 = (s.count3 - skip) & 0xFFFF
+        s.glb_base = (s.glb_base + skip * s.glb_stride3) & 0x7FFF
+        s.dram_base = (s.dram_base + skip * s.stride3) & ADDR_MASK
+    if t[1] == d.tile_counts[1] - 1:
+        s.count3 = (s.count3 + d.pool.extra_last * d.pool.out_width) & 0xFFFF
+    return s
 
 
 def pool_average_fp8(values, table, count, kind):
@@ -847,6 +875,7 @@ class LayerRun:
         self.bytes_written = 0
         self.tiles = 0
         self.tile_cycles = []
+        self.pool_passes = 0
 
     def load(self, n, static):
         d = self.d
@@ -859,7 +888,10 @@ class LayerRun:
         d = self.d
         if d.store.enable:
             t = tile_indices(n, d.tile_counts)
-            self.bytes_written += run_store(d.store, t, n % 2, self.dram, self.glb, self.write_errors)
+            s = d.store
+            if d.pooling and d.pool.cross:
+                s = pooled_store(d, t)
+            self.bytes_written += run_store(s, t, n % 2, self.dram, self.glb, self.write_errors)
 
     def compute(self, n, cluster):
         d = self.d
@@ -882,6 +914,7 @@ class LayerRun:
         psum_table = d.routes[cn_desc.PLANE_PSUM]
         senders = {s: dest for dest, s in enumerate(psum_table) if s is not None}
         network = {}
+        pooled = False
         pending = list(self.nodes)
         while pending:
             ready = [n for n in pending if psum_table[n] is None or psum_table[n] in network]
@@ -915,8 +948,12 @@ class LayerRun:
                         raise LayerFault(FAULT_WATCHDOG)
                     ppu_run(d, node, half, self.glb, words)
                     if d.pooling:
-                        pool_run(d, node, half, self.glb)
+                        row = self.pool_passes % d.tile_counts[1]
+                        pool_run(d, node, half, self.glb, row == 0, row == d.tile_counts[1] - 1)
+                    pooled = True
         self.tiles += 1
+        if pooled:
+            self.pool_passes += 1
         return last
 
     def run(self):

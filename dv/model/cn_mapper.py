@@ -144,8 +144,12 @@ def set_output_format(d, tensors):
 
 # POOLING
 
-def set_pooling(d, pool, block, out, groups):
-    """Pooling fields for a block of (height, width) pixels of groups units each, from a case's pooling record."""
+def set_pooling(d, pool, block, out, groups, sparse=False, rows=None):
+    """Pooling fields for a block of (height, width) pixels of groups units each, from a case's pooling record.
+
+    rows, when given, is the (origin, skip, extra) of windows that cross the
+    row tiles on tile level 1 (pooled_rows).
+    """
     d.pooling = True
     p = d.pool
     p.average = pool["kind"] == "avg"
@@ -153,8 +157,46 @@ def set_pooling(d, pool, block, out, groups):
     p.top, p.left = pool.get("pads", (0, 0))
     p.count_padded = pool.get("count_padded", False)
     p.groups = groups
+    p.sparse = sparse
     p.in_height, p.in_width = block
     p.out_height, p.out_width = out
+    if rows:
+        p.cross = True
+        p.top, p.skip_first, p.extra_last = rows
+
+
+def pooled_rows(pool, rows_per_tile, tiles):
+    """Pooled rows of a middle row tile and the (origin, skip, extra) of windows that cross row tiles.
+
+    Tile t pools the windows whose last row lies in its block. With a = k - 1
+    - top pad, a middle tile holds rows_per_tile / stride of them, the first
+    of which starts origin = (a // stride) * stride + top pad rows above the
+    block. The first tile leaves out the a // stride windows above the
+    layer, and the last one adds the windows that reach into the bottom pad.
+    Windows that tile the rows (window equal to stride, no top pad) need
+    none of this and give None.
+    """
+    window, stride = pool["window"], pool["stride"]
+    top = tuple(pool.get("pads", (0, 0)))[0]
+    out_rows = pool["out"][0]
+    if rows_per_tile % stride:
+        raise MappingError("pooled rows per tile must be whole: rows per tile a multiple of the pooling stride")
+    per_tile = rows_per_tile // stride
+    if window == stride and top == 0:
+        if out_rows != tiles * per_tile:
+            raise MappingError("pooled output size does not match the aligned windows")
+        return per_tile, None
+    reach = window - 1 - top
+    if reach < 0:
+        raise MappingError("the pooling top pad must leave a row of the layer in the first window")
+    lag = reach // stride
+    origin = lag * stride + top
+    extra = out_rows - tiles * per_tile + lag
+    if origin > rows_per_tile:
+        raise MappingError("a pooling window reaches back more than one row tile")
+    if not 0 <= extra <= 3 or lag > 3 or (tiles == 1 and extra + per_tile <= lag):
+        raise MappingError("pooled output rows do not match the row tiles")
+    return per_tile, (origin, lag, extra)
 
 
 # MAPPING RESULT
@@ -580,13 +622,18 @@ def map_conv(name, shape, mapping, tensors, dram):
     pool = mapping.get("pool")
     out_rows, out_cols = p_out, q_out
     if pool:
-        # Tiles do not overlap here, so windows must not cross a tile edge.
-        if pool["window"] != pool["stride"] or tuple(pool.get("pads", (0, 0))) != (0, 0) \
-                or rows_per_tile % pool["stride"] or m_tiles > 1 or row_split > 1:
-            raise MappingError("pooling windows must tile the output rows of each tile")
+        # The previous row tile's block is the other half of the output
+        # region, so every tile must be a final one and follow its row.
+        if m_tiles > 1 or row_split > 1 or split > 1:
+            raise MappingError("pooling runs without output-channel tiles, channel tiles or a row split")
         out_rows, out_cols = pool["out"]
-        if out_rows != p_out // pool["stride"] or out_cols != q_out // pool["stride"]:
-            raise MappingError("pooled output size does not match the aligned windows")
+        pool_rows, pool_cross = pooled_rows(pool, rows_per_tile, tiles)
+        pool_left = tuple(pool.get("pads", (0, 0)))[1]
+        if (out_cols - 1) * pool["stride"] - pool_left >= q_out or out_cols < 1:
+            raise MappingError("pooled output width does not match the output row")
+        # The store trims the first and last row tiles on its level 3.
+        if pool_cross and (pool_cross[1] or pool_cross[2]) and m_total % lanes:
+            raise MappingError("pooled rows that differ between row tiles need whole blocks of output channels")
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
@@ -621,8 +668,9 @@ def map_conv(name, shape, mapping, tensors, dram):
     block_rows = (rows_per_tile * q_out * out_units_per_pixel + 1) // 2
     tile_pixels = rows_per_tile * q_out
     if pool:
-        tile_pixels = rows_per_tile // pool["stride"] * out_cols
-    o_base = glb.take("output", block_rows + (tile_pixels if pool else 0), True)
+        tile_pixels = pool_rows * out_cols
+    pool_pixels = (pool_rows + pool_cross[2]) * out_cols if pool and pool_cross else tile_pixels
+    o_base = glb.take("output", block_rows + (pool_pixels if pool else 0), True)
     words = strip * rows_per_tile * strips * (2 if int4 else 1)
     if split > 1:
         psum_base = glb.take("psums", words, True)
@@ -710,6 +758,9 @@ def map_conv(name, shape, mapping, tensors, dram):
         st.count2, st.stride2, st.glb_stride2 = row_split, band * q_out * m_total, band_step * NODE_ROW_STEP
         st.count3, st.stride3, st.glb_stride3 = groups, lanes, block_step * NODE_ROW_STEP
     st.tile_stride = [0, tile_pixels * m_total, lanes * groups, 0]
+    if pool and pool_cross:
+        # the first row tile leaves out the windows above the layer
+        st.dram_base = (y_addr - pool_cross[1] * out_cols * m_total) & cn_hw.ADDR_MASK
 
     # CLUSTER
     pe_mask = 0
@@ -768,7 +819,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     ppu.param_channels = lanes
     set_output_format(d, tensors)
     if pool:
-        set_pooling(d, pool, (rows_per_tile, q_out), (rows_per_tile // pool["stride"], out_cols), out_units_per_pixel)
+        # a pixel of eight channels leaves the second unit of its GLB row empty
+        sparse = out_units_per_pixel == 2 and lanes == 8
+        set_pooling(d, pool, (rows_per_tile, q_out), (pool_rows, out_cols), 1 if sparse else out_units_per_pixel,
+                    sparse, pool_cross)
 
     mp.tiles = tiles * split * m_tiles
     mp.macs = p_out * q_out * m_total * c // conv_groups * r * s
