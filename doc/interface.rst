@@ -652,6 +652,13 @@ Header
      - [10:8]
      - pooling channel groups minus one (Post-processor)
    * - 0
+     - [11]
+     - pooling pixel pitch: 0 one unit per group, 1 two units per group
+   * - 0
+     - [13:12], [15:14]
+     - pooled rows left out at the first row tile and added at the last,
+       0 to 3, with pooling across row tiles
+   * - 0
      - [31:16]
      - PE enable mask, bit p enables PE p of every cluster
    * - 1
@@ -678,6 +685,9 @@ Header
      - [22:20]
      - reduction group size, log2, 0 to 4
    * - 1
+     - [23]
+     - pooling across row tiles (Post-processor)
+   * - 1
      - [25:24]
      - final destination of drained psums: 0 PPU, 2 GLB psum region
    * - 1
@@ -685,7 +695,8 @@ Header
      - add the GLB psum region in every tile's drain
    * - 1
      - [29:28], [31:30]
-     - pooling top pad and left pad, 0 to 2
+     - pooling top pad (the row origin across row tiles) and left pad, 0
+       to 2
    * - 2
      - [31:0]
      - tile counts minus one, level l in bits [8l+7:8l]. Level 0 is the
@@ -1140,6 +1151,12 @@ depths, the sequencer fields and the load walk.
        and no padding at the top or bottom, because the load tests padding
        against the rows of node 0. With ``"weight_mode": "interleaved
        multicast"`` the 16 channels run on alternate nodes instead (below)
+   * - convolution, pooling
+     - no output-channel tiles, channel tiles or row split, rows per tile a
+       multiple of the pooling stride, and windows that reach back at most
+       one row tile, with at most 3 pooled rows left out at the first row
+       tile or added at the last (Post-processor). A node of eight channels
+       pools one unit of its two per pixel
    * - grouped convolution
      - one block of output channels per node, each block inside one group,
        and input channels per group a multiple of 16, without chains,
@@ -1607,23 +1624,26 @@ Byte i of the 8-byte output is y, as in the integer path.
 tile's output block after its last output is in the GLB, and the tile ends
 when the last pooled output is in the GLB. The block holds G = word 0
 [10:8] + 1 channel groups of eight channels for W x H pixels, where W and H
-are the input width and height from word 73. Group g of pixel (y, x) is the
-8-byte unit at ``out_base + (y*W + x)*G + g``, so the output nest must write
-the block in this order. Pooled output (yo, xo), for yo below the output
-height P and xo below the output width Q, is written to
-``pool_base + (yo*Q + xo)*G + g`` with ``pool_base = out_base + W*H*G``.
-Every address wraps at 13 bits and has its bank bit flipped for half 1 when
-the output is streaming, as for the output nest.
+are the input width and height from word 73. A pixel takes T = G units, or
+T = 2G units when word 0 bit 11 is set, in which case its last G units are
+neither read nor written (a node of eight channels that stores one pixel
+per GLB row). Group g of pixel (y, x) is the 8-byte unit at ``out_base +
+(y*W + x)*T + g``, so the output nest must write the block in this order.
+Pooled output (yo, xo), for yo below the output height P and xo below the
+output width Q, is written to ``pool_base + (yo*Q + xo)*T + g`` with
+``pool_base = out_base + W*H*T``. Every address wraps at 13 bits and has
+its bank bit flipped for half 1 when the output is streaming, as for the
+output nest.
 
 Byte lane i of a pooled unit pools byte lane i of the window's units. With
 window k (2 or 3), stride s (1 or 2), top pad pt and left pad pl, the window
 of (yo, xo) holds the rows ``yo*s - pt + r`` and columns ``xo*s - pl + c``
 for r and c from 0 to k - 1, in that order with c innermost. A row outside
-0 to H - 1 or a column outside 0 to W - 1 is a padded element. A window
-never reads outside the tile's own block, so the mapper overlaps tiles
-where windows overlap (a 3 x 3 stride-2 window shares one input row between
-tiles) and aligns them where windows do not (2 x 2 stride 2). Padding
-applies at the edges of every tile's block.
+0 to H - 1 or a column outside 0 to W - 1 is a padded element, so without
+word 1 bit 23 a window never reads outside the tile's own block and padding
+applies at the edges of every tile's block. The mapper then uses pooling
+only for windows that tile the rows of a tile (k equal to s, no top pad).
+Windows that cross row tiles are described below.
 
 * Max ignores padded elements. The int8 result is the largest element. In
   the FP8 modes elements compare by value, the first element in window
@@ -1670,6 +1690,55 @@ Special elements decide the result before any sum:
   one sign give the largest finite value of that sign (0x7B or 0xFB);
 * a window of padded elements only that does not count them (n = 0) gives
   0x00.
+
+**Pooling across row tiles.** With word 1 bit 23 also set, a tile pools
+the windows whose last row lies in its block, and rows above the block come
+from the previous row tile. The tiles that drain to the post-processor are
+counted from 0 at the layer's compute commit, and the count modulo the tile
+count of level 1 (word 2 [15:8] + 1) is the tile's row tile. The output
+region must be streaming and every tile must drain to the post-processor, so
+the previous row tile's block is the other half of the region. Its rows are
+rows -H to -1 of the current block. The unit of a row y below 0 is
+``out_base + ((y + H)*W + x)*T + g`` with the bank bit of the other half.
+
+The top pad field pt is then the row origin of the first window of a tile,
+and the window of pooled row j holds the rows ``j*s - pt + r``. Rows are
+padded only at the edges of the layer:
+
+* at the first row tile, rows below 0 are padded elements;
+* at the last row tile, rows above H - 1 are padded elements;
+* elsewhere every row from -H to H - 1 is read, and the mapper keeps every
+  window inside them.
+
+A tile pools the rows j from 0 to P - 1. The first row tile starts at j = a,
+with a = word 0 [13:12], and the last row tile ends at P - 1 + b, with b =
+word 0 [15:14]. Pooled row j is written at ``pool_base + (j*Q + xo)*T + g``
+whatever a is, so the rows a first row tile leaves out are not written and
+the last row tile needs room for P + b pooled rows. The store stream's
+level 3 walks the pooled pixels of a tile, one element per pixel. At the
+first row tile (tile index 0 at level 1) the store leaves out the first
+``a*Q`` pixels, taking ``count3 - a*Q`` elements from ``glb_base + a*Q *
+glb_stride3`` and ``dram_base + a*Q * stride3`` on, and at the last row
+tile it walks ``b*Q`` more pixels. A layer of one row tile does both.
+
+The mapper pools a layer of R output rows in row tiles of Hr rows as
+follows, with pad pt of the layer and ``c = k - 1 - pt``:
+
+* a middle row tile pools ``P = Hr / s`` rows, so Hr must be a multiple of
+  s, and its first window starts ``floor(c / s) * s + pt`` rows above the
+  block, at most Hr;
+* the first row tile leaves out ``a = floor(c / s)`` rows, whose windows
+  lie above the layer;
+* the last row tile adds ``b = P_out - tiles * P + a`` rows, where P_out is
+  the pooled height of the layer, and both a and b are at most 3.
+
+A 3 x 3 stride-2 window with pt = 1 over row tiles of two rows gives P = 1,
+an origin of 1 and a = b = 0 when R is even. A 3 x 3 stride-1 window with
+pt = 1 gives P = 2, an origin of 2, a = 1 and b = 1.
+
+A layer that pools across row tiles is never preempted. It completes
+instead, because a preempting layer could overwrite the row tile that its
+next pooling pass reads.
 
 Global buffer
 -------------
@@ -1896,7 +1965,8 @@ A running layer gives way to a higher ring at a tile boundary. The
 preemption starts in the cycle the scheduler sees that a ring with a lower
 number than the running layer's ring has work (not WAITING, not FAULTED),
 provided ``CTRL.HALT`` is 0. Only LAYER entries are preempted, and a layer
-whose every compute tile has already started completes instead. Ring 0 is
+whose every compute tile has already started completes instead, as does a
+layer that pools across row tiles (Post-processor). Ring 0 is
 never preempted.
 
 Sequence
