@@ -145,24 +145,6 @@ puts $out "worst endpoint per block"
 dict for {block path_end} $blocks {
   puts $out [path_line $path_end]
 }
-
-# A flat run lists the worst path through the ports of every block instance,
-# because the endpoints inside the blocks rarely make the list above. The
-# hierarchical search returns leaf cells only, so the blocks are looked up
-# two levels down by name.
-if { [env_var_or_empty SYN_BLOCK_NETLISTS] != {} } {
-  puts $out ""
-  puts $out "worst path through the ports of each block instance"
-  foreach block [env_var_or_empty SYNTH_BLACKBOXES] {
-    foreach instance [get_cells -quiet -filter "ref_name == $block" {* */*}] {
-      set through [find_timing_paths -through [get_pins [get_full_name $instance]/*] -path_delay max \
-        -corner WC -group_path_count 1]
-      if { [llength $through] > 0 } {
-        puts $out [path_line [lindex $through 0]]
-      }
-    }
-  }
-}
 close $out
 
 report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
