@@ -17,6 +17,7 @@ class cn_tb_cover;
   bit [39:0] ring_base[4];
   int unsigned ring_log2[4];
   bit [39:0] save_base[4];
+  bit [16:0] save_bytes[4];  // save of the ring's current layer, 32 N W or 0
   bit [11:0] doorbell_head[4];
   bit [11:0] fetched_next[4];  // entry after the last one read
   bit in_progress[4];  // a layer of the ring was read and has not been seen to end
@@ -73,6 +74,7 @@ class cn_tb_cover;
       ring_base[r] = '0;
       ring_log2[r] = 0;
       save_base[r] = '0;
+      save_bytes[r] = '0;
       doorbell_head[r] = '0;
       fetched_next[r] = '0;
       in_progress[r] = 1'b0;
@@ -99,7 +101,21 @@ class cn_tb_cover;
   endfunction
 
   function automatic bit [40:0] save_bytes_end(input int unsigned ring);
-    return 41'(save_base[ring]) + 41'd65536;
+    return 41'(save_base[ring]) + 41'(save_bytes[ring]);
+  endfunction
+
+  // The save holds one 32-byte psum word per writer word and node of the mask.
+  function automatic bit [16:0] layer_save_bytes(input bit [39:0] desc);
+    bit [31:0] writer;
+    bit [31:0] counts;
+    longint unsigned words;
+    writer = word_at(desc + 40'(4 * 118));
+    if (!writer[15]) return '0;
+    counts = word_at(desc + 40'(4 * 119));
+    words = 1;
+    for (int level = 0; level < 4; level++) words *= longint'(counts[8*level+:8]) + 1;
+    words *= $countones(word_at(desc + 40'd4)[15:8]);
+    return words * 32 > 65536 ? 17'd65536 : 17'(words * 32);
   endfunction
 
   // Ring whose entry array holds addr, or -1.
@@ -116,7 +132,7 @@ class cn_tb_cover;
     return counted_descriptors.exists({addr[39:9], 9'd0});
   endfunction
 
-  // A save area is as long as the largest save the decode check allows.
+  // A save area is as long as the save of the layer the ring last started.
   function automatic bit in_save_area(input bit [39:0] addr);
     for (int r = 1; r < 4; r++) begin
       if (save_base[r] != 0 && {1'b0, addr} >= 41'(save_base[r]) && {1'b0, addr} < save_bytes_end(r)) return 1'b1;
@@ -284,6 +300,7 @@ class cn_tb_cover;
     end
     in_progress[ring] = 1'b1;
     layer_slot[ring] = slot;
+    save_bytes[ring] = layer_save_bytes(desc);
     if (desc[8:0] == 0) count_layer(desc);
   endfunction
 
@@ -307,10 +324,18 @@ class cn_tb_cover;
   // First beat of a read burst that returned an error.
   function automatic void read_error(input bit [39:0] addr, input longint unsigned issued);
     string kind;
-    if (entry_ring(addr) >= 0 || is_descriptor(addr)) kind = "fetch";
+    string where;
+    int ring;
+    ring = entry_ring(addr);
+    if (ring >= 0 || is_descriptor(addr)) kind = "fetch";
     else if (in_save_area(addr)) kind = "restore";
     else kind = "load";
-    hit($sformatf("error.%s.%s", kind, context_of(issued)));
+    where = context_of(issued);
+
+    // An entry read ahead belongs to its own ring, which is the preempted one when it reads its held entry again.
+    if (ring >= 0 && where != "discarded")
+      where = pick(was_preempted[ring] && int'((addr - ring_base[ring]) >> 5) == layer_slot[ring], "preempted", "running");
+    hit($sformatf("error.%s.%s", kind, where));
   endfunction
 
   // B response with an error. Writes are never discarded, so a write issued before a preemption
