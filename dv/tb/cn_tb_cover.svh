@@ -23,6 +23,7 @@ class cn_tb_cover;
   bit in_progress[4];  // a layer of the ring was read and has not been seen to end
   bit held[4];  // a preempted context of the ring is held
   bit was_preempted[4];  // the ring's current layer has been preempted at least once
+  bit seen_running[4];  // RING_STATE read RUNNING or YIELDING since the ring's last entry read
   int unsigned layer_slot[4];
   longint unsigned last_preemption;  // cycle of the last doorbell that preempted a layer
   bit fault_seen;
@@ -80,6 +81,7 @@ class cn_tb_cover;
       in_progress[r] = 1'b0;
       held[r] = 1'b0;
       was_preempted[r] = 1'b0;
+      seen_running[r] = 1'b0;
       layer_slot[r] = 0;
     end
     last_preemption = 0;
@@ -299,6 +301,7 @@ class cn_tb_cover;
       was_preempted[ring] = 1'b0;
     end
     in_progress[ring] = 1'b1;
+    seen_running[ring] = 1'b0;
     layer_slot[ring] = slot;
     save_bytes[ring] = layer_save_bytes(desc);
     if (desc[8:0] == 0) count_layer(desc);
@@ -381,20 +384,36 @@ class cn_tb_cover;
   endfunction
 
   function automatic void csr_read(input bit [11:0] addr, input bit [31:0] data);
+    // A ring reads IDLE from the read of its entry until the entry starts, so IDLE ends a layer only
+    // after RUNNING was seen. TAIL past the entry ends it in any case.
     if (addr >= REG_RING && addr < REG_RING + 12'h080 && addr[4:0] == 5'h14) begin
       int unsigned ring;
       ring = int'(addr[6:5]);
       case (data[2:0])
-        3'd0, 3'd2, 3'd4: begin
+        3'd0: if (seen_running[ring]) begin
           in_progress[ring] = 1'b0;
           held[ring] = 1'b0;
         end
-        3'd3: begin
+        3'd1, 3'd5: seen_running[ring] = 1'b1;
+        3'd2, 3'd4: begin
           in_progress[ring] = 1'b0;
-          held[ring] = 1'b1;
+          held[ring] = 1'b0;
         end
+        3'd3: if (!in_progress[ring]) held[ring] = 1'b1;
         default: ;
       endcase
+    end
+    if (addr >= REG_RING && addr < REG_RING + 12'h080 && addr[4:0] == 5'h10) begin
+      int unsigned ring;
+      int unsigned size;
+      int unsigned ahead;
+      ring = int'(addr[6:5]);
+      size = 1 << ring_log2[ring];
+      ahead = (int'(data[11:0]) - layer_slot[ring]) & (size - 1);
+      if (ahead != 0 && ahead <= size / 2) begin
+        in_progress[ring] = 1'b0;
+        held[ring] = 1'b0;
+      end
     end
     if (addr == REG_FAULT_INFO && data[31]) begin
       string where;
