@@ -4,6 +4,7 @@ typedef class cn_tb_dram;
 class cn_tb_cover;
 
   // REGISTER OFFSETS
+  localparam bit [11:0] REG_CTRL = 12'h008;
   localparam bit [11:0] REG_FAULT_INFO = 12'h040;
   localparam bit [11:0] REG_ECC_INJECT_CTRL = 12'h0A0;
   localparam bit [11:0] REG_RING = 12'h100;
@@ -24,6 +25,8 @@ class cn_tb_cover;
   bit held[4];  // a preempted context of the ring is held
   bit was_preempted[4];  // the ring's current layer has been preempted at least once
   bit seen_running[4];  // RING_STATE read RUNNING or YIELDING since the ring's last entry read
+  bit read_ahead[4];  // the held entry was read again while a higher ring's layer was in progress
+  bit halted;
   int unsigned layer_slot[4];
   longint unsigned last_preemption;  // cycle of the last doorbell that preempted a layer
   bit fault_seen;
@@ -82,9 +85,11 @@ class cn_tb_cover;
       held[r] = 1'b0;
       was_preempted[r] = 1'b0;
       seen_running[r] = 1'b0;
+      read_ahead[r] = 1'b0;
       layer_slot[r] = 0;
     end
     last_preemption = 0;
+    halted = 1'b0;
     fault_seen = 1'b0;
     fault_record = '0;
   endfunction
@@ -152,6 +157,28 @@ class cn_tb_cover;
     count = 0;
     for (int r = ring + 1; r < 4; r++) count += held[r];
     return count;
+  endfunction
+
+  // The held context read ahead with the highest priority resumes once no layer is in progress.
+  function automatic void resume_read_ahead();
+    if (halted || running_ring() >= 0) return;
+    for (int r = 0; r < 4; r++) begin
+      if (held[r] && !read_ahead[r]) return;
+      if (held[r] && read_ahead[r]) begin
+        held[r] = 1'b0;
+        read_ahead[r] = 1'b0;
+        in_progress[r] = 1'b1;
+        seen_running[r] = 1'b0;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void layer_ended(input int unsigned ring);
+    in_progress[ring] = 1'b0;
+    held[ring] = 1'b0;
+    read_ahead[ring] = 1'b0;
+    resume_read_ahead();
   endfunction
 
   // ==========================================================================
@@ -280,6 +307,12 @@ class cn_tb_cover;
     end
     fetched_next[ring] = 12'((slot + 1) & ((1 << ring_log2[ring]) - 1));
 
+    // A held entry read while a higher ring's layer is in progress is only read ahead.
+    if (held[ring] && slot == layer_slot[ring] && running_ring() >= 0 && running_ring() < int'(ring)) begin
+      read_ahead[ring] = 1'b1;
+      return;
+    end
+
     // a lower ring's layer gives way
     for (int low = ring + 1; low < 4; low++) begin
       if (in_progress[low]) begin
@@ -294,6 +327,7 @@ class cn_tb_cover;
       return;
     end
     desc = {word_at(addr + 40'd8)[7:0], word_at(addr + 40'd4)};
+    read_ahead[ring] = 1'b0;
     if (held[ring] && slot == layer_slot[ring]) begin
       held[ring] = 1'b0;
     end else begin
@@ -352,6 +386,10 @@ class cn_tb_cover;
   endfunction
 
   function automatic void csr_write(input bit [11:0] addr, input bit [31:0] data);
+    if (addr == REG_CTRL) begin
+      halted = data[1];
+      resume_read_ahead();
+    end
     if (addr == REG_FAULT_INFO) fault_seen = 1'b0;
     if (addr == REG_ECC_INJECT_CTRL && data[0]) begin
       int running;
@@ -390,15 +428,9 @@ class cn_tb_cover;
       int unsigned ring;
       ring = int'(addr[6:5]);
       case (data[2:0])
-        3'd0: if (seen_running[ring]) begin
-          in_progress[ring] = 1'b0;
-          held[ring] = 1'b0;
-        end
+        3'd0: if (seen_running[ring]) layer_ended(ring);
         3'd1, 3'd5: seen_running[ring] = 1'b1;
-        3'd2, 3'd4: begin
-          in_progress[ring] = 1'b0;
-          held[ring] = 1'b0;
-        end
+        3'd2, 3'd4: layer_ended(ring);
         3'd3: if (!in_progress[ring]) held[ring] = 1'b1;
         default: ;
       endcase
@@ -410,10 +442,7 @@ class cn_tb_cover;
       ring = int'(addr[6:5]);
       size = 1 << ring_log2[ring];
       ahead = (int'(data[11:0]) - layer_slot[ring]) & (size - 1);
-      if (ahead != 0 && ahead <= size / 2) begin
-        in_progress[ring] = 1'b0;
-        held[ring] = 1'b0;
-      end
+      if (ahead != 0 && ahead <= size / 2) layer_ended(ring);
     end
     if (addr == REG_FAULT_INFO && data[31]) begin
       string where;
