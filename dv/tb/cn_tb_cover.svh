@@ -4,6 +4,7 @@ typedef class cn_tb_dram;
 class cn_tb_cover;
 
   // REGISTER OFFSETS
+  localparam bit [11:0] REG_CTRL = 12'h008;
   localparam bit [11:0] REG_FAULT_INFO = 12'h040;
   localparam bit [11:0] REG_ECC_INJECT_CTRL = 12'h0A0;
   localparam bit [11:0] REG_RING = 12'h100;
@@ -17,11 +18,15 @@ class cn_tb_cover;
   bit [39:0] ring_base[4];
   int unsigned ring_log2[4];
   bit [39:0] save_base[4];
+  bit [16:0] save_bytes[4];  // save of the ring's current layer, 32 N W or 0
   bit [11:0] doorbell_head[4];
   bit [11:0] fetched_next[4];  // entry after the last one read
   bit in_progress[4];  // a layer of the ring was read and has not been seen to end
   bit held[4];  // a preempted context of the ring is held
   bit was_preempted[4];  // the ring's current layer has been preempted at least once
+  bit seen_running[4];  // RING_STATE read RUNNING or YIELDING since the ring's last entry read
+  bit read_ahead[4];  // the held entry was read again while a higher ring's layer was in progress
+  bit halted;
   int unsigned layer_slot[4];
   longint unsigned last_preemption;  // cycle of the last doorbell that preempted a layer
   bit fault_seen;
@@ -73,14 +78,18 @@ class cn_tb_cover;
       ring_base[r] = '0;
       ring_log2[r] = 0;
       save_base[r] = '0;
+      save_bytes[r] = '0;
       doorbell_head[r] = '0;
       fetched_next[r] = '0;
       in_progress[r] = 1'b0;
       held[r] = 1'b0;
       was_preempted[r] = 1'b0;
+      seen_running[r] = 1'b0;
+      read_ahead[r] = 1'b0;
       layer_slot[r] = 0;
     end
     last_preemption = 0;
+    halted = 1'b0;
     fault_seen = 1'b0;
     fault_record = '0;
   endfunction
@@ -99,7 +108,21 @@ class cn_tb_cover;
   endfunction
 
   function automatic bit [40:0] save_bytes_end(input int unsigned ring);
-    return 41'(save_base[ring]) + 41'd65536;
+    return 41'(save_base[ring]) + 41'(save_bytes[ring]);
+  endfunction
+
+  // The save holds one 32-byte psum word per writer word and node of the mask.
+  function automatic bit [16:0] layer_save_bytes(input bit [39:0] desc);
+    bit [31:0] writer;
+    bit [31:0] counts;
+    longint unsigned words;
+    writer = word_at(desc + 40'(4 * 118));
+    if (!writer[15]) return '0;
+    counts = word_at(desc + 40'(4 * 119));
+    words = 1;
+    for (int level = 0; level < 4; level++) words *= longint'(counts[8*level+:8]) + 1;
+    words *= $countones(word_at(desc + 40'd4)[15:8]);
+    return words * 32 > 65536 ? 17'd65536 : 17'(words * 32);
   endfunction
 
   // Ring whose entry array holds addr, or -1.
@@ -116,7 +139,7 @@ class cn_tb_cover;
     return counted_descriptors.exists({addr[39:9], 9'd0});
   endfunction
 
-  // A save area is as long as the largest save the decode check allows.
+  // A save area is as long as the save of the layer the ring last started.
   function automatic bit in_save_area(input bit [39:0] addr);
     for (int r = 1; r < 4; r++) begin
       if (save_base[r] != 0 && {1'b0, addr} >= 41'(save_base[r]) && {1'b0, addr} < save_bytes_end(r)) return 1'b1;
@@ -134,6 +157,28 @@ class cn_tb_cover;
     count = 0;
     for (int r = ring + 1; r < 4; r++) count += held[r];
     return count;
+  endfunction
+
+  // The held context read ahead with the highest priority resumes once no layer is in progress.
+  function automatic void resume_read_ahead();
+    if (halted || running_ring() >= 0) return;
+    for (int r = 0; r < 4; r++) begin
+      if (held[r] && !read_ahead[r]) return;
+      if (held[r] && read_ahead[r]) begin
+        held[r] = 1'b0;
+        read_ahead[r] = 1'b0;
+        in_progress[r] = 1'b1;
+        seen_running[r] = 1'b0;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void layer_ended(input int unsigned ring);
+    in_progress[ring] = 1'b0;
+    held[ring] = 1'b0;
+    read_ahead[ring] = 1'b0;
+    resume_read_ahead();
   endfunction
 
   // ==========================================================================
@@ -262,6 +307,12 @@ class cn_tb_cover;
     end
     fetched_next[ring] = 12'((slot + 1) & ((1 << ring_log2[ring]) - 1));
 
+    // A held entry read while a higher ring's layer is in progress is only read ahead.
+    if (held[ring] && slot == layer_slot[ring] && running_ring() >= 0 && running_ring() < int'(ring)) begin
+      read_ahead[ring] = 1'b1;
+      return;
+    end
+
     // a lower ring's layer gives way
     for (int low = ring + 1; low < 4; low++) begin
       if (in_progress[low]) begin
@@ -276,6 +327,7 @@ class cn_tb_cover;
       return;
     end
     desc = {word_at(addr + 40'd8)[7:0], word_at(addr + 40'd4)};
+    read_ahead[ring] = 1'b0;
     if (held[ring] && slot == layer_slot[ring]) begin
       held[ring] = 1'b0;
     end else begin
@@ -283,7 +335,9 @@ class cn_tb_cover;
       was_preempted[ring] = 1'b0;
     end
     in_progress[ring] = 1'b1;
+    seen_running[ring] = 1'b0;
     layer_slot[ring] = slot;
+    save_bytes[ring] = layer_save_bytes(desc);
     if (desc[8:0] == 0) count_layer(desc);
   endfunction
 
@@ -307,10 +361,18 @@ class cn_tb_cover;
   // First beat of a read burst that returned an error.
   function automatic void read_error(input bit [39:0] addr, input longint unsigned issued);
     string kind;
-    if (entry_ring(addr) >= 0 || is_descriptor(addr)) kind = "fetch";
+    string where;
+    int ring;
+    ring = entry_ring(addr);
+    if (ring >= 0 || is_descriptor(addr)) kind = "fetch";
     else if (in_save_area(addr)) kind = "restore";
     else kind = "load";
-    hit($sformatf("error.%s.%s", kind, context_of(issued)));
+    where = context_of(issued);
+
+    // An entry read ahead belongs to its own ring, which is the preempted one when it reads its held entry again.
+    if (ring >= 0 && where != "discarded")
+      where = pick(was_preempted[ring] && int'((addr - ring_base[ring]) >> 5) == layer_slot[ring], "preempted", "running");
+    hit($sformatf("error.%s.%s", kind, where));
   endfunction
 
   // B response with an error. Writes are never discarded, so a write issued before a preemption
@@ -324,6 +386,10 @@ class cn_tb_cover;
   endfunction
 
   function automatic void csr_write(input bit [11:0] addr, input bit [31:0] data);
+    if (addr == REG_CTRL) begin
+      halted = data[1];
+      resume_read_ahead();
+    end
     if (addr == REG_FAULT_INFO) fault_seen = 1'b0;
     if (addr == REG_ECC_INJECT_CTRL && data[0]) begin
       int running;
@@ -356,20 +422,27 @@ class cn_tb_cover;
   endfunction
 
   function automatic void csr_read(input bit [11:0] addr, input bit [31:0] data);
+    // A ring reads IDLE from the read of its entry until the entry starts, so IDLE ends a layer only
+    // after RUNNING was seen. TAIL past the entry ends it in any case.
     if (addr >= REG_RING && addr < REG_RING + 12'h080 && addr[4:0] == 5'h14) begin
       int unsigned ring;
       ring = int'(addr[6:5]);
       case (data[2:0])
-        3'd0, 3'd2, 3'd4: begin
-          in_progress[ring] = 1'b0;
-          held[ring] = 1'b0;
-        end
-        3'd3: begin
-          in_progress[ring] = 1'b0;
-          held[ring] = 1'b1;
-        end
+        3'd0: if (seen_running[ring]) layer_ended(ring);
+        3'd1, 3'd5: seen_running[ring] = 1'b1;
+        3'd2, 3'd4: layer_ended(ring);
+        3'd3: if (!in_progress[ring]) held[ring] = 1'b1;
         default: ;
       endcase
+    end
+    if (addr >= REG_RING && addr < REG_RING + 12'h080 && addr[4:0] == 5'h10) begin
+      int unsigned ring;
+      int unsigned size;
+      int unsigned ahead;
+      ring = int'(addr[6:5]);
+      size = 1 << ring_log2[ring];
+      ahead = (int'(data[11:0]) - layer_slot[ring]) & (size - 1);
+      if (ahead != 0 && ahead <= size / 2) layer_ended(ring);
     end
     if (addr == REG_FAULT_INFO && data[31]) begin
       string where;
