@@ -18,6 +18,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/table.csv"
 WAIVERS = "dv/mutants/waivers.csv"
@@ -472,12 +473,12 @@ def copy_tree(work):
         shutil.copy2(name, target)
 
 
-def run_one(row, build, python):
+def run_one(row, build, python, build_jobs=1):
     work = os.path.join(build, "mutants", f"m{row['id']}")
     copy_tree(work)
     line, reason = apply(row, ".", work)
     if line is None:
-        return reason, None
+        return reason, None, None
     environment = dict(os.environ, MAKEFLAGS="")
     if row["test"].startswith("unit-"):
         unit = row["test"][5:]
@@ -489,25 +490,29 @@ def run_one(row, build, python):
         source = os.path.join("dv/tests/cases", case)
         folder = os.path.abspath(source if os.path.isdir(source) else os.path.join(build, "cases", case))
         if not os.path.isdir(folder):
-            return "no case", line
+            return "no case", line, None
         model, log = "build/tb/Vtb", os.path.join(work, "build", "tb", f"{case}.log")
         command = ["bash", "-c", f"build/tb/Vtb +verilator+rand+reset+2 +verilator+seed+1 +seed=1 "
                                  f"+case={folder} > build/tb/{case}.log 2>&1"]
     # Nearly every generated file changes with the mutated module, so the
     # model is compiled at -O0, which halves the compile of each file.
-    built = subprocess.run(["make", "-s", model, "JOBS=1", f"CXX_OPT={MUTANT_CXX_OPT}"], cwd=work,
+    start = time.monotonic()
+    built = subprocess.run(["make", "-s", model, f"JOBS={build_jobs}", f"CXX_OPT={MUTANT_CXX_OPT}"], cwd=work,
                            capture_output=True, text=True, env=environment)
-    if built.returncode != 0:
-        return "no build", line
+    built_at = time.monotonic()
     try:
+        if built.returncode != 0:
+            return "no build", line, (built_at - start, 0)
         subprocess.run(command, cwd=work, capture_output=True, text=True, env=environment,
                        timeout=TIMEOUT if row["test"].startswith("unit-") else CASE_TIMEOUT)
     except subprocess.TimeoutExpired:
-        return "time-out", line
+        return "time-out", line, (built_at - start, time.monotonic() - built_at)
     finally:
-        # the generated C++ and objects of every copy together fill a small disk
+        # the generated C++, objects and model of every copy together fill a small disk
         shutil.rmtree(os.path.join(work, os.path.dirname(model), "obj"), ignore_errors=True)
-    return verdict(log), line
+        if os.path.exists(os.path.join(work, model)):
+            os.remove(os.path.join(work, model))
+    return verdict(log), line, (built_at - start, time.monotonic() - built_at)
 
 
 def read_ids(path, accept=lambda row: True):
@@ -543,12 +548,15 @@ def run(args):
         checks += 1
     python = args.python or sys.executable
     counts = {}
-    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
-    futures = {pool.submit(run_one, row, args.build, python): row for row in rows}
+    # An instance model needs several GB while it compiles, so instance rows
+    # run one at a time and the job slots go to the compile instead.
+    rows_at_once, build_jobs = (1, args.jobs) if instance else (args.jobs, 1)
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=rows_at_once)
+    futures = {pool.submit(run_one, row, args.build, python, build_jobs): row for row in rows}
     # each result is printed as it comes, so a stopped run still shows its rows
     for future in concurrent.futures.as_completed(futures):
         row = futures[future]
-        outcome, line = future.result()
+        outcome, line, times = future.result()
         accepted = outcome == "killed" or (outcome == "survived" and row["id"] in waived | equivalent | listed)
         failures += 0 if accepted else 1
         note = ""
@@ -563,7 +571,8 @@ def run(args):
         elif outcome in ("line gone", "line ambiguous"):
             note = f": {row['old']}"
         where = f"{row['file']}:{line or row['line']}"
-        print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome:<14} {where}{note}", flush=True)
+        spent = f" (build {times[0] / 60:.1f} min, test {times[1] / 60:.1f} min)" if times else ""
+        print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome:<14} {where}{spent}{note}", flush=True)
         counts.setdefault(row["unit"], {}).setdefault(outcome, 0)
         counts[row["unit"]][outcome] += 1
     pool.shutdown()
