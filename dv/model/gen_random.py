@@ -1,6 +1,8 @@
 import argparse
 import sys
+from dataclasses import dataclass
 from pathlib import Path
+from typing import Callable
 
 import numpy as np
 
@@ -10,6 +12,7 @@ import gen_cases
 
 LAYERS_PER_CASE = 3
 DRAW_ATTEMPTS = 200
+PROBE_ATTEMPTS = 16                 # per format, for a pending kind
 MAX_CYCLES = 4000                   # mapper's ideal cycles, so that a case runs in minutes
 MAX_TILES = 16
 PREEMPT_MIN_TILES = 5
@@ -60,51 +63,186 @@ def divisors(n):
     return [d for d in range(1, n + 1) if n % d == 0]
 
 
-def draw_conv(rng):
-    kind = draw_format(rng)
-    lanes = 16 if kind == "int4" else 8
-    r = int(rng.choice([1, 2, 3, 5]))
+# SHAPES BY MAPPING
+
+INT_AND_FP8 = ("int8", "e4m3", "e5m2")
+EVERY_FORMAT = ("int8", "int4", "e4m3", "e5m2")
+
+
+def lanes_of(kind):
+    return 16 if kind == "int4" else 8
+
+
+def draw_window(rng, kernels=(1, 2, 3, 5), strides=(1, 1, 2, 3, 4), dilations=(1, 1, 1, 2, 3)):
+    r = int(rng.choice(kernels))
     s = r if rng.random() < 0.7 else int(rng.choice([1, 2, 3]))
-    stride = int(rng.choice([1, 1, 2, 3, 4]))
-    dilation = int(rng.choice([1, 1, 1, 2, 3]))
+    stride = int(rng.choice(strides))
+    dilation = int(rng.choice(dilations))
     pads = [int(rng.integers(0, max(r, s))) for _ in range(4)]
-    split = int(rng.choice([1, 1, 2, 4]))
-    # chains of 2 down the columns, of 4 along the rows, or one of 8
-    chain, chains = [(1, 0), (1, 0), (2, int(rng.integers(1, 5))), (4, int(rng.integers(1, 3))), (8, 1)][
-        int(rng.integers(0, 5))]
-    c = 16 * split * chain * int(rng.integers(1, 3))
-    if chain > 1:
-        nodes = chain * chains
-        m = lanes * chains
-    elif rng.random() < 0.3:
+    return {"R": r, "S": s, "stride": stride, "dilation": dilation, "pads": pads}
+
+
+def conv_output(h, w, window):
+    top, bottom, left, right = window["pads"]
+    p_out = (h + top + bottom - (window["R"] - 1) * window["dilation"] - 1) // window["stride"] + 1
+    q_out = (w + left + right - (window["S"] - 1) * window["dilation"] - 1) // window["stride"] + 1
+    return p_out, q_out
+
+
+def conv_strips(q_out, window, kind):
+    """Strips of the weight-stationary mapping that fit the register files."""
+    depth = cn_hw.PSUM_DEPTH // 2 if kind == "int4" else cn_hw.PSUM_DEPTH
+    return [k for k in divisors(q_out) if q_out // k <= 8 and k <= depth
+            and 2 * ((k - 1) * window["stride"] + (window["S"] - 1) * window["dilation"] + 1) <= cn_hw.IACT_DEPTH]
+
+
+def conv_layer(rng, kind, window, c, m, mapping, h=None, w=None, rows=(1, 2), groups=1):
+    """A weight-stationary convolution of the given window and channels, or None when no strip fits."""
+    h = h or int(rng.integers(2, 13))
+    w = w or int(rng.integers(2, 17))
+    p_out, q_out = conv_output(h, w, window)
+    if p_out < 1 or q_out < 1:
+        return None
+    strips = conv_strips(q_out, window, kind)
+    row_choices = [k for k in rows if p_out % (k * mapping.get("row_split", 1)) == 0]
+    if not strips or not row_choices:
+        return None
+    shape = {"H": h, "W": w, "C": c, "M": m, **window}
+    if groups > 1:
+        shape["groups"] = groups
+    mapping = {"nodes": 1, "rows": int(rng.choice(row_choices)), "strip": int(rng.choice(strips)), **mapping}
+    return with_format({"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}, rng, kind)
+
+
+def draw_conv(rng, kind):
+    lanes = lanes_of(kind)
+    c = 16 * int(rng.integers(1, 3)) if kind != "int8" else int(rng.integers(1, 41))
+    if rng.random() < 0.3:
         m, nodes = int(rng.integers(1, lanes)), 1
     else:
         nodes = int(rng.integers(1, 9))
         m = lanes * nodes
-    h = int(rng.integers(2, 17))
-    w = int(rng.integers(2, 17))
-    p_out = (h + pads[0] + pads[1] - (r - 1) * dilation - 1) // stride + 1
-    q_out = (w + pads[2] + pads[3] - (s - 1) * dilation - 1) // stride + 1
-    if p_out < 1 or q_out < 1:
-        return None
-    strips = [k for k in divisors(q_out) if q_out // k <= 8 and 2 * ((k - 1) * stride + (s - 1) * dilation + 1) <= 32]
-    rows = [k for k in (1, 2) if p_out % k == 0]
-    if not strips or not rows:
-        return None
-    shape = {"H": h, "W": w, "C": c, "M": m, "R": r, "S": s, "stride": stride, "dilation": dilation, "pads": pads}
-    mapping = {"nodes": nodes, "rows": int(rng.choice(rows)), "strip": int(rng.choice(strips))}
-    if split > 1:
-        mapping["c_split"] = split
-    if chain > 1:
-        mapping["chain"] = chain
-    return with_format({"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}, rng, kind)
+    return conv_layer(rng, kind, draw_window(rng), c, m, {"nodes": nodes})
 
 
-def draw_row_stationary(rng):
-    kind = str(rng.choice(["int8", "int8", "e4m3", "e5m2"]))
+def draw_channel_tiles(rng, kind):
+    split = int(rng.choice([2, 4]))
+    nodes = int(rng.integers(1, 5))
+    m = lanes_of(kind) * nodes * int(rng.choice([1, 1, 2]))
+    return conv_layer(rng, kind, draw_window(rng), 16 * split * int(rng.integers(1, 3)), m,
+                      {"nodes": nodes, "c_split": split})
+
+
+def chain_drawer(chain, most_chains):
+    """Psum chains of the given length, one to most_chains of them, with or without channel tiles."""
+    def draw(rng, kind):
+        chains = int(rng.integers(1, most_chains + 1))
+        split = int(rng.choice([1, 1, 2]))
+        c = 16 * split * chain * int(rng.integers(1, 3))
+        if kind == "int8" and split == 1 and rng.random() < 0.3:
+            c = int(rng.integers(chain, 16 * chain + 1))
+        mapping = {"nodes": chain * chains, "chain": chain}
+        if split > 1:
+            mapping["c_split"] = split
+        return conv_layer(rng, kind, draw_window(rng), c, lanes_of(kind) * chains, mapping)
+    return draw
+
+
+def draw_chain_interleaved(rng, kind):
+    mapping = {"nodes": 8, "chain": 2, "iact_mode": "interleaved multicast"}
+    return conv_layer(rng, kind, draw_window(rng), 32 * int(rng.integers(1, 3)), 4 * lanes_of(kind), mapping)
+
+
+def draw_row_split(rng, kind):
+    nodes = int(rng.choice([2, 4, 8]))
+    window = draw_window(rng)
+    window["pads"][:2] = [0, 0]
+    h = int(rng.integers(4, 25))
+    return conv_layer(rng, kind, window, 16 * int(rng.integers(1, 3)), int(rng.integers(1, 9)),
+                      {"nodes": nodes, "row_split": nodes}, h=h)
+
+
+def draw_row_split_two_rows(rng, kind):
+    window = draw_window(rng)
+    window["pads"][:2] = [0, 0]
+    mapping = {"nodes": 8, "row_split": 4}
+    if rng.random() < 0.5:
+        mapping["weight_mode"] = "interleaved multicast"
+    return conv_layer(rng, kind, window, 16 * int(rng.integers(1, 3)), 16, mapping, h=int(rng.integers(4, 25)))
+
+
+def draw_grouped(rng, kind):
+    lanes = lanes_of(kind)
+    groups = int(rng.choice([2, 4, 8]))
+    nodes = groups * int(rng.choice([n for n in (1, 2, 4) if groups * n <= 8]))
+    c = 16 * groups * int(rng.integers(1, 3))
+    return conv_layer(rng, kind, draw_window(rng), c, lanes * nodes, {"nodes": nodes}, groups=groups)
+
+
+def draw_grouped_small(rng, kind):
+    groups = int(rng.choice([4, 8]))
+    return conv_layer(rng, kind, draw_window(rng), 8 * groups, lanes_of(kind) * groups, {"nodes": groups},
+                      groups=groups)
+
+
+def draw_pool(rng, window, stride, pads, h, w):
+    pool = {"kind": str(rng.choice(["max", "avg"])), "window": window, "stride": stride}
+    if any(pads):
+        pool["pads"] = pads
+    if pool["kind"] == "avg" and rng.random() < 0.5:
+        pool["count_padded"] = True
+    out = [(h + 2 * pads[0] - window) // stride + 1, (w + 2 * pads[1] - window) // stride + 1]
+    if min(out) < 1:
+        return None
+    pool["out"] = out
+    return pool
+
+
+def pooled(layer, pool):
+    if layer is None or pool is None:
+        return None
+    layer["pool"] = pool
+    return layer
+
+
+def pooling_drawer(pool_kind):
+    """A convolution with aligned 2 x 2 windows, pooled by pool_kind."""
+    def draw(rng, kind):
+        nodes = int(rng.integers(1, 5))
+        window = draw_window(rng)
+        layer = conv_layer(rng, kind, window, 16 * int(rng.integers(1, 3)), lanes_of(kind) * nodes,
+                           {"nodes": nodes}, rows=(2,))
+        if layer is None:
+            return None
+        p_out, q_out = conv_output(layer["shape"]["H"], layer["shape"]["W"], window)
+        pool = {"kind": pool_kind, "window": 2, "stride": 2, "out": [p_out // 2, q_out // 2]}
+        return pooled(layer, pool if q_out >= 2 else None)
+    return draw
+
+
+def draw_pool_across_tiles(rng, kind):
+    nodes = int(rng.integers(1, 5))
+    window = draw_window(rng)
+    layer = conv_layer(rng, kind, window, 16, lanes_of(kind) * nodes, {"nodes": nodes}, h=int(rng.integers(6, 13)))
+    if layer is None:
+        return None
+    p_out, q_out = conv_output(layer["shape"]["H"], layer["shape"]["W"], window)
+    return pooled(layer, draw_pool(rng, 3, int(rng.choice([1, 2])), [1, 1], p_out, q_out))
+
+
+def draw_row_split_padded(rng, kind):
+    nodes = int(rng.choice([2, 4, 8]))
+    window = draw_window(rng, kernels=(3, 5))
+    window["pads"][:2] = [window["R"] // 2] * 2
+    return conv_layer(rng, kind, window, 16, int(rng.integers(1, 9)), {"nodes": nodes, "row_split": nodes},
+                      h=int(rng.integers(4, 25)))
+
+
+def draw_row_stationary(rng, kind, dilations=(1,)):
     r = int(rng.choice([1, 2, 3, 4] if kind != "int8" else [1, 2, 3, 4, 5, 7]))
     s = r if rng.random() < 0.7 else int(rng.choice([1, 2, 3]))
     stride = int(rng.choice([1, 1, 2, 3]))
+    dilation = int(rng.choice(dilations))
     pads = [int(rng.integers(0, max(r, s))) for _ in range(4)]
     group = 4 if r > 2 else r
     if 3 * stride + group > 15:
@@ -118,59 +256,140 @@ def draw_row_stationary(rng):
         blocks = int(rng.integers(1, 4 // group + 1))
         m = 8 * blocks * nodes
     p_out = 4 * int(rng.integers(1, 3))
-    h = (p_out - 1) * stride + r - pads[0] - pads[1]
+    h = (p_out - 1) * stride + (r - 1) * dilation + 1 - pads[0] - pads[1]
     w = int(rng.integers(2, 25))
-    q_out = (w + pads[2] + pads[3] - s) // stride + 1
+    q_out = (w + pads[2] + pads[3] - (s - 1) * dilation - 1) // stride + 1
     if h < 1 or q_out < 1:
         return None
-    strips = [k for k in divisors(q_out) if k <= 16 and (k - 1) * stride + s <= 16]
+    strips = [k for k in divisors(q_out) if k <= 16 and (k - 1) * stride + (s - 1) * dilation + 1 <= 16]
     if not strips:
         return None
     shape = {"H": h, "W": w, "C": c, "M": m, "R": r, "S": s, "stride": stride, "pads": pads}
+    if dilation > 1:
+        shape["dilation"] = dilation
     mapping = {"dataflow": "row stationary", "nodes": nodes, "blocks": blocks, "strip": int(rng.choice(strips))}
     if split > 1:
         mapping["c_split"] = split
     return with_format({"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}, rng, kind)
 
 
-def draw_depthwise(rng):
-    nodes = int(rng.integers(1, 5))
-    r = int(rng.integers(1, 5))
+def draw_row_stationary_dilated(rng, kind):
+    return draw_row_stationary(rng, kind, dilations=(2, 3))
+
+
+def depthwise_layer(rng, kind, nodes, stride=1):
+    r = int(rng.integers(max(1, stride), 5))
     s = int(rng.integers(1, 5))
     pads = [int(rng.integers(0, max(r, s))) for _ in range(4)]
     h = int(rng.integers(2, 13))
     w = int(rng.integers(2, 13))
-    p_out = h + pads[0] + pads[1] - r + 1
-    q_out = w + pads[2] + pads[3] - s + 1
-    if p_out < 2 or q_out < 1 or p_out % 2:
+    p_out = (h + pads[0] + pads[1] - r) // stride + 1
+    q_out = (w + pads[2] + pads[3] - s) // stride + 1
+    if p_out < 1 or q_out < 1:
         return None
-    strips = [k for k in divisors(q_out) if q_out // k <= 4 and k + s - 1 <= 15 and r * (k + s - 1) <= 32]
+    strips = [k for k in divisors(q_out) if q_out // k <= 8 and (k - 1) * stride + s <= 15
+              and r * ((k - 1) * stride + s) <= cn_hw.IACT_DEPTH]
     if not strips:
         return None
     shape = {"H": h, "W": w, "C": 16 * nodes, "R": r, "S": s, "pads": pads}
+    if stride > 1:
+        shape["stride"] = stride
     return with_format({"kind": "depthwise", "shape": shape, "quant": draw_quant(rng, True),
-                        "mapping": {"strip": int(rng.choice(strips))}}, rng, draw_format(rng))
+                        "mapping": {"strip": int(rng.choice(strips))}}, rng, kind)
 
 
-def draw_fc(rng):
-    kind = draw_format(rng)
-    lanes = 16 if kind == "int4" else 8
-    batch = int(rng.choice([1, 1, 2, 4, 6, 8, 16]))
+def draw_depthwise(rng, kind):
+    return depthwise_layer(rng, kind, int(rng.integers(1, 5)), int(rng.choice([1, 1, 2])))
+
+
+def depthwise_pooling_drawer(pool_kind):
+    """A depthwise layer of one tile, pooled by pool_kind with a 2 x 2 or 3 x 3 window."""
+    def draw(rng, kind):
+        layer = depthwise_layer(rng, kind, int(rng.integers(1, 3)))
+        if layer is None:
+            return None
+        shape = layer["shape"]
+        top, bottom, left, right = shape["pads"]
+        height, width = shape["H"] + top + bottom - shape["R"] + 1, shape["W"] + left + right - shape["S"] + 1
+        window = int(rng.choice([2, 3]))
+        pads = [int(rng.integers(0, window)), int(rng.integers(0, window))]
+        pool = draw_pool(rng, window, int(rng.choice([1, 2])), pads, height, width)
+        if pool is not None:
+            pool["kind"] = pool_kind
+            pool.pop("count_padded", None) if pool_kind == "max" else None
+        return pooled(layer, pool)
+    return draw
+
+
+def fc_layer(rng, kind, k_split=1, batch_split=1):
+    lanes = lanes_of(kind)
+    most_batch = cn_hw.PSUM_DEPTH // 2 if kind == "int4" else cn_hw.PSUM_DEPTH
+    batch = batch_split * int(rng.choice([b for b in (1, 1, 2, 3, 4, 6, 8, 16) if b <= most_batch]))
     nodes = int(rng.integers(1, 9))
     pes = int(rng.choice([2, 4] if kind == "int4" else [2, 4, 6, 8]))
-    k_split = int(rng.choice([1, 1, 2, 4]))
     k = 16 * k_split * int(rng.integers(1, 9))
+    if kind == "int8" and k_split == 1 and rng.random() < 0.3:
+        k = int(rng.integers(1, 129))
     n = nodes * pes * lanes * int(rng.integers(1, 4))
-    shape = {"B": batch, "K": k, "N": n}
+    if rng.random() < 0.3:
+        n = nodes * int(rng.integers(1, pes * lanes))
     mapping = {"nodes": nodes, "pes": pes}
     if k_split > 1:
         mapping["k_split"] = k_split
-    if kind == "int4" and batch > 8:
-        mapping["batch_split"] = 2
-    return with_format({"kind": "fc", "shape": shape, "quant": draw_quant(rng, False), "mapping": mapping}, rng, kind)
+    if batch_split > 1:
+        mapping["batch_split"] = batch_split
+    return with_format({"kind": "fc", "shape": {"B": batch, "K": k, "N": n}, "quant": draw_quant(rng, False),
+                        "mapping": mapping}, rng, kind)
 
 
-DRAWS = {"conv": draw_conv, "row stationary": draw_row_stationary, "depthwise": draw_depthwise, "fc": draw_fc}
+def draw_fc(rng, kind):
+    return fc_layer(rng, kind)
+
+
+def draw_fc_k_tiles(rng, kind):
+    return fc_layer(rng, kind, k_split=int(rng.choice([2, 4])))
+
+
+def draw_fc_batch_tiles(rng, kind):
+    return fc_layer(rng, kind, batch_split=int(rng.choice([2, 3, 4])))
+
+
+# MAPPING KINDS
+# One entry per mapping the mapper takes: name, layer drawer and formats.
+# A pending entry is drawn only once the mapper on this branch accepts it.
+
+@dataclass
+class MappingKind:
+    name: str
+    draw: Callable
+    formats: tuple
+    pending: bool = False
+
+
+MAPPING_KINDS = [
+    MappingKind("conv weight stationary", draw_conv, EVERY_FORMAT),
+    MappingKind("conv channel tiles", draw_channel_tiles, EVERY_FORMAT),
+    MappingKind("conv psum chain 2", chain_drawer(2, 4), EVERY_FORMAT),
+    MappingKind("conv psum chain 4", chain_drawer(4, 2), EVERY_FORMAT),
+    MappingKind("conv psum chain 8", chain_drawer(8, 1), EVERY_FORMAT),
+    MappingKind("conv psum chain 2 interleaved iacts", draw_chain_interleaved, EVERY_FORMAT),
+    MappingKind("conv row split", draw_row_split, INT_AND_FP8),
+    MappingKind("conv row split on two mesh rows", draw_row_split_two_rows, INT_AND_FP8),
+    MappingKind("grouped conv", draw_grouped, EVERY_FORMAT),
+    MappingKind("conv max pooling", pooling_drawer("max"), EVERY_FORMAT),
+    MappingKind("conv average pooling", pooling_drawer("avg"), EVERY_FORMAT),
+    MappingKind("row stationary", draw_row_stationary, INT_AND_FP8),
+    MappingKind("depthwise", draw_depthwise, EVERY_FORMAT),
+    MappingKind("depthwise max pooling", depthwise_pooling_drawer("max"), EVERY_FORMAT),
+    MappingKind("depthwise average pooling", depthwise_pooling_drawer("avg"), EVERY_FORMAT),
+    MappingKind("fc", draw_fc, EVERY_FORMAT),
+    MappingKind("fc K tiles", draw_fc_k_tiles, EVERY_FORMAT),
+    MappingKind("fc batch tiles", draw_fc_batch_tiles, EVERY_FORMAT),
+    MappingKind("grouped conv small groups", draw_grouped_small, ("int8",), pending=True),
+    MappingKind("conv pooling across tiles", draw_pool_across_tiles, EVERY_FORMAT, pending=True),
+    MappingKind("conv row split with padding", draw_row_split_padded, INT_AND_FP8, pending=True),
+    MappingKind("row stationary dilation", draw_row_stationary_dilated, INT_AND_FP8, pending=True),
+]
 
 
 def trial_mapping(layer, rng):
@@ -187,36 +406,88 @@ def accepted(layer, rng):
     return mapping is not None and mapping.ideal_cycles <= MAX_CYCLES and mapping.tiles <= MAX_TILES
 
 
-def draw_layer(rng):
-    for _ in range(DRAW_ATTEMPTS):
-        kind = str(rng.choice(["conv", "conv", "row stationary", "depthwise", "fc"]))
-        layer = DRAWS[kind](rng)
+def draw_kind_layer(rng, kind, form, attempts=DRAW_ATTEMPTS):
+    """A layer of the mapping kind in format form that the mapper accepts, or None after that many refusals."""
+    for _ in range(attempts):
+        layer = kind.draw(rng, form)
         if layer is not None and accepted(layer, np.random.default_rng(int(rng.integers(1 << 31)))):
             return layer
-    raise RuntimeError(f"no legal layer in {DRAW_ATTEMPTS} draws")
+    return None
+
+
+def probe_pending(seed):
+    """The pending kinds the mapper accepts, and those it refuses in every format."""
+    taken, refused = [], []
+    for index, kind in enumerate(MAPPING_KINDS):
+        if not kind.pending:
+            continue
+        # a stream of its own, so the other layers of a seed stay the same
+        rng = np.random.default_rng([seed, 2, index])
+        if any(draw_kind_layer(rng, kind, form, PROBE_ATTEMPTS) for form in kind.formats):
+            taken.append(kind)
+        else:
+            refused.append(kind)
+    return taken, refused
+
+
+class Deck:
+    """Every drawn kind once in a shuffled order, then again, each in the format drawn least so far."""
+
+    def __init__(self, rng, kinds):
+        self.rng = rng
+        self.kinds = kinds
+        self.order = []
+        self.used = {}
+
+    def draw_layer(self):
+        """The next kind's name and a layer of it."""
+        if not self.order:
+            self.order = [self.kinds[k] for k in self.rng.permutation(len(self.kinds))]
+        kind = self.order.pop(0)
+        least = min(self.used.get(form, 0) for form in kind.formats)
+        forms = [form for form in kind.formats if self.used.get(form, 0) == least]
+        first = str(self.rng.choice(forms))
+        for form in [first] + [f for f in kind.formats if f != first]:
+            layer = draw_kind_layer(self.rng, kind, form)
+            if layer is not None:
+                self.used[form] = self.used.get(form, 0) + 1
+                return kind.name, layer
+        raise RuntimeError(f"the mapper refused {DRAW_ATTEMPTS} draws of {kind.name} in every format")
+
+
+def draw_layer(rng):
+    """The name and a layer of any kind that is not pending, for the preemption cases."""
+    kinds = [kind for kind in MAPPING_KINDS if not kind.pending]
+    kind = kinds[int(rng.integers(len(kinds)))]
+    layer = draw_kind_layer(rng, kind, str(rng.choice(kind.formats)))
+    if layer is None:
+        raise RuntimeError(f"the mapper refused {DRAW_ATTEMPTS} draws of {kind.name}")
+    return kind.name, layer
 
 
 def draw_preempted(rng):
     """A conv without psums or a fully connected layer with enough tiles to be preempted a few times."""
     for _ in range(DRAW_ATTEMPTS):
         kind = str(rng.choice(["conv", "fc"]))
-        layer = DRAWS[kind](rng)
-        if layer is None or "c_split" in layer["mapping"] or "k_split" in layer["mapping"]:
+        form = str(rng.choice(EVERY_FORMAT))
+        layer = draw_conv(rng, form) if kind == "conv" else draw_fc(rng, form)
+        if layer is None:
             continue
         mapping = trial_mapping(layer, np.random.default_rng(int(rng.integers(1 << 31))))
         if mapping is not None and PREEMPT_MIN_TILES <= mapping.tiles <= PREEMPT_MAX_TILES:
-            return layer, mapping
+            return "conv weight stationary" if kind == "conv" else "fc", layer, mapping
     raise RuntimeError(f"no preemptible layer in {DRAW_ATTEMPTS} draws")
 
 
 # CASES
 
-def draw_case(rng, seed, index):
+def draw_case(rng, deck):
     layers = {}
+    kinds = {}
     rings = {}
     for k in range(LAYERS_PER_CASE):
         name = f"layer{k}"
-        layers[name] = draw_layer(rng)
+        kinds[name], layers[name] = deck.draw_layer()
         rings[name] = int(rng.integers(0, 4))
     latency_min = int(rng.choice([1, 20, 100]))
     script = [
@@ -231,15 +502,16 @@ def draw_case(rng, seed, index):
     for r in used:
         script += [f"wait_ring {r} 4000000", f"expect_ring_state {r} 0"]
     script += [f"reg_expect 088 {len(layers):x} ffffffff", "check_dram"]
-    return {"seed": int(rng.integers(1, 1 << 31)), "layers": layers, "completes": list(layers), "script": script}
+    spec = {"seed": int(rng.integers(1, 1 << 31)), "layers": layers, "completes": list(layers), "script": script}
+    return spec, kinds
 
 
 # A doorbell of ring 0 lands a random number of cycles after a tile of the ring-3 layer ended, so
 # inside the next tile. The ring-3 layer needs a tile after that one, or it completes instead of
 # giving way, and a doorbell during its prologue is avoided because that layer may never give way.
 def draw_preempt_case(rng):
-    low, mapping = draw_preempted(rng)
-    urgent = draw_layer(rng)
+    low_kind, low, mapping = draw_preempted(rng)
+    urgent_kind, urgent = draw_layer(rng)
     tile_cycles = max(mapping.steps_per_tile, mapping.fill_per_tile)
     points = min(3, (mapping.tiles - 2) // 3)
     latency_min = int(rng.choice([1, 20, 100]))
@@ -274,33 +546,51 @@ def draw_preempt_case(rng):
         f"reg_expect 088 {points + 1:x} ffffffff",
         "check_dram",
     ]
-    return {"seed": int(rng.integers(1, 1 << 31)), "buffers": {"save3": 32},
+    spec = {"seed": int(rng.integers(1, 1 << 31)), "buffers": {"save3": 32},
             "layers": {"low": low, "urgent": urgent}, "completes": ["low", "urgent"], "script": script}
+    return spec, {"low": low_kind, "urgent": urgent_kind}
+
+
+def print_layers(name, spec, kinds):
+    for layer_name, layer in spec["layers"].items():
+        extra = f" pool {layer['pool']}" if "pool" in layer else ""
+        print(f"{name}: {layer_name} [{kinds[layer_name]}] {layer['kind']} {layer.get('format', 'int8')} "
+              f"{layer['shape']} mapping {layer['mapping']}{extra} quant {layer['quant']}")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--cases", type=int, default=4)
+    parser.add_argument("--cases", type=int, help="layer cases, by default enough to draw every kind once")
     parser.add_argument("--preempt-cases", type=int, default=2)
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     print(f"random layers, seed {args.seed}")
+
+    taken, refused = probe_pending(args.seed)
+    for kind in taken:
+        print(f"pending kind {kind.name}: accepted by the mapper, drawn, and no longer to be marked pending")
+    for kind in refused:
+        print(f"pending kind {kind.name}: not drawn, the mapper refuses it")
+    kinds = [kind for kind in MAPPING_KINDS if not kind.pending] + taken
+    deck = Deck(rng, kinds)
+    cases = args.cases if args.cases is not None else -(-len(kinds) // LAYERS_PER_CASE)
+
     failed = 0
-    for index in range(args.cases):
+    drawn = set()
+    for index in range(cases):
         name = f"random_{args.seed}_{index}"
         try:
-            spec = draw_case(rng, args.seed, index)
+            spec, layer_kinds = draw_case(rng, deck)
             _, reports = gen_cases.build_spec(name, spec, args.out,
                                               f"generated by dv/model/gen_random.py --seed {args.seed}, case {index}")
         except (RuntimeError, cn_mapper.MappingError) as error:
             print(f"{name}: {error}")
             failed += 1
             continue
-        for layer_name, layer in spec["layers"].items():
-            print(f"{name}: {layer_name} {layer['kind']} {layer.get('format', 'int8')} {layer['shape']} "
-                  f"{layer['mapping']} {layer['quant']}")
+        drawn.update(layer_kinds.values())
+        print_layers(name, spec, layer_kinds)
         for report in reports:
             print(f"{name}: {report}")
 
@@ -309,7 +599,7 @@ def main():
     for index in range(args.preempt_cases):
         name = f"random_preempt_{args.seed}_{index}"
         try:
-            spec = draw_preempt_case(preempt_rng)
+            spec, layer_kinds = draw_preempt_case(preempt_rng)
             _, reports = gen_cases.build_spec(name, spec, args.out,
                                               f"generated by dv/model/gen_random.py --seed {args.seed}, "
                                               f"preemption case {index}")
@@ -317,15 +607,17 @@ def main():
             print(f"{name}: {error}")
             failed += 1
             continue
-        for layer_name, layer in spec["layers"].items():
-            print(f"{name}: {layer_name} {layer['kind']} {layer.get('format', 'int8')} {layer['shape']} "
-                  f"{layer['mapping']} {layer['quant']}")
+        print_layers(name, spec, layer_kinds)
         for line in spec["script"]:
             if line.startswith("wait_until"):
                 print(f"{name}: doorbell {line.split()[2]} cycles after a tile of the low layer ended")
         for report in reports:
             print(f"{name}: {report}")
-    total = args.cases + args.preempt_cases
+
+    missing = [kind.name for kind in kinds if kind.name not in drawn]
+    print(f"kinds drawn: {len(drawn)} of {len(kinds)}" + (f", not drawn at this case count: {', '.join(missing)}"
+                                                          if missing else ""))
+    total = cases + args.preempt_cases
     print(f"{total - failed} passed, {failed} failed")
     return 1 if failed else 0
 
