@@ -10,6 +10,7 @@ prove: checks a surviving row for equivalence with eqy.
 """
 import argparse
 import concurrent.futures
+import contextlib
 import csv
 import glob
 import os
@@ -18,6 +19,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants/table.csv"
@@ -473,7 +475,7 @@ def copy_tree(work):
         shutil.copy2(name, target)
 
 
-def run_one(row, build, python, build_jobs=1):
+def run_one(row, build, python, build_jobs=1, build_lock=None):
     work = os.path.join(build, "mutants", f"m{row['id']}")
     copy_tree(work)
     line, reason = apply(row, ".", work)
@@ -496,10 +498,11 @@ def run_one(row, build, python, build_jobs=1):
                                  f"+case={folder} > build/tb/{case}.log 2>&1"]
     # Nearly every generated file changes with the mutated module, so the
     # model is compiled at -O0, which halves the compile of each file.
-    start = time.monotonic()
-    built = subprocess.run(["make", "-s", model, f"JOBS={build_jobs}", f"CXX_OPT={MUTANT_CXX_OPT}"], cwd=work,
-                           capture_output=True, text=True, env=environment)
-    built_at = time.monotonic()
+    with build_lock or contextlib.nullcontext():
+        start = time.monotonic()
+        built = subprocess.run(["make", "-s", model, f"JOBS={build_jobs}", f"CXX_OPT={MUTANT_CXX_OPT}"], cwd=work,
+                               capture_output=True, text=True, env=environment)
+        built_at = time.monotonic()
     try:
         if built.returncode != 0:
             return "no build", line, (built_at - start, 0)
@@ -549,10 +552,12 @@ def run(args):
     python = args.python or sys.executable
     counts = {}
     # An instance model needs several GB while it compiles, so instance rows
-    # run one at a time and the job slots go to the compile instead.
-    rows_at_once, build_jobs = (1, args.jobs) if instance else (args.jobs, 1)
+    # are built one at a time with every job slot. The next row builds while
+    # the case of the last one runs.
+    rows_at_once, build_jobs = (2, args.jobs) if instance else (args.jobs, 1)
+    build_lock = threading.Lock() if instance else None
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=rows_at_once)
-    futures = {pool.submit(run_one, row, args.build, python, build_jobs): row for row in rows}
+    futures = {pool.submit(run_one, row, args.build, python, build_jobs, build_lock): row for row in rows}
     # each result is printed as it comes, so a stopped run still shows its rows
     for future in concurrent.futures.as_completed(futures):
         row = futures[future]
