@@ -69,8 +69,8 @@ INT_AND_FP8 = ("int8", "e4m3", "e5m2")
 EVERY_FORMAT = ("int8", "int4", "e4m3", "e5m2")
 
 
-def lanes_of(kind):
-    return 16 if kind == "int4" else 8
+def lanes_of(number_format):
+    return 16 if number_format == "int4" else 8
 
 
 def draw_window(rng, kernels=(1, 2, 3, 5), strides=(1, 1, 2, 3, 4), dilations=(1, 1, 1, 2, 3)):
@@ -89,21 +89,21 @@ def conv_output(h, w, window):
     return p_out, q_out
 
 
-def conv_strips(q_out, window, kind):
+def conv_strips(q_out, window, number_format):
     """Strips of the weight-stationary mapping that fit the register files."""
-    depth = cn_hw.PSUM_DEPTH // 2 if kind == "int4" else cn_hw.PSUM_DEPTH
+    depth = cn_hw.PSUM_DEPTH // 2 if number_format == "int4" else cn_hw.PSUM_DEPTH
     return [k for k in divisors(q_out) if q_out // k <= 8 and k <= depth
             and 2 * ((k - 1) * window["stride"] + (window["S"] - 1) * window["dilation"] + 1) <= cn_hw.IACT_DEPTH]
 
 
-def conv_layer(rng, kind, window, c, m, mapping, h=None, w=None, rows=(1, 2), groups=1):
+def conv_layer(rng, number_format, window, c, m, mapping, h=None, w=None, rows=(1, 2), groups=1):
     """A weight-stationary convolution of the given window and channels, or None when no strip fits."""
     h = h or int(rng.integers(2, 13))
     w = w or int(rng.integers(2, 17))
     p_out, q_out = conv_output(h, w, window)
     if p_out < 1 or q_out < 1:
         return None
-    strips = conv_strips(q_out, window, kind)
+    strips = conv_strips(q_out, window, number_format)
     row_choices = [k for k in rows if p_out % (k * mapping.get("row_split", 1)) == 0]
     if not strips or not row_choices:
         return None
@@ -111,78 +111,81 @@ def conv_layer(rng, kind, window, c, m, mapping, h=None, w=None, rows=(1, 2), gr
     if groups > 1:
         shape["groups"] = groups
     mapping = {"nodes": 1, "rows": int(rng.choice(row_choices)), "strip": int(rng.choice(strips)), **mapping}
-    return with_format({"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}, rng, kind)
+    layer = {"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}
+    return with_format(layer, rng, number_format)
 
 
-def draw_conv(rng, kind):
-    lanes = lanes_of(kind)
-    c = 16 * int(rng.integers(1, 3)) if kind != "int8" else int(rng.integers(1, 41))
+def draw_conv(rng, number_format):
+    lanes = lanes_of(number_format)
+    c = 16 * int(rng.integers(1, 3)) if number_format != "int8" else int(rng.integers(1, 41))
     if rng.random() < 0.3:
         m, nodes = int(rng.integers(1, lanes)), 1
     else:
         nodes = int(rng.integers(1, 9))
         m = lanes * nodes
-    return conv_layer(rng, kind, draw_window(rng), c, m, {"nodes": nodes})
+    return conv_layer(rng, number_format, draw_window(rng), c, m, {"nodes": nodes})
 
 
-def draw_channel_tiles(rng, kind):
+def draw_channel_tiles(rng, number_format):
     split = int(rng.choice([2, 4]))
     nodes = int(rng.integers(1, 5))
-    m = lanes_of(kind) * nodes * int(rng.choice([1, 1, 2]))
-    return conv_layer(rng, kind, draw_window(rng), 16 * split * int(rng.integers(1, 3)), m,
+    m = lanes_of(number_format) * nodes * int(rng.choice([1, 1, 2]))
+    return conv_layer(rng, number_format, draw_window(rng), 16 * split * int(rng.integers(1, 3)), m,
                       {"nodes": nodes, "c_split": split})
 
 
 def chain_drawer(chain, most_chains):
     """Psum chains of the given length, one to most_chains of them, with or without channel tiles."""
-    def draw(rng, kind):
+    def draw(rng, number_format):
         chains = int(rng.integers(1, most_chains + 1))
         split = int(rng.choice([1, 1, 2]))
         c = 16 * split * chain * int(rng.integers(1, 3))
-        if kind == "int8" and split == 1 and rng.random() < 0.3:
+        if number_format == "int8" and split == 1 and rng.random() < 0.3:
             c = int(rng.integers(chain, 16 * chain + 1))
         mapping = {"nodes": chain * chains, "chain": chain}
         if split > 1:
             mapping["c_split"] = split
-        return conv_layer(rng, kind, draw_window(rng), c, lanes_of(kind) * chains, mapping)
+        return conv_layer(rng, number_format, draw_window(rng), c, lanes_of(number_format) * chains, mapping)
     return draw
 
 
-def draw_chain_interleaved(rng, kind):
+def draw_chain_interleaved(rng, number_format):
     mapping = {"nodes": 8, "chain": 2, "iact_mode": "interleaved multicast"}
-    return conv_layer(rng, kind, draw_window(rng), 32 * int(rng.integers(1, 3)), 4 * lanes_of(kind), mapping)
+    window = draw_window(rng)
+    c = 32 * int(rng.integers(1, 3))
+    return conv_layer(rng, number_format, window, c, 4 * lanes_of(number_format), mapping)
 
 
-def draw_row_split(rng, kind):
+def draw_row_split(rng, number_format):
     nodes = int(rng.choice([2, 4, 8]))
     window = draw_window(rng)
     window["pads"][:2] = [0, 0]
     h = int(rng.integers(4, 25))
-    return conv_layer(rng, kind, window, 16 * int(rng.integers(1, 3)), int(rng.integers(1, 9)),
+    return conv_layer(rng, number_format, window, 16 * int(rng.integers(1, 3)), int(rng.integers(1, 9)),
                       {"nodes": nodes, "row_split": nodes}, h=h)
 
 
-def draw_row_split_two_rows(rng, kind):
+def draw_row_split_two_rows(rng, number_format):
     window = draw_window(rng)
     window["pads"][:2] = [0, 0]
     mapping = {"nodes": 8, "row_split": 4}
     if rng.random() < 0.5:
         mapping["weight_mode"] = "interleaved multicast"
-    return conv_layer(rng, kind, window, 16 * int(rng.integers(1, 3)), 16, mapping, h=int(rng.integers(4, 25)))
+    return conv_layer(rng, number_format, window, 16 * int(rng.integers(1, 3)), 16, mapping, h=int(rng.integers(4, 25)))
 
 
-def draw_grouped(rng, kind):
-    lanes = lanes_of(kind)
+def draw_grouped(rng, number_format):
+    lanes = lanes_of(number_format)
     groups = int(rng.choice([2, 4, 8]))
     nodes = groups * int(rng.choice([n for n in (1, 2, 4) if groups * n <= 8]))
     c = 16 * groups * int(rng.integers(1, 3))
-    return conv_layer(rng, kind, draw_window(rng), c, lanes * nodes, {"nodes": nodes}, groups=groups)
+    return conv_layer(rng, number_format, draw_window(rng), c, lanes * nodes, {"nodes": nodes}, groups=groups)
 
 
-def draw_grouped_small(rng, kind):
+def draw_grouped_small(rng, number_format):
     groups = int(rng.choice([4, 8]))
-    return conv_layer(rng, kind, draw_window(rng), 8 * groups, lanes_of(kind) * groups, {"nodes": groups},
-                      groups=groups)
+    m = lanes_of(number_format) * groups
+    return conv_layer(rng, number_format, draw_window(rng), 8 * groups, m, {"nodes": groups}, groups=groups)
 
 
 def draw_pool(rng, window, stride, pads, h, w):
@@ -207,10 +210,10 @@ def pooled(layer, pool):
 
 def pooling_drawer(pool_kind):
     """A convolution with aligned 2 x 2 windows, pooled by pool_kind."""
-    def draw(rng, kind):
+    def draw(rng, number_format):
         nodes = int(rng.integers(1, 5))
         window = draw_window(rng)
-        layer = conv_layer(rng, kind, window, 16 * int(rng.integers(1, 3)), lanes_of(kind) * nodes,
+        layer = conv_layer(rng, number_format, window, 16 * int(rng.integers(1, 3)), lanes_of(number_format) * nodes,
                            {"nodes": nodes}, rows=(2,))
         if layer is None:
             return None
@@ -220,26 +223,27 @@ def pooling_drawer(pool_kind):
     return draw
 
 
-def draw_pool_across_tiles(rng, kind):
+def draw_pool_across_tiles(rng, number_format):
     nodes = int(rng.integers(1, 5))
     window = draw_window(rng)
-    layer = conv_layer(rng, kind, window, 16, lanes_of(kind) * nodes, {"nodes": nodes}, h=int(rng.integers(6, 13)))
+    m = lanes_of(number_format) * nodes
+    layer = conv_layer(rng, number_format, window, 16, m, {"nodes": nodes}, h=int(rng.integers(6, 13)))
     if layer is None:
         return None
     p_out, q_out = conv_output(layer["shape"]["H"], layer["shape"]["W"], window)
     return pooled(layer, draw_pool(rng, 3, int(rng.choice([1, 2])), [1, 1], p_out, q_out))
 
 
-def draw_row_split_padded(rng, kind):
+def draw_row_split_padded(rng, number_format):
     nodes = int(rng.choice([2, 4, 8]))
     window = draw_window(rng, kernels=(3, 5))
     window["pads"][:2] = [window["R"] // 2] * 2
-    return conv_layer(rng, kind, window, 16, int(rng.integers(1, 9)), {"nodes": nodes, "row_split": nodes},
+    return conv_layer(rng, number_format, window, 16, int(rng.integers(1, 9)), {"nodes": nodes, "row_split": nodes},
                       h=int(rng.integers(4, 25)))
 
 
-def draw_row_stationary(rng, kind, dilations=(1,)):
-    r = int(rng.choice([1, 2, 3, 4] if kind != "int8" else [1, 2, 3, 4, 5, 7]))
+def draw_row_stationary(rng, number_format, dilations=(1,)):
+    r = int(rng.choice([1, 2, 3, 4] if number_format != "int8" else [1, 2, 3, 4, 5, 7]))
     s = r if rng.random() < 0.7 else int(rng.choice([1, 2, 3]))
     stride = int(rng.choice([1, 1, 2, 3]))
     dilation = int(rng.choice(dilations))
@@ -248,7 +252,7 @@ def draw_row_stationary(rng, kind, dilations=(1,)):
     if 3 * stride + group > 15:
         return None
     split = int(rng.choice([1, 1, 2]))
-    c = 16 * split * int(rng.integers(1, 3)) if split > 1 or kind != "int8" else int(rng.integers(1, 49))
+    c = 16 * split * int(rng.integers(1, 3)) if split > 1 or number_format != "int8" else int(rng.integers(1, 49))
     if rng.random() < 0.25:
         nodes, blocks, m = 1, 1, int(rng.integers(1, 9))
     else:
@@ -270,14 +274,15 @@ def draw_row_stationary(rng, kind, dilations=(1,)):
     mapping = {"dataflow": "row stationary", "nodes": nodes, "blocks": blocks, "strip": int(rng.choice(strips))}
     if split > 1:
         mapping["c_split"] = split
-    return with_format({"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}, rng, kind)
+    layer = {"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}
+    return with_format(layer, rng, number_format)
 
 
-def draw_row_stationary_dilated(rng, kind):
-    return draw_row_stationary(rng, kind, dilations=(2, 3))
+def draw_row_stationary_dilated(rng, number_format):
+    return draw_row_stationary(rng, number_format, dilations=(2, 3))
 
 
-def depthwise_layer(rng, kind, nodes, stride=1):
+def depthwise_layer(rng, number_format, nodes, stride=1):
     r = int(rng.integers(max(1, stride), 5))
     s = int(rng.integers(1, 5))
     pads = [int(rng.integers(0, max(r, s))) for _ in range(4)]
@@ -295,17 +300,17 @@ def depthwise_layer(rng, kind, nodes, stride=1):
     if stride > 1:
         shape["stride"] = stride
     return with_format({"kind": "depthwise", "shape": shape, "quant": draw_quant(rng, True),
-                        "mapping": {"strip": int(rng.choice(strips))}}, rng, kind)
+                        "mapping": {"strip": int(rng.choice(strips))}}, rng, number_format)
 
 
-def draw_depthwise(rng, kind):
-    return depthwise_layer(rng, kind, int(rng.integers(1, 5)), int(rng.choice([1, 1, 2])))
+def draw_depthwise(rng, number_format):
+    return depthwise_layer(rng, number_format, int(rng.integers(1, 5)), int(rng.choice([1, 1, 2])))
 
 
 def depthwise_pooling_drawer(pool_kind):
     """A depthwise layer of one tile, pooled by pool_kind with a 2 x 2 or 3 x 3 window."""
-    def draw(rng, kind):
-        layer = depthwise_layer(rng, kind, int(rng.integers(1, 3)))
+    def draw(rng, number_format):
+        layer = depthwise_layer(rng, number_format, int(rng.integers(1, 3)))
         if layer is None:
             return None
         shape = layer["shape"]
@@ -321,14 +326,14 @@ def depthwise_pooling_drawer(pool_kind):
     return draw
 
 
-def fc_layer(rng, kind, k_split=1, batch_split=1):
-    lanes = lanes_of(kind)
-    most_batch = cn_hw.PSUM_DEPTH // 2 if kind == "int4" else cn_hw.PSUM_DEPTH
+def fc_layer(rng, number_format, k_split=1, batch_split=1):
+    lanes = lanes_of(number_format)
+    most_batch = cn_hw.PSUM_DEPTH // 2 if number_format == "int4" else cn_hw.PSUM_DEPTH
     batch = batch_split * int(rng.choice([b for b in (1, 1, 2, 3, 4, 6, 8, 16) if b <= most_batch]))
     nodes = int(rng.integers(1, 9))
-    pes = int(rng.choice([2, 4] if kind == "int4" else [2, 4, 6, 8]))
+    pes = int(rng.choice([2, 4] if number_format == "int4" else [2, 4, 6, 8]))
     k = 16 * k_split * int(rng.integers(1, 9))
-    if kind == "int8" and k_split == 1 and rng.random() < 0.3:
+    if number_format == "int8" and k_split == 1 and rng.random() < 0.3:
         k = int(rng.integers(1, 129))
     n = nodes * pes * lanes * int(rng.integers(1, 4))
     if rng.random() < 0.3:
@@ -339,19 +344,19 @@ def fc_layer(rng, kind, k_split=1, batch_split=1):
     if batch_split > 1:
         mapping["batch_split"] = batch_split
     return with_format({"kind": "fc", "shape": {"B": batch, "K": k, "N": n}, "quant": draw_quant(rng, False),
-                        "mapping": mapping}, rng, kind)
+                        "mapping": mapping}, rng, number_format)
 
 
-def draw_fc(rng, kind):
-    return fc_layer(rng, kind)
+def draw_fc(rng, number_format):
+    return fc_layer(rng, number_format)
 
 
-def draw_fc_k_tiles(rng, kind):
-    return fc_layer(rng, kind, k_split=int(rng.choice([2, 4])))
+def draw_fc_k_tiles(rng, number_format):
+    return fc_layer(rng, number_format, k_split=int(rng.choice([2, 4])))
 
 
-def draw_fc_batch_tiles(rng, kind):
-    return fc_layer(rng, kind, batch_split=int(rng.choice([2, 3, 4])))
+def draw_fc_batch_tiles(rng, number_format):
+    return fc_layer(rng, number_format, batch_split=int(rng.choice([2, 3, 4])))
 
 
 # MAPPING KINDS
@@ -406,10 +411,10 @@ def accepted(layer, rng):
     return mapping is not None and mapping.ideal_cycles <= MAX_CYCLES and mapping.tiles <= MAX_TILES
 
 
-def draw_kind_layer(rng, kind, form, attempts=DRAW_ATTEMPTS):
-    """A layer of the mapping kind in format form that the mapper accepts, or None after that many refusals."""
+def draw_kind_layer(rng, kind, number_format, attempts=DRAW_ATTEMPTS):
+    """A layer of the mapping kind in format number_format that the mapper accepts, or None after that many refusals."""
     for _ in range(attempts):
-        layer = kind.draw(rng, form)
+        layer = kind.draw(rng, number_format)
         if layer is not None and accepted(layer, np.random.default_rng(int(rng.integers(1 << 31)))):
             return layer
     return None
@@ -423,7 +428,7 @@ def probe_pending(seed):
             continue
         # a stream of its own, so the other layers of a seed stay the same
         rng = np.random.default_rng([seed, 2, index])
-        if any(draw_kind_layer(rng, kind, form, PROBE_ATTEMPTS) for form in kind.formats):
+        if any(draw_kind_layer(rng, kind, number_format, PROBE_ATTEMPTS) for number_format in kind.formats):
             taken.append(kind)
         else:
             refused.append(kind)
@@ -444,13 +449,13 @@ class Deck:
         if not self.order:
             self.order = [self.kinds[k] for k in self.rng.permutation(len(self.kinds))]
         kind = self.order.pop(0)
-        least = min(self.used.get(form, 0) for form in kind.formats)
-        forms = [form for form in kind.formats if self.used.get(form, 0) == least]
-        first = str(self.rng.choice(forms))
-        for form in [first] + [f for f in kind.formats if f != first]:
-            layer = draw_kind_layer(self.rng, kind, form)
+        least = min(self.used.get(number_format, 0) for number_format in kind.formats)
+        fewest = [number_format for number_format in kind.formats if self.used.get(number_format, 0) == least]
+        first = str(self.rng.choice(fewest))
+        for number_format in [first] + [other for other in kind.formats if other != first]:
+            layer = draw_kind_layer(self.rng, kind, number_format)
             if layer is not None:
-                self.used[form] = self.used.get(form, 0) + 1
+                self.used[number_format] = self.used.get(number_format, 0) + 1
                 return kind.name, layer
         raise RuntimeError(f"the mapper refused {DRAW_ATTEMPTS} draws of {kind.name} in every format")
 
@@ -469,8 +474,8 @@ def draw_preempted(rng):
     """A conv without psums or a fully connected layer with enough tiles to be preempted a few times."""
     for _ in range(DRAW_ATTEMPTS):
         kind = str(rng.choice(["conv", "fc"]))
-        form = str(rng.choice(EVERY_FORMAT))
-        layer = draw_conv(rng, form) if kind == "conv" else draw_fc(rng, form)
+        number_format = str(rng.choice(EVERY_FORMAT))
+        layer = draw_conv(rng, number_format) if kind == "conv" else draw_fc(rng, number_format)
         if layer is None:
             continue
         mapping = trial_mapping(layer, np.random.default_rng(int(rng.integers(1 << 31))))
