@@ -361,7 +361,7 @@ def draw_fc_batch_tiles(rng, number_format):
 
 # MAPPING KINDS
 # One entry per mapping the mapper takes: name, layer drawer and formats.
-# A pending entry is drawn only once the mapper on this branch accepts it.
+# A pending entry is drawn only once the mapper accepts it.
 
 @dataclass
 class MappingKind:
@@ -390,10 +390,10 @@ MAPPING_KINDS = [
     MappingKind("fc", draw_fc, EVERY_FORMAT),
     MappingKind("fc K tiles", draw_fc_k_tiles, EVERY_FORMAT),
     MappingKind("fc batch tiles", draw_fc_batch_tiles, EVERY_FORMAT),
-    MappingKind("grouped conv small groups", draw_grouped_small, ("int8",), pending=True),
-    MappingKind("conv pooling across tiles", draw_pool_across_tiles, EVERY_FORMAT, pending=True),
-    MappingKind("conv row split with padding", draw_row_split_padded, INT_AND_FP8, pending=True),
-    MappingKind("row stationary dilation", draw_row_stationary_dilated, INT_AND_FP8, pending=True),
+    MappingKind("grouped conv small groups", draw_grouped_small, ("int8",)),
+    MappingKind("conv pooling across tiles", draw_pool_across_tiles, EVERY_FORMAT),
+    MappingKind("conv row split with padding", draw_row_split_padded, INT_AND_FP8),
+    MappingKind("row stationary dilation", draw_row_stationary_dilated, INT_AND_FP8),
 ]
 
 
