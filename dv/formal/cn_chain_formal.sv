@@ -153,6 +153,7 @@ module cn_chain_formal
     assign tile[n].last = 1'b1;
     assign tile[n].abort = 1'b0;
     assign tile[n].watchdog_limit = '0;
+    assign tile[n].rank = '0;
   end
 
   // ==========================================================================

@@ -176,6 +176,7 @@ module cn_noc_formal
     assign tile[n].last = 1'b1;
     assign tile[n].abort = 1'b0;
     assign tile[n].watchdog_limit = '0;
+    assign tile[n].rank = '0;
     assign node_done[n] = tile[n].done;
     assign node_empty[n] = tile[n].empty;
   end

@@ -175,6 +175,7 @@ module cn_pnoc_formal
     assign tile[n].last = tile_last;
     assign tile[n].abort = 1'b0;
     assign tile[n].watchdog_limit = '0;
+    assign tile[n].rank = '0;
     assign node_done[n] = tile[n].done;
     assign node_empty[n] = tile[n].empty;
   end
