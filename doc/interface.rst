@@ -2360,9 +2360,13 @@ and ``reset_mid_restore``:
   before its B responses, the late STORE_ERROR of the old ring, and
   PERF_FIRST_WRITE_MAX.
 
-The second preemption, a fault of the old context and a read error on a
-held load are covered by ``unit-cmd`` only. A reset during a hold is built
-as specified and not covered by a test.
+The ends of a hold listed under Held loads are covered by ``unit-cmd`` and
+by the instance cases ``reset_mid_hold``, ``preempt_hold_second``,
+``preempt_hold_store_error``, ``preempt_hold_tile_aborted`` and
+``preempt_hold_load_error``, except an error on the old context's save
+during a hold (``preempt_hold_save_error``, a known issue of the README).
+``preempt_pool_across_tiles`` checks that a layer pooling across row tiles
+completes.
 
 Ordering and concurrent requests
 --------------------------------

@@ -127,12 +127,14 @@ def build_spec(name, spec, out_root, title):
         values[f"{layer_name}.desc"] = f"{desc_addr:x}"
         for region, (address, length) in mapping.regions.items():
             values[f"{layer_name}.{region}"] = f"{address:x} {length:x}"
+            values[f"{layer_name}.{region}.addr"] = f"{address:x}"
         values[f"{layer_name}.macs"] = str(mapping.macs)
         values[f"{layer_name}.read_bytes"] = str(mapping.read_bytes)
         values[f"{layer_name}.moved_bytes"] = str(mapping.read_bytes + mapping.write_bytes)
         d = mapping.descriptor
         nodes = bin(d.node_mask).count("1")
         values[f"{layer_name}.tiles"] = str(mapping.tiles)
+        values[f"{layer_name}.tiles.hex"] = f"{mapping.tiles:x}"
         values[f"{layer_name}.mac_steps"] = str(mapping.tiles * nodes * int(np.prod([v.count for v in d.levels])))
         values[f"{layer_name}.output_addr"] = f"{out_addr:x}"
         values[f"{layer_name}.store_row"] = f"{d.store.glb_base:x}"
