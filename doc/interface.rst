@@ -1174,8 +1174,9 @@ depths, the sequencer fields and the load walk.
        (block b on row b, weights multicast along the row from its first
        node, input bands sent down the columns from row 0), or four blocks
        on the four columns with two bands (band r on row r, weights
-       multicast down the columns from row 0, each band sent along its row
-       from its first node). More channels run as output-channel tiles of
+       multicast down the columns from row 0, band 0 sent from node 4 and
+       band 1 from node 7, so that no node sends both weights and iacts).
+       More channels run as output-channel tiles of
        the same blocks. A band spans at most 127 input rows (``band *
        stride``), the range of the coordinate 2 step of level 3. With
        ``"weight_mode": "interleaved multicast"`` the two blocks run on
@@ -1347,11 +1348,23 @@ a two-row tile on different banks:
 * With an even stride, each plane reads its own ``(R - 1) * dilation + 1``
   kernel rows, plane 0 from load stream 1 and plane 1 from a copy in the
   other bank written by load stream 2.
-* With a row split both planes still read one bank of their node.
+* A row split with an odd stride and an even number of input rows between
+  bands (``band * stride``) places its rows in the same way. Both planes
+  read the node that holds the band, and the two load streams walk the
+  bands on level 3 with a coordinate 2 step of ``band * stride / 2`` row
+  pairs. Any other row split reads both planes from one bank of each node.
 
-In the last two cases the parameter records of a node follow its weights,
+In the last three cases the parameter records of a node follow its weights,
 and load stream 0 carries both. Chain inputs are loaded as channel slices
 (slice = 1), so that every pixel is read in full bursts.
+
+A row split needs the parameters in every node but the weights only in the
+nodes that send them. Load stream 0 therefore writes each block's weights
+and records to every node that computes the block, as a slice load (slice =
+1) with level 2 walking the blocks and level 3 the copies of a block (DRAM
+stride3 0). The copies of an element are consecutive reads of the same
+32-byte blocks, so DRAM sees each block once. Elements are 32 bytes, or 16
+when a block's bytes are not a multiple of 32.
 
 Grouped mapping
 ~~~~~~~~~~~~~~~

@@ -430,6 +430,23 @@ def node_grid(nodes):
     raise MappingError(f"nodes {nodes} do not form a grid a load can walk")
 
 
+def block_copies(place):
+    """The nodes of a placement as first + b * block_step + k * copy_step, computing block b.
+
+    Returns first, (blocks, block_step) and (copies, copy_step), for a load
+    that writes each block's part to every node that computes it.
+    """
+    nodes = sorted(place.nodes)
+    first = nodes[0]
+    blocks = len(set(place.block_of[n] for n in nodes))
+    copies = len(nodes) // blocks
+    for block_step, copy_step in itertools.product(range(8), repeat=2):
+        walk = {first + b * block_step + k * copy_step: b for b in range(blocks) for k in range(copies)}
+        if sorted(walk) == nodes and all(place.block_of[n] == b for n, b in walk.items()):
+            return first, (blocks, block_step), (copies, copy_step)
+    raise MappingError(f"the blocks of nodes {nodes} do not form a grid a load can walk")
+
+
 def linear_nodes(nodes, what):
     if len(nodes) > 1 and any(b - a != nodes[1] - nodes[0] for a, b in zip(nodes, nodes[1:])):
         raise MappingError(f"the {what} nodes {nodes} are not evenly spaced")
@@ -592,7 +609,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         # With two blocks, mesh row b takes block b, its first node multicasts
         # the weights along the row and row 0 sends its bands down the columns.
         # With two bands, mesh row r takes band r and column b block b, the
-        # weights go down the columns and each band along its row.
+        # weights go down the columns and each band comes from a node of row 1.
         # Output channels beyond the blocks run as output-channel tiles.
         row_blocks = nodes // row_split
         two_rows = row_blocks == 2 and row_split == 4 and m_total % (2 * lanes) == 0
@@ -616,9 +633,12 @@ def map_conv(name, shape, mapping, tensors, dram):
             weight_source = {n: heads[n % 2] for n in band_nodes}
             band_step, block_step = 2, 1
         elif column_blocks:
+            # Row 0 sends the weights, so the bands come from nodes 4 and 7 and
+            # no GLB serves both weights and iacts. Band 0 runs east from node
+            # 4 and up the columns, band 1 west from node 7, on different router outputs.
             place = Placement("row split", band_nodes, {n: n % 4 for n in band_nodes},
-                              {n: 0 for n in band_nodes}, {n: n // 4 * 4 for n in band_nodes}, {},
-                              [0, 4], band_nodes)
+                              {n: 0 for n in band_nodes}, {n: 4 if n < 4 else 7 for n in band_nodes}, {},
+                              [4, 7], band_nodes)
             heads = list(range(row_blocks))
             weight_place = Placement("grouped multicast", heads, {n: n for n in heads}, {n: 0 for n in heads},
                                      {n: n for n in heads}, {}, [0], heads)
@@ -694,8 +714,14 @@ def map_conv(name, shape, mapping, tensors, dram):
     # with an even stride plane 1 reads a copy of its kernel rows in the
     # other bank. Load stream 2 then carries the odd rows or the copy, and
     # the parameters follow each node's weights.
+    # A row split reads both planes from the node of its band, so with an odd
+    # stride its rows alternate banks in the same way. Every band then starts
+    # on an even row, and stream 0 writes the weights and parameters of each
+    # block to every node that computes it.
     iact1_copy = chain == 1 and row_split == 1 and nodes > 1 and rows_per_tile == 2 and conv_groups == 1
+    split_banks = row_split > 1 and rows_per_tile == 2 and stride % 2 == 1 and band * stride % 2 == 0 and h > 1
     own_banks = rows_per_tile == 2 and (chain > 1 or layer_groups > 1) and row_split == 1 and not iact1_copy
+    own_banks = own_banks or split_banks
     row_parity = own_banks and stride % 2 == 1 and h > 1
     kernel_rows = (r - 1) * dilation + 1
     row_step = row_rows + (BANK_ROWS if row_parity else 0)    # local rows from one input row to the next
@@ -781,6 +807,15 @@ def map_conv(name, shape, mapping, tensors, dram):
     wl.count2, wl.stride2, wl.glb_stride2 = weight_inner[0], node_bytes, weight_inner[1] * NODE_ROW_STEP
     wl.count3, wl.stride3 = weight_outer[0], weight_inner[0] * node_bytes
     wl.glb_stride3 = weight_outer[1] * NODE_ROW_STEP
+    if split_banks:
+        # The copies of a block are the innermost slices, so each element is
+        # read from DRAM once and written to every node of its block.
+        first, (wl.count2, block_step), (wl.count3, copy_step) = block_copies(place)
+        wl.slice, wl.elem_bytes = True, 32 if node_bytes % 32 == 0 else 16
+        wl.count1, wl.stride1 = node_bytes // wl.elem_bytes, wl.elem_bytes
+        wl.glb_base = w_base + first * NODE_ROW_STEP
+        wl.stride2, wl.glb_stride2 = node_bytes, block_step * NODE_ROW_STEP
+        wl.stride3, wl.glb_stride3 = 0, copy_step * NODE_ROW_STEP
     wl.tile_stride = [len(weight_place.nodes) * node_bytes, 0, split * len(weight_place.nodes) * node_bytes, 0]
 
     il = d.loads[1]
@@ -827,6 +862,8 @@ def map_conv(name, shape, mapping, tensors, dram):
             load.glb_base = il.glb_base + parity * (row_rows + BANK_ROWS)
             load.origin2, load.extent2 = -low, high - low
             load.coord2 = [0, stride, 0, 0]
+            if row_split > 1:
+                load.coord2_stride3 = band * stride // 2
     elif own_banks:
         # Each copy holds the kernel rows of its own output row.
         il.count2 = kernel_rows

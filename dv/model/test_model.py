@@ -313,10 +313,12 @@ def round_trip():
     words = d.pack()
     checks = [("descriptor pack and unpack round trip", cn_desc.unpack(words).pack() == words)]
     split = cn_mapper.map_conv("conv", shape, {"nodes": 2, "strip": 1, "row_split": 2}, tensors, dram).descriptor
-    split.loads[2].coord2_stride3 = -128
+    checks.append(("row split bands step in row pairs on both iact streams",
+                   [split.loads[1].coord2_stride3, split.loads[2].coord2_stride3] == [1, 1]))
+    split.loads[1].coord2_stride3, split.loads[2].coord2_stride3 = 127, -128
     back = cn_desc.unpack(split.pack())
     steps = [back.loads[1].coord2_stride3, back.loads[2].coord2_stride3]
-    checks.append(("coordinate 2 step of level 3 round trip", steps == [2, -128]))
+    checks.append(("coordinate 2 step of level 3 round trip", steps == [127, -128]))
     return checks
 
 
