@@ -484,14 +484,14 @@ def make_format_tensors(layer, rng, choose_scale, x=None, plan=None):
         if drawn:
             x = random_fp8(rng, x_shape, kind, quant.get("spread", 2.0), specials, share)
         x = np.asarray(x, np.uint8).reshape(x_shape)
-        w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), specials, share)
+        w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), specials, quant.get("weight_share", share))
         if quant.get("cancel") and plan and drawn:
             cancel_partials(x, w, plan, kind, layer["kind"] == "fc")
         acc = format_accumulators(layer, x, w, t["pad_value"], plan)
         sigma = max(float(np.where(np.isfinite(acc), acc, 0).std()), 1e-3)
         channels = acc.shape[-1]
         scale = np.full(channels, quant.get("target", FP8_MAX[kind] / 8) / sigma, dtype=np.float32)
-        bias = (rng.standard_normal(channels) * sigma / 4).astype(np.float32)
+        bias = (rng.standard_normal(channels) * sigma * quant.get("bias_spread", 0.25)).astype(np.float32)
         low, high = quant.get("clamp", [0x00 if quant.get("relu") else 0x80 | (0x7E if kind == "e4m3" else 0x7B),
                                         0x7E if kind == "e4m3" else 0x7B])
         y = fp8_output(acc, bias, scale, low, high, kind)

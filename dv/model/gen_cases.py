@@ -68,6 +68,30 @@ def write_expect(path, image, mask_bytes, title):
 
 # CASES
 
+# Descriptor fields a case may state, as (word, low bit, width, offset of the value)
+DESCRIPTOR_FIELDS = {
+    "pooling": (1, 3, 1, 0),
+    "pool_across_row_tiles": (1, 23, 1, 0),
+    "pool_row_origin": (1, 28, 2, 0),
+    "pool_rows_left_out": (0, 12, 2, 0),
+    "pool_rows_added": (0, 14, 2, 0),
+    "row_tiles": (2, 8, 8, 1),
+}
+
+
+class DescriptorMismatch(Exception):
+    pass
+
+
+def check_descriptor(layer_name, stated, words):
+    """Fails the case when a field the case states differs in the descriptor the mapper emitted."""
+    for field, value in stated.items():
+        word, low, width, offset = DESCRIPTOR_FIELDS[field]
+        found = (words[word] >> low & (1 << width) - 1) + offset
+        if found != value:
+            raise DescriptorMismatch(f"{layer_name}: descriptor {field} is {found}, the case states {value}")
+
+
 def corrupt(words, change):
     word = change["word"]
     words[word] = (words[word] & ~change.get("clear_bits", 0)) | change.get("set_bits", 0)
@@ -113,6 +137,7 @@ def build_spec(name, spec, out_root, title):
         mapping = cn_mapper.map_layer(layer_name, layer, tensors, dram)
         desc_addr = dram.take(cn_desc.DESC_WORDS * 4, 512)
         words = mapping.descriptor.pack()
+        check_descriptor(layer_name, layer.get("descriptor", {}), words)
         for change in layer.get("corrupt", []):
             words = corrupt(words, change)
         image.write(desc_addr, cn_desc.words_to_bytes(words))
@@ -208,6 +233,10 @@ def main():
             name, reports = build_case(path, args.out)
         except cn_mapper.MappingError as error:
             print(f"{path.stem}: mapping refused: {error}")
+            failed += 1
+            continue
+        except DescriptorMismatch as error:
+            print(f"{path.stem}: {error}")
             failed += 1
             continue
         for report in reports:
