@@ -37,6 +37,7 @@ rtl/cmd/cn_cmd_route.sv
 rtl/cmd/cn_cmd_save.sv
 rtl/cmd/cn_cmd_sched.sv
 rtl/cmd/cn_cmd_store.sv
+rtl/cmd/cn_cmd_tiles.sv
 rtl/dma/cn_dma.sv
 rtl/dma/cn_dma_cfg.sv
 rtl/dma/cn_dma_load_ctrl.sv

@@ -20,6 +20,7 @@ module cn_cmd_checker
     input logic                            load_job_half,
     input logic                            load_idle,
     input logic           [ NUM_RINGS-1:0] load_write_hold,
+    input logic                            load_job_restore,
     // store
     input logic                            store_job_valid,
     input logic                            store_job_ready,
@@ -36,6 +37,12 @@ module cn_cmd_checker
     input logic                            commit_load,
     input logic                            commit_compute,
     input logic                            commit_store,
+    // psum restore between the layer sequencer and the tile loop
+    input logic                            idle_state,
+    input logic                            restore_offer,
+    input logic                            restoring,
+    input logic                            restore_taken,
+    input logic                            restore_done,
     // status
     input cn_ring_state_e [ NUM_RINGS-1:0] ring_state,
     input logic                            fault_valid,
@@ -109,6 +116,22 @@ module cn_cmd_checker
   else $error("tile start or compute commit while a context's loads are held");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load_write_hold))
   else $error("loads of two contexts held at once");
+
+  // PSUM RESTORE
+  // The sequencer holds each restore job on offer until the tile loop has put
+  // it on the load port and the load engine has taken it.
+  assert property (@(posedge clk) disable iff (!rst_n) restore_offer && !restore_taken && !idle_state |=> restore_offer)
+  else $error("restore job withdrawn before the load engine took it");
+  assert property (@(posedge clk) disable iff (!rst_n) restore_taken |-> restore_offer)
+  else $error("restore job taken without an offer");
+  assert property (@(posedge clk) disable iff (!rst_n) restore_taken |=> !restore_offer)
+  else $error("restore job still on offer after the load engine took it");
+  assert property (@(posedge clk) disable iff (!rst_n) load_job_valid && load_job_restore |-> restoring)
+  else $error("restore job on the load port outside a restore");
+  assert property (@(posedge clk) disable iff (!rst_n) restore_done |-> restoring)
+  else $error("restore done outside a restore");
+  assert property (@(posedge clk) disable iff (!rst_n) restoring |-> tile_start == '0)
+  else $error("tile started before the restore was done");
 
   // RING STATES
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring

@@ -14,6 +14,7 @@ rtl/cmd/cn_cmd_early.sv
 rtl/cmd/cn_cmd_store.sv
 rtl/cmd/cn_cmd_front.sv
 rtl/cmd/cn_cmd_layer.sv
+rtl/cmd/cn_cmd_tiles.sv
 rtl/cmd/cn_cmd.sv
 rtl/cmd/cn_cmd_checker.sv
 rtl/cmd/cn_cmd_bind.sv
