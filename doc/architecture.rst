@@ -354,6 +354,13 @@ tile starts only when its inputs are resident and its output space is free,
 and once started it never waits for memory, so its duration is fixed by the
 descriptor. The command processor measures each tile against TILE_LIMIT.
 
+The layer sequencer (``cn_cmd_layer``) takes each entry, commits its
+configuration, gives way to a higher ring, keeps the context records and
+ends the entry. The load and compute pointers run in the tile loop
+(``cn_cmd_tiles``), which also flushes the nodes and detects the faults of
+the running layer. The store pointer and the write counts of each ring sit
+in ``cn_cmd_store``.
+
 Configuration travels on a pipelined bus into shadow registers in every
 unit and commits in three groups, load, compute and store, each when its
 engine is idle. The next entry and descriptor are fetched and checked while
