@@ -2376,8 +2376,7 @@ and ``reset_mid_restore``:
 The ends of a hold listed under Held loads are covered by ``unit-cmd`` and
 by the instance cases ``reset_mid_hold``, ``preempt_hold_second``,
 ``preempt_hold_store_error``, ``preempt_hold_tile_aborted`` and
-``preempt_hold_load_error``, except an error on the old context's save
-during a hold (``preempt_hold_save_error``, a known issue of the README).
+``preempt_hold_load_error`` and ``preempt_hold_save_error``.
 ``preempt_pool_across_tiles`` checks that a layer pooling across row tiles
 completes.
 

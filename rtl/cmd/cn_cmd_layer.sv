@@ -203,6 +203,7 @@ module cn_cmd_layer
   logic                            save_offer;
   logic                            save_fire;
   logic                            save_started;
+  logic                            save_held;  // a save job is on offer and not yet taken
   cn_stream_cfg_t                  move_cfg;
 
   // store pointer
@@ -290,8 +291,10 @@ module cn_cmd_layer
   assign restore_offer = move_restore && move_offer;
   // Every tile store has read the GLB before the first save job, so each
   // read_done after it belongs to the save.
-  assign save_offer = state == B_YIELD && !move_restore && move_offer && !faulted && !new_fault &&
-      !tile_running && store_queue_empty && (unread_none || save_started);
+  // A fault stops new save jobs, but a job already on offer stays there until
+  // the DMA takes it, because a valid may not drop before its ready.
+  assign save_offer = !move_restore && move_offer && (save_held || (state == B_YIELD && !faulted && !new_fault &&
+      !tile_running && store_queue_empty && (unread_none || save_started)));
   assign move_finished = move_restore ? restore_done : store.read_done && !move_restore && move_pending;
 
   always_ff @(posedge clk) begin
@@ -302,6 +305,11 @@ module cn_cmd_layer
   always_ff @(posedge clk) begin
     if (!rst_n || move_start) save_started <= 1'b0;
     else if (save_fire) save_started <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) save_held <= 1'b0;
+    else save_held <= save_offer && !save_fire;
   end
 
   cn_cmd_save u_save (
@@ -542,7 +550,8 @@ module cn_cmd_layer
         end
 
         B_DRAIN: begin
-          if (flush_clear && tile_abort == '0 && !load_discard && (committed_store || !is_layer)) state <= B_END;
+          if (flush_clear && tile_abort == '0 && !load_discard && !save_held && (committed_store || !is_layer))
+            state <= B_END;
         end
 
         B_END: begin
