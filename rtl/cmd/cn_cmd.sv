@@ -99,7 +99,6 @@ module cn_cmd
   logic           [  GLB_ROW_W-1:0]      entry_psum_base;
   logic           [    GLB_ROW_W:0]      entry_psum_words;
   logic                                  entry_pool_rows;
-  logic                                  pool_rows;
 
   cn_cmd_front #(
       .NODES    (NODES),
@@ -194,9 +193,6 @@ module cn_cmd
     for (int r = 0; r < NUM_RINGS; r++) begin
       if (RING_ID_W'(r) < exec_ring && work[r]) preempt_request = exec_valid && serve;
     end
-
-    // A preempting layer could overwrite the row tile that the next pooling pass reads.
-    if (pool_rows) preempt_request = 1'b0;
   end
 
   logic layer_idle;
@@ -234,7 +230,6 @@ module cn_cmd
       .entry_pool_rows    (entry_pool_rows),
       .ring_save          (csr.ring_save),
       .preempt_request    (preempt_request),
-      .pool_rows          (pool_rows),
       .exec_valid         (exec_valid),
       .exec_ring          (exec_ring),
       .complete           (complete),

@@ -37,7 +37,6 @@ module cn_cmd_layer
     input logic entry_pool_rows,
     input logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_save,
     input logic preempt_request,  // a higher ring has work
-    output logic pool_rows,  // the layer pools across row tiles and never gives way
     // ring scheduler
     output logic exec_valid,
     output logic [RING_ID_W-1:0] exec_ring,
@@ -146,6 +145,11 @@ module cn_cmd_layer
   logic                             preempt_now;
   logic                             tile_aborted;
   logic           [  NUM_RINGS-1:0] ctx_half;
+  logic                             replay;  // the first tile of the resume is the previous row tile again
+  logic                             replay_run;  // the running tile is that one, its store is left out
+  logic                             entry_replay;
+  tile_index_t                      replay_index;
+  tile_index_t                      record_index;
 
   logic                             faulted;
   cn_fault_e                        fault_code_q;
@@ -288,8 +292,8 @@ module cn_cmd_layer
       if (load_fire) load.job_valid <= 1'b0;
 
       if (load_begin) begin
-        load_index       <= entry_resume ? ctx_tile[entry_ring] : '0;
-        load_half        <= entry_resume && ctx_half[entry_ring];
+        load_index       <= entry_replay ? replay_index : entry_resume ? ctx_tile[entry_ring] : '0;
+        load_half        <= entry_resume && (ctx_half[entry_ring] ^ entry_replay);
         loads_issued_all <= 1'b0;
         prologue_issued  <= 1'b0;
       end else if ((running || early_issue) && !load.job_valid && load_static && !prologue_issued) begin
@@ -437,14 +441,14 @@ module cn_cmd_layer
       end else if (compute_end) begin
         tile_running    <= 1'b0;
         tile_done_pulse <= 1'b1;
-        previous_last   <= tile_last && has_store;
+        previous_last   <= tile_last && has_store && !replay_run;
       end else if (tile_running && busy_next == '0) begin
         tile_running <= 1'b0;
       end
     end
   end
 
-  assign store_push = compute_end && tile_last && has_store;
+  assign store_push = compute_end && tile_last && has_store && !replay_run;
   assign cluster_busy = busy;
   assign stall_load = compute_blocked_by_load;
   assign stall_store     = state == B_RUN && !faulted && !tile_running && !computes_started_all && !store_clear;
@@ -685,13 +689,40 @@ module cn_cmd_layer
       ctx_saved[ring] <= yielded && !faulted && psum_writer;
       if (yielded && !faulted) begin
         ctx_desc[ring]  <= desc_addr;
-        ctx_tile[ring]  <= compute_index;
-        ctx_half[ring]  <= compute_half;
+        ctx_tile[ring]  <= record_index;
+        ctx_half[ring]  <= compute_half ^ replay;
         ctx_index[ring] <= entry_position;
       end
     end else if (late_fault) begin
       ctx_valid[late_ring] <= 1'b0;
       ctx_saved[late_ring] <= 1'b0;
+    end
+  end
+
+  // RECOMPUTED ROW TILE
+  // A layer that pools across row tiles resumes at row tile t > 0 by running
+  // tile t - 1 again without its store, which rebuilds the block that the
+  // pooling pass of tile t reads in the other half. The record keeps t.
+  assign entry_replay = entry_resume && entry_pool_rows && entry_layer && !entry_fault &&
+      ctx_tile[entry_ring][1] != '0;
+
+  always_comb begin
+    replay_index    = ctx_tile[entry_ring];
+    replay_index[1] = ctx_tile[entry_ring][1] - 1'b1;
+    record_index    = compute_index;
+    if (replay) record_index[1] = compute_index[1] + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay     <= 1'b0;
+      replay_run <= 1'b0;
+    end else if (state == B_IDLE && entry_ready && !complete) begin
+      replay     <= entry_replay;
+      replay_run <= 1'b0;
+    end else if (compute_start) begin
+      replay     <= 1'b0;
+      replay_run <= replay;
     end
   end
 
@@ -715,7 +746,6 @@ module cn_cmd_layer
       parked            <= 1'b0;
       entry_position    <= '0;
       psum_writer       <= 1'b0;
-      pool_rows         <= 1'b0;
       psum_base         <= '0;
       psum_words        <= '0;
       resumed           <= 1'b0;
@@ -809,7 +839,6 @@ module cn_cmd_layer
             parked         <= 1'b0;
             entry_position <= entry_index;
             psum_writer    <= entry_psum_writer;
-            pool_rows      <= entry_pool_rows && entry_layer && !entry_fault;
             psum_base      <= entry_psum_base;
             psum_words     <= entry_psum_words;
             resumed        <= 1'b0;
@@ -819,8 +848,8 @@ module cn_cmd_layer
             start_index    <= '0;
             start_half     <= 1'b0;
             if (entry_resume) begin
-              start_index <= ctx_tile[entry_ring];
-              start_half  <= ctx_half[entry_ring];
+              start_index <= entry_replay ? replay_index : ctx_tile[entry_ring];
+              start_half  <= ctx_half[entry_ring] ^ entry_replay;
               resumed     <= 1'b1;
             end
             faulted           <= entry_fault;

@@ -56,21 +56,19 @@ module cn_ppu
   assign tile_active = tile.start && !tile.abort && active.tile_enable && tile.last;
 
   // ROW TILES
-  // Tiles reach the post-processor in row order, so a count of them places
-  // each one in the row level.
-  logic [7:0] row_tile;
-  logic       row_first;
-  logic       row_last;
+  // The row tile is the tile's index on level 1. A layer that pools across
+  // row tiles has one tile on level 0, so that index is the tile rank, also
+  // for the first tile of a resume.
+  logic row_first;
+  logic row_last;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.commit_compute) begin
-      row_tile  <= '0;
+    if (!rst_n) begin
       row_first <= 1'b0;
       row_last  <= 1'b0;
     end else if (tile_active && state == ST_IDLE) begin
-      row_tile  <= row_tile == active.pool.row_tiles_m1 ? '0 : row_tile + 1'b1;
-      row_first <= row_tile == '0;
-      row_last  <= row_tile == active.pool.row_tiles_m1;
+      row_first <= tile.rank == '0;
+      row_last  <= tile.rank == active.pool.row_tiles_m1;
     end
   end
 

@@ -143,6 +143,7 @@ module tb_cmd;
     bit half;
     bit first;
     bit last;
+    logic [7:0] rank;
     logic [NODES-1:0] nodes;
     logic [NODES-1:0] aborted;
     logic [1:0] ring;
@@ -395,6 +396,7 @@ module tb_cmd;
       rec.half    = tile[0].half;
       rec.first   = tile[0].first;
       rec.last    = tile[0].last;
+      rec.rank    = tile[0].rank;
       rec.nodes   = start_seen;
       rec.aborted = '0;
       rec.ring    = u_dut.u_layer.ring;
@@ -1890,6 +1892,120 @@ module tb_cmd;
     check_reduce_stores(3, "layer preempted twice");
   endtask
 
+  // A layer that pools across row tiles gives way like any other. A resume
+  // at row tile t > 0 runs row tile t - 1 again first, in its own half and
+  // without its store, and the record keeps t until tile t starts.
+  task automatic wait_ring3_running();
+    while (csr.ring_state[3] != RING_RUNNING) @(negedge clk);
+  endtask
+
+  task automatic preempt_ring3(input logic [AXI_ADDR_W-1:0] addr);
+    push_entry(0, ENTRY_LAYER, 1'b0, addr);
+    ring_doorbell(0);
+    while (csr.ring_state[3] != RING_PREEMPTED) @(negedge clk);
+  endtask
+
+  task automatic test_preempt_pool_rows();
+    desc_t d;
+    int ranks[$];
+    int expected[$];
+    int stored[int];
+    int first_loads[$];
+    int n;
+    bit resumed;
+    start_test("a layer pooling across row tiles resumes one row tile early");
+    foreach (preempt_seen[r]) preempt_seen[r] = 0;
+    tile_min = 40;
+    tile_max = 60;
+    load_min = 100;
+    load_latency = 120;
+    d = base_desc(8'h03, 4'h0, 32'h0000_0700);  // eight row tiles on level 1
+    d[DW_FLAGS][3]  = 1'b1;
+    d[DW_FLAGS][23] = 1'b1;
+    put_desc(DESC_AREA + 40'h4800, d);
+    put_desc(DESC_AREA + 40'h4A00, base_desc(8'h0F, 4'h0, 32'h1));
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4800);
+    ring_doorbell(3);
+
+    // in the prologue, before row tile 0: the resume starts at row tile 0
+    wait_ring3_running();
+    preempt_ring3(DESC_AREA + 40'h4A00);
+    check(tiles_of(3) == 0 && csr.ctx_valid[3] && !csr.ctx_saved[3] && csr.ctx_tile[3] == 32'h0,
+          $sformatf("given way before row tile 0, record %0h", csr.ctx_tile[3]));
+    load_min = 2;
+    load_latency = 20;
+
+    // in row tile 1, so that the layer gives way before row tile 2
+    while (tiles_of(3) < 2) @(negedge clk);
+    preempt_ring3(DESC_AREA + 40'h4A00);
+    check(csr.ctx_tile[3] == 32'h200, $sformatf("given way before row tile 2, record %0h", csr.ctx_tile[3]));
+
+    // again in the prologue of the resume, before row tile 1 runs again: the record keeps row tile 2
+    load_min = 100;
+    load_latency = 120;
+    n = tiles_of(3);
+    wait_ring3_running();
+    preempt_ring3(DESC_AREA + 40'h4A00);
+    check(tiles_of(3) == n && csr.ctx_tile[3] == 32'h200,
+          $sformatf("given way before the recomputed row tile, record %0h", csr.ctx_tile[3]));
+    load_min = 2;
+    load_latency = 20;
+
+    // in row tile 6, so that the layer gives way before its last row tile
+    while (tiles_of(3) < n + 6) @(negedge clk);
+    preempt_ring3(DESC_AREA + 40'h4A00);
+    check(csr.ctx_tile[3] == 32'h700, $sformatf("given way before the last row tile, record %0h", csr.ctx_tile[3]));
+    wait_idle(40000, "layer pooling across row tiles");
+    check(fault_log.size() == 0 && layers_done == 5, $sformatf("all layers complete (%0d)", layers_done));
+    check(ring_done_log.size() == 1 && ring_done_log[0] == 3 && !csr.ctx_valid[3] && csr.ring_state[3] == RING_IDLE,
+          "RING_DONE of ring 3 once, record cleared");
+
+    // row tiles 0 and 1, then 1 again to 6, then 6 again and 7
+    expected = '{0, 1, 1, 2, 3, 4, 5, 6, 6, 7};
+    foreach (tile_log[i]) begin
+      if (tile_log[i].ring == 2'd3) begin
+        ranks.push_back(int'(tile_log[i].rank));
+        check(tile_log[i].half == tile_log[i].rank[0], $sformatf("row tile %0d in half %0d", tile_log[i].rank,
+                                                                 tile_log[i].half));
+      end
+    end
+    check(ranks == expected, $sformatf("row tiles in order %p", ranks));
+    check(tiles_done == 10 + 8, $sformatf("TILES_DONE counts the recomputed row tiles (%0d)", tiles_done));
+    foreach (store_log[i]) begin
+      if (store_log[i].ctx == 2'd3) begin
+        n = int'(store_log[i].tile[15:8]);
+        stored[n] = stored.exists(n) ? stored[n] + 1 : 1;
+        check(!store_log[i].save && store_log[i].tile[7:0] == 8'd0 && store_log[i].half == n[0],
+              $sformatf("row tile %0d stored from half %0d", n, store_log[i].half));
+      end
+    end
+    check(stored.size() == 8, $sformatf("%0d of 8 row tiles stored", stored.size()));
+    foreach (stored[t]) check(stored[t] == 1, $sformatf("row tile %0d stored %0d times", t, stored[t]));
+
+    // The first tile load after each prologue of ring 3 is row tile 0, 0, 1, 1 and 6. The runs given way in
+    // their prologue may have issued none.
+    expected = '{0, 0, 1, 1, 6};
+    first_loads = '{-1, -1, -1, -1, -1};
+    n = -1;
+    foreach (load_log[i]) begin
+      if (load_log[i].ctx != 2'd3 || load_log[i].restore) continue;
+      if (load_log[i].prologue) begin
+        n++;
+        resumed = 1'b1;
+      end else begin
+        if (resumed && n >= 0 && n < 5) first_loads[n] = int'(load_log[i].tile[15:8]);
+        resumed = 1'b0;
+        check(load_log[i].half == load_log[i].tile[8], $sformatf("load of row tile %0d in half %0d",
+                                                                load_log[i].tile[15:8], load_log[i].half));
+      end
+    end
+    check(n == 4, $sformatf("five prologues (%0d)", n + 1));
+    foreach (expected[k]) begin
+      check(first_loads[k] == expected[k] || (first_loads[k] < 0 && k inside {0, 2}),
+            $sformatf("run %0d of ring 3 loads row tile %0d first, expected %0d", k, first_loads[k], expected[k]));
+    end
+  endtask
+
   // EARLY LOAD COMMIT
   function automatic bit load_of(input int ring);
     foreach (load_log[i]) if (load_log[i].ctx == 2'(ring)) return 1'b1;
@@ -2254,6 +2370,7 @@ module tb_cmd;
     test_signal_own_ring();
     test_tile_aborted();
     test_discard_error();
+    test_preempt_pool_rows();
     test_prologue_doorbell();
     test_early_commit();
     ready_percent = 100;

@@ -64,6 +64,7 @@ module tb_ppu #(
   channel_t          channels                                                            [      64];
   bit                tile_half;
   bit                tile_last;
+  bit        [  7:0] tile_rank;  // the tile's index on level 1, its row tile
 
   // ==========================================================================
   // GLOBAL-BUFFER MODEL
@@ -237,8 +238,6 @@ module tb_ppu #(
     end
   endtask
 
-  int pool_passes = 0;  // active tiles since the commit
-
   task automatic commit_cfg();
     bit [31:0] words[11];
     int        addrs[11];
@@ -256,7 +255,6 @@ module tb_ppu #(
     words[5] = {tc.out_stride[3], tc.out_stride[2]};
     words[6] = {2'd0, tc.chan_step, tc.chan_base};
     words[7] = {tc.clamp_max, 1'b0, tc.param_channels, 3'd0, tc.param_streaming, tc.param_base};
-    pool_passes = 0;
     for (int w = 0; w < 11; w++) begin
       cfg.valid <= 1'b1;
       cfg.addr  <= 8'(addrs[w]);
@@ -300,12 +298,11 @@ module tb_ppu #(
     width = int'(tc.in_width_m1) + 1;
     height = int'(tc.in_height_m1) + 1;
     block = width * height * pitch;
-    row_tile = pool_passes % (int'(tc.row_tiles_m1) + 1);
+    row_tile = int'(tile_rank);
     row_first = !tc.pool_across || row_tile == 0;
     row_last = !tc.pool_across || row_tile == int'(tc.row_tiles_m1);
     first_row = tc.pool_across && row_first ? int'(tc.skip_first) : 0;
     last_row = int'(tc.out_height_m1) + (tc.pool_across && row_last ? int'(tc.extra_last) : 0);
-    pool_passes++;
     for (int yo = first_row; yo <= last_row; yo++) begin
       for (int xo = 0; xo <= int'(tc.out_width_m1); xo++) begin
         for (int g = 0; g < groups; g++) begin
@@ -396,6 +393,7 @@ module tb_ppu #(
     ready_while_idle = 0;
 
     tile.half  <= tile_half;
+    tile.rank  <= tile_rank;
     tile.first <= 1'b1;
     tile.last  <= tile_last;
     tile.start <= 1'b1;
@@ -520,10 +518,36 @@ module tb_ppu #(
       tile_half = 1'($urandom);
       tile_last = 1'b1;
       commit_cfg();
-      repeat (2 * (int'(tc.row_tiles_m1) + 1)) begin
+      for (int t = 0; t < 2 * (int'(tc.row_tiles_m1) + 1); t++) begin
+        tile_rank = 8'(t % (int'(tc.row_tiles_m1) + 1));
         run_tile(tc.mac_mode[1] ? 3 : 0, -1, 1'b0);
         tile_half = !tile_half;
       end
+      tile_rank = '0;
+    end
+  endtask
+
+  // A resumed layer starts at a random row tile, and one that does not start
+  // at row tile 0 runs the row tile before it again first. The row tile comes
+  // from the rank, whatever the tiles since the commit, so the first row tile
+  // pads its top only when its rank is 0 and the last one pools its extra rows.
+  task automatic scenario_pool_rows_resume(input int layers);
+    int rows;
+    int first;
+    repeat (layers) begin
+      tc = ($urandom % 3 == 0) ? random_float_cfg(TB_NODE) : random_cfg(TB_NODE);
+      tc = random_rows_cfg(tc);
+      randomize_channels();
+      tile_last = 1'b1;
+      commit_cfg();
+      rows = int'(tc.row_tiles_m1) + 1;
+      first = $urandom % rows;
+      for (int t = first == 0 ? 0 : first - 1; t < rows; t++) begin
+        tile_rank = 8'(t);
+        tile_half = 1'(t);
+        run_tile(tc.mac_mode[1] ? 3 : 0, -1, 1'b0);
+      end
+      tile_rank = '0;
     end
   endtask
 
@@ -908,6 +932,7 @@ module tb_ppu #(
     tile.start = 1'b0;
     tile.abort = 1'b0;
     tile.half = 1'b0;
+    tile.rank = '0;
     tile.first = 1'b0;
     tile.last = 1'b0;
     tile.watchdog_limit = '0;
@@ -971,6 +996,7 @@ module tb_ppu #(
     out_grant_percent = 100;
     drain_valid_percent = 100;
     scenario_pool_rows(40);
+    scenario_pool_rows_resume(40);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
