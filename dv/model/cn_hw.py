@@ -889,7 +889,6 @@ class LayerRun:
         self.bytes_written = 0
         self.tiles = 0
         self.tile_cycles = []
-        self.pool_passes = 0
 
     def load(self, n, static):
         d = self.d
@@ -929,7 +928,6 @@ class LayerRun:
         psum_table = d.routes[cn_desc.PLANE_PSUM]
         senders = {s: dest for dest, s in enumerate(psum_table) if s is not None}
         network = {}
-        pooled = False
         pending = list(self.nodes)
         while pending:
             ready = [n for n in pending if psum_table[n] is None or psum_table[n] in network]
@@ -963,34 +961,52 @@ class LayerRun:
                         raise LayerFault(FAULT_WATCHDOG)
                     ppu_run(d, node, half, self.glb, words)
                     if d.pooling:
-                        row = self.pool_passes % d.tile_counts[1]
-                        pool_run(d, node, half, self.glb, row == 0, row == d.tile_counts[1] - 1)
-                    pooled = True
+                        # the row tile is the tile's index on level 1, sent as its rank
+                        pool_run(d, node, half, self.glb, t[1] == 0, t[1] == d.tile_counts[1] - 1)
         self.tiles += 1
-        if pooled:
-            self.pool_passes += 1
         return last
 
-    def run(self):
-        """Runs the layer in the most overlapped order the tile rules allow."""
+    def replay_tile(self, start):
+        """The tile a resume at tile start computes again first without its store, or None.
+
+        A layer that pools across row tiles resumes at a row tile t > 0 by
+        running row tile t - 1 again, which rebuilds the block in the other
+        half that the pooling pass of tile t reads as the previous row tile.
+        """
+        d = self.d
+        if not (d.pooling and d.pool.cross) or tile_indices(start, d.tile_counts)[1] == 0:
+            return None
+        return start - d.tile_counts[0]
+
+    def run(self, start=0, stop=None):
+        """Runs tiles start to stop - 1 in the most overlapped order the tile rules allow.
+
+        start is the next tile of a resumed context, with the prologue run
+        again, and stop the first tile that does not start when a higher ring
+        preempts the layer. The stores of the tiles that ran are made.
+        """
         d = self.d
         cluster = Cluster(d)
         if not cluster.flow_check(d.routes, self.nodes):
             raise LayerFault(FAULT_WATCHDOG)
+        if d.pooling and d.pool.cross and d.tile_counts[0] != 1:
+            raise ModelError("a layer that pools across row tiles has more than one tile on level 0")
         total = int(np.prod(d.tile_counts))
+        stop = total if stop is None else stop
+        replay = self.replay_tile(start) if start else None
+        tiles = ([] if replay is None else [replay]) + list(range(start, stop))
         self.load(0, static=True)
-        self.load(0, static=False)
-        if total > 1:
-            self.load(1, static=False)
+        for n in tiles[:2]:
+            self.load(n, static=False)
         lasts = {}
-        for n in range(total):
+        for k, n in enumerate(tiles):
             lasts[n] = self.compute(n, cluster)
-            if n + 2 < total:
-                self.load(n + 2, static=False)
-            if n >= 1 and lasts[n - 1]:
-                self.store(n - 1)
-        if lasts[total - 1]:
-            self.store(total - 1)
+            if k + 2 < len(tiles):
+                self.load(tiles[k + 2], static=False)
+            if k >= 1 and lasts[tiles[k - 1]] and tiles[k - 1] != replay:
+                self.store(tiles[k - 1])
+        if tiles and lasts[tiles[-1]] and tiles[-1] != replay:
+            self.store(tiles[-1])
 
 
 # INSTANCE
@@ -1171,3 +1187,38 @@ def run_descriptor(words, dram):
     layer = LayerRun(d, dram)
     layer.run()
     return layer
+
+
+def run_preempted(words, dram, stops, seed=0, replay=True):
+    """Runs one descriptor on a DRAM image, preempted before each tile of stops (ascending) and resumed there.
+
+    Each part ends at the tile boundary before its stop. The layers of the
+    higher rings then overwrite the global buffer, which is filled with
+    random bytes, the psum save rows are restored, and the resume runs the
+    prologue again and continues at the stop (Preemption, Resume).
+    replay=False leaves out the tile that a layer pooling across row tiles
+    computes again, to show that it matters. Returns the layer runs.
+    """
+    d = cn_desc.unpack(words)
+    code = check_descriptor(d)
+    if code:
+        raise LayerFault(code)
+    rng = np.random.default_rng(seed)
+    runs = []
+    bounds = [0] + list(stops) + [None]
+    for start, stop in zip(bounds, bounds[1:]):
+        layer = LayerRun(d, dram)
+        if runs:
+            layer.glb[:] = rng.integers(0, 256, GLB_BYTES, dtype=np.uint8)
+            if d.psum_write.enable:
+                # the save rows of every node, both banks, saved and restored (Save area)
+                rows = int(np.prod(d.psum_write.counts))
+                for node in layer.nodes:
+                    for bank in range(2):
+                        at = (node << 16) + (bank << 15) + d.psum_write.base * 16
+                        layer.glb[at:at + rows * 16] = runs[-1].glb[at:at + rows * 16]
+        if not replay:
+            layer.replay_tile = lambda first: None
+        layer.run(start, stop)
+        runs.append(layer)
+    return runs

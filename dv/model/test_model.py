@@ -711,6 +711,46 @@ def order_checks(case_dir):
     return checks
 
 
+def case_descriptors(case_dir, dram):
+    """The descriptor words of every layer of a case, from its layer_kind lines."""
+    words = []
+    for line in (case_dir / "script.txt").read_text().splitlines():
+        fields = line.split("#")[0].split()
+        if fields[:1] == ["layer_kind"]:
+            words.append((int(fields[1], 16), cn_desc.bytes_to_words(dram.read(int(fields[1], 16), 512))))
+    return words
+
+
+def resume_checks(case_dir):
+    """A layer that pools across row tiles, preempted and resumed in cn_hw, writes what an uninterrupted run does.
+
+    The layer gives way before its first row tile, after it, in the middle
+    and before its last one, each time with the global buffer overwritten.
+    Leaving out the row tile that each resume computes again must change the
+    output, so the check sees the recomputed tile.
+    """
+    base = cn_hw.Dram()
+    base.load_hex(case_dir / "dram.hex")
+    checks = []
+    for address, words in case_descriptors(case_dir, base):
+        d = cn_desc.unpack(words)
+        if not (d.pooling and d.pool.cross):
+            continue
+        whole = copy.deepcopy(base)
+        cn_hw.run_descriptor(words, whole)
+        rows = d.tile_counts[1]
+        stops = sorted({0, 1, rows // 2, rows - 1} & set(range(rows)))
+        resumed = copy.deepcopy(base)
+        cn_hw.run_preempted(words, resumed, stops, seed=rows)
+        label = f"{case_dir.name} layer at {address:x}: resumed at row tiles {stops} of {rows}"
+        checks.append((f"{label}, output as uninterrupted", resumed.pages == whole.pages))
+        if rows > 1:
+            without = copy.deepcopy(base)
+            cn_hw.run_preempted(words, without, stops, seed=rows, replay=False)
+            checks.append((f"{label}, the recomputed row tiles show in the output", without.pages != whole.pages))
+    return checks
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--cases", required=True, type=Path)
@@ -722,7 +762,7 @@ def main():
         failed += not ok
     not_modelled = 0
     for case_dir in sorted(p for p in args.cases.iterdir() if (p / "script.txt").exists()):
-        for label, ok in order_checks(case_dir):
+        for label, ok in order_checks(case_dir) + resume_checks(case_dir):
             print(f"{'PASS' if ok else 'FAIL'} {label}")
             passed += ok
             failed += not ok

@@ -26,6 +26,7 @@ class cn_tb_cover;
   bit was_preempted[4];  // the ring's current layer has been preempted at least once
   bit seen_running[4];  // RING_STATE read RUNNING or YIELDING since the ring's last entry read
   bit read_ahead[4];  // the held entry was read again while a higher ring's layer was in progress
+  string pool_rows[4];  // "max" or "avg" when the ring's layer pools across row tiles, else empty
   bit halted;
   int unsigned layer_slot[4];
   longint unsigned last_preemption;  // cycle of the last doorbell that preempted a layer
@@ -60,6 +61,8 @@ class cn_tb_cover;
       for (int window = 2; window <= 3; window++)
         for (int stride = 1; stride <= 2; stride++)
           counts[$sformatf("pool.%s.%0dx%0d.stride%0d", pick(average != 0, "avg", "max"), window, window, stride)] = 0;
+    counts["resume.pool_rows.max"] = 0;
+    counts["resume.pool_rows.avg"] = 0;
     reset_seen();
   endfunction
 
@@ -86,6 +89,7 @@ class cn_tb_cover;
       was_preempted[r] = 1'b0;
       seen_running[r] = 1'b0;
       read_ahead[r] = 1'b0;
+      pool_rows[r] = "";
       layer_slot[r] = 0;
     end
     last_preemption = 0;
@@ -165,6 +169,7 @@ class cn_tb_cover;
     for (int r = 0; r < 4; r++) begin
       if (held[r] && !read_ahead[r]) return;
       if (held[r] && read_ahead[r]) begin
+        resumed(r);
         held[r] = 1'b0;
         read_ahead[r] = 1'b0;
         in_progress[r] = 1'b1;
@@ -172,6 +177,11 @@ class cn_tb_cover;
         return;
       end
     end
+  endfunction
+
+  // A held context resumes.
+  function automatic void resumed(input int unsigned ring);
+    if (pool_rows[ring] != "") hit({"resume.pool_rows.", pool_rows[ring]});
   endfunction
 
   function automatic void layer_ended(input int unsigned ring);
@@ -329,11 +339,15 @@ class cn_tb_cover;
     desc = {word_at(addr + 40'd8)[7:0], word_at(addr + 40'd4)};
     read_ahead[ring] = 1'b0;
     if (held[ring] && slot == layer_slot[ring]) begin
+      resumed(ring);
       held[ring] = 1'b0;
     end else begin
       held[ring] = 1'b0;
       was_preempted[ring] = 1'b0;
     end
+    // word 1 bits 3 and 23, pooling across row tiles, and bit 4 its kind
+    pool_rows[ring] = pick(word_at(desc + 40'd4)[3] && word_at(desc + 40'd4)[23],
+                           pick(word_at(desc + 40'd4)[4], "avg", "max"), "");
     in_progress[ring] = 1'b1;
     seen_running[ring] = 1'b0;
     layer_slot[ring] = slot;
