@@ -1799,13 +1799,15 @@ Special elements decide the result before any sum:
 
 **Pooling across row tiles.** With word 1 bit 23 also set, a tile pools
 the windows whose last row lies in its block, and rows above the block come
-from the previous row tile. The tiles that drain to the post-processor are
-counted from 0 at the layer's compute commit, and the count modulo the tile
-count of level 1 (word 2 [15:8] + 1) is the tile's row tile. The output
-region must be streaming and every tile must drain to the post-processor, so
-the previous row tile's block is the other half of the region. Its rows are
-rows -H to -1 of the current block. The unit of a row y below 0 is
-``out_base + ((y + H)*W + x)*T + g`` with the bank bit of the other half.
+from the previous row tile. A tile's row tile is its index t1 on tile level
+1. The layer must have one tile on level 0, and the post-processor takes t1
+from the rank ``t0 + count0 * t1`` that comes with the tile start
+(Networks), so a resumed layer finds the row tile of its first tile too. The
+output region must be streaming and every tile must drain to the
+post-processor, so the previous row tile's block is the other half of the
+region. Its rows are rows -H to -1 of the current block. The unit of a row y
+below 0 is ``out_base + ((y + H)*W + x)*T + g`` with the bank bit of the
+other half.
 
 The top pad field pt is then the row origin of the first window of a tile,
 and the window of pooled row j holds the rows ``j*s - pt + r``. Rows are
@@ -1842,9 +1844,36 @@ A 3 x 3 stride-2 window with pt = 1 over row tiles of two rows gives P = 1,
 an origin of 1 and a = b = 0 when R is even. A 3 x 3 stride-1 window with
 pt = 1 gives P = 2, an origin of 2, a = 1 and b = 1.
 
-A layer that pools across row tiles is never preempted. It completes
-instead, because a preempting layer could overwrite the row tile that its
-next pooling pass reads.
+A layer that pools across row tiles is preempted at tile boundaries like
+any other layer. The layers that run while it is preempted may overwrite the
+previous row tile's block, which the pooling pass of its next tile reads, so
+its resume rebuilds that block by computing it again. When the next tile
+index of the record (Preemption) has t1 = t above 0, the resume first runs
+the tile whose indices are those of the record with t1 = t - 1 (the
+*recomputed tile*):
+
+* it is the tile before the recorded one in the tile loop and uses that
+  tile's half, (n - 1) mod 2 for recorded tile n, for its load, its output
+  block and its pooling pass, so that tile t finds the block in the other
+  half;
+* its load, compute and pooling pass are those of an uninterrupted run of
+  tile t - 1, and it ends as any tile does, but it has no store, so its
+  first-row-tile and last-row-tile trims do not apply and the pooled rows
+  it writes to the GLB are not written to DRAM again. Its pooling pass reads
+  the other half as usual, whatever the other layers left there, and an
+  uncorrectable row there faults the layer with ECC;
+* it counts as a compute tile (TILES_DONE, PERF_TILES, PERF_BUSY and the
+  cluster counters);
+* tile t follows, with its first-row-tile and last-row-tile trims and its
+  store as in an uninterrupted run.
+
+A resume at t = 0 computes no tile again, because the first row tile reads
+no previous block. The recomputed tile is not part of the tile loop of the
+record: the next tile index stays t until tile t starts, so a layer
+preempted again before then keeps its record and computes tile t - 1 again
+at its next resume. The layer's output in DRAM is that of an uninterrupted
+run. Such a layer has no channel tiles, so no psum is carried between tiles
+and no save is made unless its psum writer is enabled.
 
 Global buffer
 -------------
@@ -2071,9 +2100,9 @@ A running layer gives way to a higher ring at a tile boundary. The
 preemption starts in the cycle the scheduler sees that a ring with a lower
 number than the running layer's ring has work (not WAITING, not FAULTED),
 provided ``CTRL.HALT`` is 0. Only LAYER entries are preempted, and a layer
-whose every compute tile has already started completes instead, as does a
-layer that pools across row tiles (Post-processor). Ring 0 is
-never preempted.
+whose every compute tile has already started completes instead. A layer
+that pools across row tiles gives way like any other and resumes one row
+tile early (Post-processor). Ring 0 is never preempted.
 
 Sequence
 ~~~~~~~~
@@ -2261,10 +2290,14 @@ resume in priority order once no higher ring has work. The resume:
    latency and not eight. The save is written the same way, one store job
    per node;
 4. continues the tile loop at the next tile index of the record, the load
-   pointer included. Tile n keeps half n mod 2.
+   pointer included. Tile n keeps half n mod 2. A layer that pools across
+   row tiles first computes the tile before it again, without its store,
+   when the record's row tile is not 0 (Post-processor), and its loads
+   start at that tile.
 
 Tiles, their order and every accumulation are those of an uninterrupted
-run, so the layer's output in DRAM is bit-exact. The entry and descriptor
+run, the recomputed tile of a layer that pools across row tiles aside, so
+the layer's output in DRAM is bit-exact. The entry and descriptor
 may be read ahead while another layer runs. RING_STATE shows PREEMPTED until
 the resumed layer starts and RUNNING from then on. A fault during a resume (a watchdog, an ECC error, a
 load error on a restore read) faults the layer as usual and clears VALID.
@@ -2329,6 +2362,12 @@ one read of the new load when its data has not yet returned. With no
 back-pressure on AW and W, PERF_FIRST_WRITE_MAX must stay at or below
 TILE_LIMIT + 4,096 cycles.
 
+A layer that pools across row tiles gives way at the end of its running
+tile like any other layer. Its pooling pass is part of the tile, so
+TILE_LIMIT covers it, and both bounds hold while such a layer runs. The tile
+that its resume computes again adds to the resumed layer's time, not to the
+new job's latency.
+
 Release status
 ~~~~~~~~~~~~~~
 
@@ -2336,8 +2375,10 @@ This release builds preemption as specified above. Built and covered by
 ``unit-cmd``, ``unit-dma`` and the instance cases ``preempt_resume_static``,
 ``preempt_nest``, ``preempt_resume_psum``, ``preempt_during_restore``,
 ``preempt_restore_error``, ``preempt_restore_watchdog``,
-``preempt_latency_early``, ``preempt_overwrite_save``, ``reset_mid_save``
-and ``reset_mid_restore``:
+``preempt_latency_early``, ``preempt_overwrite_save``, ``reset_mid_save``,
+``reset_mid_restore``, ``preempt_conv_maxpool3x3_s2_rows``,
+``preempt_conv_avgpool3x3_s1_rows``, ``preempt_pool_rows_stem`` and
+``preempt_latency_pool_rows``:
 
 * the preemption request at a tile boundary, the stop and discard of the old
   loads, the running tile finishing and no further tile starting;
@@ -2353,6 +2394,10 @@ and ``reset_mid_restore``:
 * the skip rule for a context preempted again before it finishes a tile;
 * the resume with a fresh entry and descriptor read, the prologue run again
   and the tile loop continued at the recorded tile and half;
+* the preemption of a layer that pools across row tiles, at row tile 0, at
+  its first row tile boundary, in the middle, before its last row tile and
+  again before its recomputed tile, and the resume with the recomputed tile
+  (also in ``unit-ppu`` for the row tile taken from the rank);
 * nesting of three contexts and resume in priority order;
 * TILE_ABORTED, DISCARD_ERROR and the decode check of the save bound and the
   save rows;
