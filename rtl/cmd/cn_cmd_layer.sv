@@ -29,7 +29,6 @@ module cn_cmd_layer
     input logic entry_pool_rows,
     input logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_save,
     input logic preempt_request,  // a higher ring has work
-    output logic pool_rows,  // the layer pools across row tiles and never gives way
     // ring scheduler
     output logic exec_valid,
     output logic [RING_ID_W-1:0] exec_ring,
@@ -63,6 +62,8 @@ module cn_cmd_layer
     output logic load_begin,  // pulse, the load pointer takes the entry
     output logic [TILE_LEVELS-1:0][7:0] resume_tile,  // first tile of a resumed entry, else zero
     output logic resume_half,
+    output logic resume_replay,  // the first tile of the resume is the previous row tile again
+    input logic replay_pending,  // that tile has not started yet
     output logic idle_state,
     output logic commit_state,
     output logic run_state,
@@ -165,6 +166,9 @@ module cn_cmd_layer
   logic                            store_commit_open;
   logic                            nodes_empty;
   logic                            entry_resume;  // the entry matches the record of its ring
+  logic                            entry_replay;  // the resume starts one row tile early
+  logic [TILE_LEVELS-1:0][7:0]     replay_index;
+  logic [TILE_LEVELS-1:0][7:0]     record_index;
   logic                            early_start;
   logic                            early_discard;
   logic                            early_taken;
@@ -182,8 +186,9 @@ module cn_cmd_layer
   // ==========================================================================
   assign take = state == B_IDLE && entry_ready && !complete;
   assign load_begin = early_start || (entry_accept && !early_taken);
-  assign resume_tile = entry_resume ? ctx_tile[entry_ring] : '0;
-  assign resume_half = entry_resume && ctx_half[entry_ring];
+  assign resume_tile = entry_replay ? replay_index : entry_resume ? ctx_tile[entry_ring] : '0;
+  assign resume_half = entry_resume && (ctx_half[entry_ring] ^ entry_replay);
+  assign resume_replay = entry_replay;
   assign idle_state = state == B_IDLE;
   assign commit_state = state == B_COMMIT;
   assign run_state = state == B_RUN;
@@ -192,6 +197,20 @@ module cn_cmd_layer
   assign running = state == B_RUN && !faulted && !new_fault;
   assign entry_resume = ctx_valid[entry_ring] && ctx_index[entry_ring] == entry_index &&
       ctx_desc[entry_ring] == entry_desc_addr;
+
+  // RECOMPUTED ROW TILE
+  // A layer that pools across row tiles resumes at row tile t > 0 by running
+  // tile t - 1 again without its store, which rebuilds the block that the
+  // pooling pass of tile t reads in the other half. The record keeps t.
+  assign entry_replay = entry_resume && entry_pool_rows && entry_layer && !entry_fault &&
+      ctx_tile[entry_ring][1] != '0;
+
+  always_comb begin
+    replay_index    = ctx_tile[entry_ring];
+    replay_index[1] = ctx_tile[entry_ring][1] - 1'b1;
+    record_index    = compute_index;
+    if (replay_pending) record_index[1] = compute_index[1] + 1'b1;
+  end
 
   // save and restore jobs
   logic                            move_start;
@@ -338,8 +357,8 @@ module cn_cmd_layer
       ctx_saved[ring] <= yielded && !faulted && psum_writer;
       if (yielded && !faulted) begin
         ctx_desc[ring]  <= desc_addr;
-        ctx_tile[ring]  <= compute_index;
-        ctx_half[ring]  <= compute_half;
+        ctx_tile[ring]  <= record_index;
+        ctx_half[ring]  <= compute_half ^ replay_pending;
         ctx_index[ring] <= entry_position;
       end
     end else if (late_fault) begin
@@ -363,7 +382,6 @@ module cn_cmd_layer
       parked            <= 1'b0;
       entry_position    <= '0;
       psum_writer       <= 1'b0;
-      pool_rows         <= 1'b0;
       psum_base         <= '0;
       psum_words        <= '0;
       resumed           <= 1'b0;
@@ -450,7 +468,6 @@ module cn_cmd_layer
             parked            <= 1'b0;
             entry_position    <= entry_index;
             psum_writer       <= entry_psum_writer;
-            pool_rows         <= entry_pool_rows && entry_layer && !entry_fault;
             psum_base         <= entry_psum_base;
             psum_words        <= entry_psum_words;
             resumed           <= entry_resume;
