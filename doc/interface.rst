@@ -2424,7 +2424,7 @@ by the instance cases ``reset_mid_hold``, ``preempt_hold_second``,
 ``preempt_hold_load_error``, except an error on the old context's save
 during a hold (``preempt_hold_save_error``, a known issue of the README).
 ``preempt_pool_across_tiles`` checks that a layer pooling across row tiles
-completes.
+gives way at the next tile boundary and resumes one row tile early.
 
 Ordering and concurrent requests
 --------------------------------
