@@ -99,7 +99,6 @@ module cn_cmd
   logic           [  GLB_ROW_W-1:0]      entry_psum_base;
   logic           [    GLB_ROW_W:0]      entry_psum_words;
   logic                                  entry_pool_rows;
-  logic                                  pool_rows;
 
   cn_cmd_front #(
       .NODES    (NODES),
@@ -195,8 +194,6 @@ module cn_cmd
       if (RING_ID_W'(r) < exec_ring && work[r]) preempt_request = exec_valid && serve;
     end
 
-    // A preempting layer could overwrite the row tile that the next pooling pass reads.
-    if (pool_rows) preempt_request = 1'b0;
   end
 
   logic                             layer_idle;
@@ -205,6 +202,8 @@ module cn_cmd
   logic                             load_begin;
   logic      [TILE_LEVELS-1:0][7:0] resume_tile;
   logic                             resume_half;
+  logic                             resume_replay;
+  logic                             replay_pending;
   logic                             idle_state;
   logic                             commit_state;
   logic                             run_state;
@@ -257,7 +256,6 @@ module cn_cmd
       .entry_pool_rows     (entry_pool_rows),
       .ring_save           (csr.ring_save),
       .preempt_request     (preempt_request),
-      .pool_rows           (pool_rows),
       .exec_valid          (exec_valid),
       .exec_ring           (exec_ring),
       .complete            (complete),
@@ -287,6 +285,8 @@ module cn_cmd
       .load_begin          (load_begin),
       .resume_tile         (resume_tile),
       .resume_half         (resume_half),
+      .resume_replay       (resume_replay),
+      .replay_pending      (replay_pending),
       .idle_state          (idle_state),
       .commit_state        (commit_state),
       .run_state           (run_state),
@@ -364,6 +364,8 @@ module cn_cmd
       .load_begin          (load_begin),
       .resume_tile         (resume_tile),
       .resume_half         (resume_half),
+      .resume_replay       (resume_replay),
+      .replay_pending      (replay_pending),
       .ring                (exec_ring),
       .node_mask           (node_mask),
       .idle_state          (idle_state),

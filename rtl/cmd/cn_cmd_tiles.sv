@@ -24,6 +24,8 @@ module cn_cmd_tiles
     input logic load_begin,  // pulse, the load pointer takes the entry
     input logic [TILE_LEVELS-1:0][7:0] resume_tile,  // first tile of a resumed entry, else zero
     input logic resume_half,
+    input logic resume_replay,  // the first tile runs again without its store
+    output logic replay_pending,
     input logic [RING_ID_W-1:0] ring,
     input logic [MAX_NODES-1:0] node_mask,
     input logic idle_state,
@@ -282,6 +284,7 @@ module cn_cmd_tiles
   // COMPUTE POINTER
   // ==========================================================================
   logic                 previous_last;  // the tile before the next one stores
+  logic                 replay_run;  // the running tile is the recomputed one
   logic [MAX_NODES-1:0] busy;
   logic [MAX_NODES-1:0] busy_next;
   logic                 inputs_ready;
@@ -303,6 +306,20 @@ module cn_cmd_tiles
   assign busy_next = abort_issue ? '0 : busy & ~tile_done;
   assign compute_end = tile_running && busy_next == '0 && (run_state || yield_state);
   assign compute_at_start = compute_index == start_index;
+
+  // RECOMPUTED ROW TILE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_pending <= 1'b0;
+      replay_run     <= 1'b0;
+    end else if (take) begin
+      replay_pending <= resume_replay;
+      replay_run     <= 1'b0;
+    end else if (compute_start) begin
+      replay_pending <= 1'b0;
+      replay_run     <= replay_pending;
+    end
+  end
 
   always_comb begin
     tile_first_next = 1'b1;
@@ -355,14 +372,14 @@ module cn_cmd_tiles
       end else if (compute_end) begin
         tile_running    <= 1'b0;
         tile_done_pulse <= 1'b1;
-        previous_last   <= tile_last && has_store;
+        previous_last   <= tile_last && has_store && !replay_run;
       end else if (tile_running && busy_next == '0) begin
         tile_running <= 1'b0;
       end
     end
   end
 
-  assign store_push   = compute_end && tile_last && has_store;
+  assign store_push   = compute_end && tile_last && has_store && !replay_run;
   assign cluster_busy = busy;
   assign stall_load   = compute_blocked_by_load;
   assign stall_store  = run_state && !faulted && !tile_running && !computes_started_all && !store_clear;
