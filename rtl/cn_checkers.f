@@ -15,6 +15,7 @@ rtl/noc/cn_noc_credit_checker.sv
 rtl/noc/cn_noc_router_checker.sv
 rtl/noc/cn_noc_source_checker.sv
 rtl/noc/cn_psum_checker.sv
+rtl/noc/cn_psum_reader_checker.sv
 rtl/ppu/cn_ppu_checker.sv
 rtl/ppu/cn_ppu_out_checker.sv
 rtl/ppu/cn_ppu_word_checker.sv

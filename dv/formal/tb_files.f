@@ -24,6 +24,7 @@ rtl/noc/cn_noc_router_checker.sv
 rtl/noc/cn_noc_credit_checker.sv
 rtl/noc/cn_noc_source_checker.sv
 rtl/noc/cn_psum_checker.sv
+rtl/noc/cn_psum_reader_checker.sv
 dv/formal/cn_noc_credit_props.sv
 dv/formal/cn_noc_formal_route.sv
 dv/formal/cn_noc_formal.sv

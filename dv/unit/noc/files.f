@@ -24,5 +24,6 @@ rtl/noc/cn_noc_router_checker.sv
 rtl/noc/cn_noc_credit_checker.sv
 rtl/noc/cn_noc_source_checker.sv
 rtl/noc/cn_psum_checker.sv
+rtl/noc/cn_psum_reader_checker.sv
 dv/unit/noc/tb_noc_mesh.sv
 dv/unit/noc/tb_noc.sv
