@@ -37,6 +37,11 @@ module cn_cluster_checker
     input logic [PES-1:0]                    queue_full,
     input logic [PES-1:0][QUEUE_COUNT_W-1:0] queue_count,
 
+    // DRAIN MODE
+    input logic               drain_idle,
+    input logic               drain_mode,
+    input logic [PES+2:0]     drain_mode_copies,
+
     // DRAIN OUTPUTS
     input logic                        ppu_valid,
     input logic                        ppu_ready,
@@ -81,6 +86,14 @@ module cn_cluster_checker
     assert property (@(posedge clk) disable iff (!rst_n) queue_count[p] == queue_count[0])
     else $error("drain queue %0d out of step", p);
   end
+
+  // DRAIN MODE
+  // The drain works from registered copies of the mode bit, one cycle
+  // behind it, so the bit may change only while the drain is idle and
+  // nothing is pushed.
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_push || !drain_idle)
+      |-> drain_mode_copies == {(PES + 3) {drain_mode}})
+  else $error("drain mode copies differ from the mode while the drain works");
 
   // DRAIN HANDSHAKES
   assert property (@(posedge clk) disable iff (!rst_n || abort) (ppu_valid && !ppu_ready) |=> ppu_valid && $stable(
@@ -137,6 +150,9 @@ bind cn_cluster cn_cluster_checker #(
     .queue_push     (write_drain),
     .queue_full     (u_drain.queue_full),
     .queue_count    (u_drain.queue_count),
+    .drain_idle       (drain_idle),
+    .drain_mode       (flags.mac_mode[1]),
+    .drain_mode_copies({u_drain.float_ctrl, u_drain.float_out, u_drain.float_sel}),
     .ppu_valid      (drain_ppu.valid),
     .ppu_ready      (drain_ppu.ready),
     .ppu_word_valid (drain_ppu.word_valid),

@@ -57,6 +57,9 @@ module cn_cluster_drain
   endfunction
 
   logic [PES-1:0][PSUM_WORD_W-1:0] queue_head;
+  logic float_ctrl;
+  logic [PES-1:0] float_sel;
+  logic [1:0] float_out;
   logic [PES-1:0] queue_empty;
   logic [PES-1:0] queue_full;
   logic [PES-1:0][QUEUE_COUNT_W-1:0] queue_count;
@@ -120,6 +123,29 @@ module cn_cluster_drain
   logic [NET_COUNT_W-1:0] net_count;
   logic net_pop;
 
+  // MODE COPIES
+  // The mode bit selects the word of every multiplexer of the adder tree and
+  // of the output, several thousand loads. It changes only at a compute
+  // commit, while the drain is idle (the cluster checker asserts this), so
+  // the drain works from registered copies one cycle behind the bit: one for
+  // the handshake logic, so that no valid or ready waits behind the buffer
+  // tree of the word multiplexers, one for each word of the tree (index
+  // (PES >> k) + j for word j of level k, index 0 for the identity words of
+  // disabled PEs) and one for each output word. Every copy has a process of
+  // its own with keep, which stops synthesis from merging the copies.
+  (* keep *)
+  always_ff @(posedge clk) float_ctrl <= float_mode;
+
+  for (genvar i = 0; i < PES; i++) begin : g_sel_copy
+    (* keep *)
+    always_ff @(posedge clk) float_sel[i] <= float_mode;
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_out_copy
+    (* keep *)
+    always_ff @(posedge clk) float_out[i] <= float_mode;
+  end
+
   // PE DRAIN QUEUES
   // Every queue is pushed at the same drain step and popped together, so
   // the queues stay in lockstep and queue 0 speaks for all of them.
@@ -139,7 +165,7 @@ module cn_cluster_drain
         .empty    (queue_empty[p]),
         .count    (queue_count[p])
     );
-    assign level_word[0][p] = pe_enable[p] ? queue_head[p] : (float_mode ? FLOAT_IDENTITY : '0);
+    assign level_word[0][p] = pe_enable[p] ? queue_head[p] : (float_sel[0] ? FLOAT_IDENTITY : '0);
   end
 
   assign level_valid[0] = !queue_empty[0];
@@ -162,6 +188,7 @@ module cn_cluster_drain
     logic [WORDS-1:0][PSUM_WORD_W-1:0] float_even_word;
     logic [WORDS-1:0][PSUM_WORD_W-1:0] float_odd_word;
     logic [WORDS-1:0][PSUM_WORD_W-1:0] float_word;
+    logic [WORDS-1:0][PSUM_WORD_W-1:0] word;
     logic valid_q;
     logic take;
     logic float_take;
@@ -177,7 +204,7 @@ module cn_cluster_drain
     end
 
     // INTEGER
-    assign take = !float_mode && (GROUP_W'(k) <= group) && level_valid[k-1] && level_ready[k-1];
+    assign take = !float_ctrl && (GROUP_W'(k) <= group) && level_valid[k-1] && level_ready[k-1];
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
@@ -196,7 +223,7 @@ module cn_cluster_drain
     end
 
     // BINARY32
-    assign float_take = float_mode && (GROUP_W'(k) <= group) && level_valid[k-1] && level_ready[k-1];
+    assign float_take = float_ctrl && (GROUP_W'(k) <= group) && level_valid[k-1] && level_ready[k-1];
 
     // Three words cover the rate of FP8 drain steps, at most one every
     // second cycle, and save a fourth word of every level. The operands are
@@ -216,14 +243,18 @@ module cn_cluster_drain
         .in_b     (float_odd_word),
         .out_valid(float_valid),
         .out_data (float_word),
-        .out_ready(float_mode && level_ready[k]),
+        .out_ready(float_ctrl && level_ready[k]),
         .busy     (float_busy)
     );
 
-    assign level_in_ready[k] = float_mode ? float_ready : !valid_q || level_ready[k];
+    for (genvar j = 0; j < WORDS; j++) begin : g_word
+      assign word[j] = float_sel[(PES>>k)+j] ? float_word[j] : sum_q[j];
+    end
+
+    assign level_in_ready[k] = float_ctrl ? float_ready : !valid_q || level_ready[k];
     assign level_float_word[k] = (PES * PSUM_WORD_W)'(float_word);
-    assign level_word[k] = (PES * PSUM_WORD_W)'(float_mode ? float_word : sum_q);
-    assign level_valid[k] = float_mode ? float_valid : valid_q;
+    assign level_word[k] = (PES * PSUM_WORD_W)'(word);
+    assign level_valid[k] = float_ctrl ? float_valid : valid_q;
     assign level_busy[k] = valid_q || float_busy;
   end
 
@@ -321,7 +352,7 @@ module cn_cluster_drain
   );
 
   assign net_head_valid = !net_empty;
-  assign net_float = float_mode && net_in;
+  assign net_float = float_ctrl && net_in;
   assign net_add_ready = !net_add_valid || glb_stage_take;
   assign net_serial_take = !net_float && serial_valid && net_add_ready && (!net_in || net_head_valid);
   assign net_float_take = net_float && serial_valid && net_head_valid && net_float_ready;
@@ -378,7 +409,7 @@ module cn_cluster_drain
   );
 
   // GLB PSUM ADD
-  assign glb_float = float_mode && glb_in;
+  assign glb_float = float_ctrl && glb_in;
   assign glb_add_ready = !int_out_valid || out_ready;
   assign glb_add_take = !glb_float && net_add_valid && glb_add_ready && (!glb_in || glb_valid);
   assign glb_float_take = glb_float && net_add_valid && glb_valid && glb_float_ready;
@@ -420,8 +451,8 @@ module cn_cluster_drain
   // OUTPUT
   assign out_valid = glb_float ? glb_float_valid : int_out_valid;
   assign out_word_valid = glb_float ? 2'b01 : int_out_word_valid;
-  assign out_data[0] = glb_float ? glb_float_data : int_out_data[0];
-  assign out_data[1] = glb_float ? '0 : int_out_data[1];
+  assign out_data[0] = float_out[0] && glb_in ? glb_float_data : int_out_data[0];
+  assign out_data[1] = float_out[1] && glb_in ? '0 : int_out_data[1];
 
   assign idle = !(|level_valid || |level_busy || serial_valid || net_add_valid || net_float_busy || int_out_valid ||
       glb_float_busy);
