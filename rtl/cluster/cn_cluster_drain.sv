@@ -134,16 +134,25 @@ module cn_cluster_drain
   // disabled PEs) and one for each output word. Every copy has a process of
   // its own with keep, which stops synthesis from merging the copies.
   (* keep *)
-  always_ff @(posedge clk) float_ctrl <= float_mode;
+  always_ff @(posedge clk) begin
+    if (!rst_n) float_ctrl <= 1'b0;
+    else float_ctrl <= float_mode;
+  end
 
   for (genvar i = 0; i < PES; i++) begin : g_sel_copy
     (* keep *)
-    always_ff @(posedge clk) float_sel[i] <= float_mode;
+    always_ff @(posedge clk) begin
+      if (!rst_n) float_sel[i] <= 1'b0;
+      else float_sel[i] <= float_mode;
+    end
   end
 
   for (genvar i = 0; i < 2; i++) begin : g_out_copy
     (* keep *)
-    always_ff @(posedge clk) float_out[i] <= float_mode;
+    always_ff @(posedge clk) begin
+      if (!rst_n) float_out[i] <= 1'b0;
+      else float_out[i] <= float_mode;
+    end
   end
 
   // PE DRAIN QUEUES
