@@ -240,7 +240,12 @@ the mode out of the operand paths between binary32 adders:
   mode only picks which level's words leave as group words;
 * the psum-network sum goes through the integer psum-network register on its
   way to the GLB psum add, so the psum-network add takes one cycle more than
-  the other binary32 adds.
+  the other binary32 adds;
+* the drain works from registered copies of the mode bit, one for its valid
+  and ready logic and one for each word multiplexer, so that no handshake
+  waits behind the buffer tree. The copies follow the bit one cycle late,
+  which is safe because the mode changes only at a compute commit, while
+  the drain is idle. The cluster checker asserts this.
 
 The psum-in adds keep their rate of one word per cycle with four-word
 queues. The tree levels have three-word queues and take two steps in three
