@@ -136,7 +136,7 @@ class Host:
                     "backpressure_r", "mark_reg64", "mark_count", "expect_delta", "expect_delta_equal",
                     "expect_counter_cycles", "wait_until", "wait_read_count", "wait_read_after",
                     "wait_rdata_after", "wait_write_after", "expect_cycles", "report_cycles", "report_worst",
-                    "writable", "expect_psum_credit_out", "layer_kind"):
+                    "writable", "expect_psum_credit_out", "layer_kind", "report_order", "expect_order_count"):
             pass
         else:
             self.check(False, f"unknown command {op}")
