@@ -173,16 +173,25 @@ cov-cases: cases
 # the machine with their compiles.
 $(COV)/tb/Vtb: | $(addprefix $(COV)/unit/,$(addsuffix /Vtb,$(UNITS)))
 
+# The report names the data of every unit and case it expects. One without
+# its data fails the target, and the report still covers the data there is.
+COV_CASE_LOGS = $(foreach case,$(TOP_CASES),$(COV)/tb/logs/$(notdir $(patsubst %/,%,$(case))))
+COV_DATA = $(foreach unit,$(UNITS),$(COV)/unit/$(unit)/coverage.dat) $(addsuffix .dat,$(COV_CASE_LOGS))
+
 define cov_report
-	verilator_coverage --write $(COV)/merged.dat $(foreach unit,$(UNITS),$(COV)/unit/$(unit)/coverage.dat) \
-		$(COV)/tb/logs/*.dat \
-		> $(COV)/merge.log 2>&1 || (tail -20 $(COV)/merge.log; exit 1)
-	verilator_coverage --write-info $(COV)/merged.info $(COV)/merged.dat >> $(COV)/merge.log 2>&1 || \
-		(tail -20 $(COV)/merge.log; exit 1)
-	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclude $(COV_EXCLUDE) $(COV)/merged.info > $(COV)/report.txt; \
-		status=$$?; cat $(COV)/report.txt; \
-		$(PYTHON) scripts/functional_coverage.py --holes $(COV_HOLES) $(COV)/tb/logs/*.log > $(COV)/functional.txt; \
-		functional=$$?; cat $(COV)/functional.txt; exit $$((status | functional))
+	@status=0; data=""; \
+	for file in $(COV_DATA); do \
+		if [[ -s $$file ]]; then data="$$data $$file"; else echo "FAIL $$file: no coverage data"; status=1; fi; \
+	done; \
+	echo "merging $$(wc -w <<<"$$data") of $(words $(COV_DATA)) coverage files"; \
+	verilator_coverage --write $(COV)/merged.dat $$data > $(COV)/merge.log 2>&1 && \
+		verilator_coverage --write-info $(COV)/merged.info $(COV)/merged.dat >> $(COV)/merge.log 2>&1 || \
+		{ tail -20 $(COV)/merge.log; exit 1; }; \
+	$(PYTHON) scripts/coverage.py --min $(COV_MIN) --exclude $(COV_EXCLUDE) $(COV)/merged.info > $(COV)/report.txt || status=1; \
+	cat $(COV)/report.txt; \
+	$(PYTHON) scripts/functional_coverage.py --holes $(COV_HOLES) $(addsuffix .log,$(COV_CASE_LOGS)) \
+		> $(COV)/functional.txt || status=1; \
+	cat $(COV)/functional.txt; exit $$status
 endef
 
 coverage: $(addprefix cov-unit-,$(UNITS)) cov-top

@@ -6,9 +6,16 @@ import sys
 from collections import defaultdict
 
 
+def open_input(path):
+    try:
+        return open(path)
+    except OSError as error:
+        sys.exit(f'FAIL {path}: {error.strerror}')
+
+
 def read_exclusions(path):
     rules = []
-    with open(path) as f:
+    with open_input(path) as f:
         for number, text in enumerate(f, 1):
             text = text.strip()
             if not text or text.startswith('#'):
@@ -21,6 +28,8 @@ def read_exclusions(path):
             first, last = 0, 0
             if span:
                 low, _, high = span.partition('-')
+                if not (low.isdigit() and (high or low).isdigit()):
+                    sys.exit(f'FAIL {path}:{number}: unparsed line span "{span}"')
                 first, last = int(low), int(high or low)
             rules.append({'pattern': pattern, 'first': first, 'last': last, 'reason': reason,
                           'where': where, 'used': 0})
@@ -42,31 +51,38 @@ def read_info(path):
     lines = defaultdict(dict)  # file -> line -> count
     branches = defaultdict(dict)  # file -> (line, block, name) -> count
     current = None
-    with open(path) as f:
+    with open_input(path) as f:
         for text in f:
             text = text.strip()
-            if text.startswith('SF:'):
-                current = text[3:]
-            elif text.startswith('DA:'):
-                line, count = text[3:].split(',')[:2]
-                lines[current][int(line)] = lines[current].get(int(line), 0) + int(count)
-            elif text.startswith('BRDA:'):
-                line, block, name, count = text[5:].split(',')
-                key = (int(line), block, name, len(branches[current]))
-                branches[current][key] = 0 if count == '-' else int(count)
-            elif text in ('end_of_record', 'TN:verilator_coverage') or text.startswith(('BRF:', 'BRH:', 'TN:')):
-                pass
-            elif text:
+            try:
+                if text.startswith('SF:'):
+                    current = text[3:]
+                elif text.startswith(('DA:', 'BRDA:')) and current is None:
+                    raise ValueError
+                elif text.startswith('DA:'):
+                    line, count = text[3:].split(',')[:2]
+                    lines[current][int(line)] = lines[current].get(int(line), 0) + int(count)
+                elif text.startswith('BRDA:'):
+                    line, block, name, count = text[5:].split(',')
+                    key = (int(line), block, name, len(branches[current]))
+                    branches[current][key] = 0 if count == '-' else int(count)
+                elif text in ('end_of_record', 'TN:verilator_coverage') or text.startswith(('BRF:', 'BRH:', 'TN:')):
+                    pass
+                elif text:
+                    raise ValueError
+            except ValueError:
                 sys.exit(f'FAIL {path}: unparsed line "{text}"')
     return lines, branches
 
 
 def procedural_files(file_list):
-    with open(file_list) as f:
+    with open_input(file_list) as f:
         paths = [p.strip() for p in f if p.strip().startswith('rtl/')]
+    if not paths:
+        sys.exit(f'FAIL {file_list}: no design files')
     found = []
     for path in paths:
-        with open(path) as source:
+        with open_input(path) as source:
             if re.search(r'^\s*(always\w*|initial)\b', source.read(), re.M):
                 found.append(path)
     return found
@@ -90,8 +106,13 @@ def main():
     # Tally by unit
     units = defaultdict(lambda: [0, 0, 0, 0])  # lines hit, lines, branches hit, branches
     missed = []
+    status = 0
     for path in sorted(set(lines) | set(branches)):
         if not path.startswith('rtl/'):
+            # design files named some other way would drop out of the tally
+            if '/rtl/' in path:
+                print(f'FAIL {path}: design file outside the rtl/ path of the file list')
+                status = 1
             continue
         unit = path.split('/')[1]
         for line, count in sorted(lines[path].items()):
@@ -109,7 +130,6 @@ def main():
             if count == 0:
                 missed.append(f'{path}:{key[0]} branch {key[2]}')
 
-    status = 0
     # A design file with procedural code must have points unless it is excluded whole.
     for path in procedural_files(args.design):
         if path in lines:

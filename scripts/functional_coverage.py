@@ -5,10 +5,16 @@ import re
 import sys
 from collections import Counter
 
+RESULT = re.compile(r'\d+ passed, \d+ failed')
+
 
 def read_holes(path):
     holes = []
-    with open(path) as f:
+    try:
+        f = open(path)
+    except OSError as error:
+        sys.exit(f'FAIL {path}: {error.strerror}')
+    with f:
         for number, text in enumerate(f, 1):
             text = text.strip()
             if not text or text.startswith('#'):
@@ -20,21 +26,38 @@ def read_holes(path):
     return holes
 
 
+# The testbench prints its cover points and then its result line on every
+# exit, so points without a result line after them come from a cut log.
 def read_log(path, counts):
-    found = 0
-    with open(path, errors='replace') as f:
+    found = Counter()
+    closed = False
+    try:
+        f = open(path, errors='replace')
+    except OSError as error:
+        print(f'FAIL {path}: {error.strerror}')
+        return False
+    with f:
         for text in f:
+            if RESULT.fullmatch(text.strip()):
+                closed = bool(found)
+                continue
             if not text.startswith('cover '):
                 continue
             match = re.fullmatch(r'cover (\S+) (\d+)', text.strip())
             if not match:
                 print(f'FAIL {path}: unparsed line "{text.strip()}"')
                 return False
-            counts[match.group(1)] += int(match.group(2))
-            found += 1
+            if closed or match.group(1) in found:
+                print(f'FAIL {path}: second set of cover points')
+                return False
+            found[match.group(1)] += int(match.group(2))
     if not found:
         print(f'FAIL {path}: no cover points')
         return False
+    if not closed:
+        print(f'FAIL {path}: no result line after the cover points')
+        return False
+    counts.update(found)
     return True
 
 
@@ -47,8 +70,11 @@ def main():
     holes = read_holes(args.holes)
     counts = Counter()
     status = 0
+    read = 0
     for log in args.logs:
-        if not read_log(log, counts):
+        if read_log(log, counts):
+            read += 1
+        else:
             status = 1
 
     hit = missed = waived = 0
@@ -77,7 +103,7 @@ def main():
 
     verdict = 'FAIL' if status or not counts else 'PASS'
     print(f'{verdict} functional coverage: {hit} of {len(counts)} points hit, {waived} known holes, '
-          f'{missed} missed, from {len(args.logs)} runs')
+          f'{missed} missed, from {read} of {len(args.logs)} logs')
     return 1 if verdict == 'FAIL' else 0
 
 
