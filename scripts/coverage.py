@@ -158,6 +158,18 @@ def main():
     print(f'{"total":<10} {line_pct:6.1f}% {total[0]:>4}/{total[1]:<4}'
           f' {branch_pct:6.1f}% {total[2]:>4}/{total[3]:<4}')
 
+    # Line exclusions print their source, so that one left behind by an edit shows.
+    for rule in rules:
+        if not rule['first'] or not rule['used']:
+            continue
+        for path in sorted(set(lines) | set(branches)):
+            if not fnmatch.fnmatch(path, rule['pattern']):
+                continue
+            with open_input(path) as source:
+                text = source.read().splitlines()
+            for line in range(rule['first'], rule['last'] + 1):
+                print(f'excluded {path}:{line}  {text[line - 1].strip() if line <= len(text) else ""}')
+
     with open(args.info + '.missed', 'w') as f:
         f.write('\n'.join(missed) + '\n')
     if total[1] == 0 or total[3] == 0:
