@@ -1392,6 +1392,40 @@ module tb_dma;
     check_ars("row bands");
   endtask
 
+  // BANK CROSSING
+  // Each run starts on the last row of a bank, on an odd row, so that its first
+  // beat carries that row and row 0 of the next bank. Node 0 goes from bank
+  // parity 0 to 1 and node 1 from 1 to 0.
+  task automatic test_bank_crossing();
+    stream_t s[3];
+    stream_t st;
+    job_t j;
+    clear_expected();
+    set_pressure(100);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    st = idle_stream();
+    s[0].enable = 1;
+    s[0].elem = 16;
+    s[0].count1 = 6;
+    s[0].stride1 = 16;
+    s[0].count2 = 2;
+    s[0].stride2 = 6 * 16;
+    s[0].gstride2 = 4096;
+    s[0].base = 64'h5_0000;
+    s[0].glb_base = 2047;
+    configure(s, st, 1, 0);
+    j = '{prologue: 0, tile: '{0, 0, 0, 0}, half: 0, ctx: 0};
+    model_load_job(s, j);
+    push_load(j);
+    wait_loads(1, 20000, "bank crossing");
+    check(done_log.size() == 1 && !done_log[0].error, "bank crossing: clean completion");
+    wait_idle(2000, "bank crossing");
+    check(expected_rows.exists(2048) && expected_rows.exists(4096 + 2048), "bank crossing: runs reach the next bank");
+    check_rows("bank crossing");
+    check_no_stray_rows("bank crossing");
+    check_ars("bank crossing");
+  endtask
+
   // SLICE STORES
   task automatic test_random_slice_stores(int rounds, int pressure);
     for (int round = 0; round < rounds; round++) begin
@@ -1828,6 +1862,7 @@ module tb_dma;
     test_random_limit_loads(10, 70);
     test_limit_edge();
     test_row_bands();
+    test_bank_crossing();
     test_random_slice_stores(8, 70);
     test_slice_store_bursts();
     test_reset();
