@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import fnmatch
+import math
 import re
 import sys
 from collections import defaultdict
@@ -88,8 +89,9 @@ def procedural_files(file_list):
     return found
 
 
+# Rounded down, so that 100.0% means every point and a figure never passes on rounding.
 def percent(hit, total):
-    return 100.0 * hit / total if total else 0.0
+    return math.floor(1000 * hit / total) / 10 if total else 0.0
 
 
 def main():
