@@ -150,11 +150,14 @@ def main():
     # Report
     print(f'{"unit":<10} {"lines":<17} {"branches":<17}')
     total = [0, 0, 0, 0]
+    low = []
     for unit in sorted(units):
         counts = units[unit]
         total = [a + b for a, b in zip(total, counts)]
         print(f'{unit:<10} {percent(counts[0], counts[1]):6.1f}% {counts[0]:>4}/{counts[1]:<4}'
               f' {percent(counts[2], counts[3]):6.1f}% {counts[2]:>4}/{counts[3]:<4}')
+        if percent(counts[0], counts[1]) < args.min or (counts[3] and percent(counts[2], counts[3]) < args.min):
+            low.append(unit)
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
     print(f'{"total":<10} {line_pct:6.1f}% {total[0]:>4}/{total[1]:<4}'
@@ -177,6 +180,9 @@ def main():
     if total[1] == 0 or total[3] == 0:
         status = 1
     if line_pct < args.min or branch_pct < args.min:
+        status = 1
+    for unit in low:
+        print(f'FAIL rtl/{unit}: below {args.min:.0f}% of lines or branches')
         status = 1
     verdict = 'FAIL' if status else 'PASS'
     print(f'{verdict} coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, minimum {args.min:.0f}%')
