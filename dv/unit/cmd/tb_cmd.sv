@@ -757,7 +757,7 @@ module tb_cmd;
     check(csr.ring_tail[1] == head[1] && csr.ring_state[1] == RING_IDLE, "cleared ring served again");
 
     // more checks at decode
-    for (int c = 0; c < 11; c++) begin
+    for (int c = 0; c < 12; c++) begin
       start_test($sformatf("descriptor check %0d", c));
       d = base_desc(8'h0F, 4'h0, 32'h0);
       case (c)
@@ -788,6 +788,7 @@ module tb_cmd;
           d[DW_PSUM_WR]   = 32'h0000_8708;
           d[DW_PSUM_WR+1] = 32'h0000_0195;
         end
+        11: d[DW_ROUTE+PLANE_PSUM] = {24'b0, 4'b1_001, 4'b0};  // node 1 its own source
         default: ;
       endcase
       run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);

@@ -344,6 +344,10 @@ module tb_csr;
     expect_reg("TILE_LIMIT", 32'h11BB_33DD);
     write_strb(reg_at("TILE_LIMIT"), 32'h0, 4'b0000, resp);
     expect_reg("TILE_LIMIT", 32'h11BB_33DD);
+    write_strb(reg_at("CTRL"), 32'h0, 4'b1110, resp);
+    check(resp == AXI_RESP_OKAY, "CTRL write without byte 0 OKAY");
+    expect_reg("CTRL", 32'h1);
+    check(ctl.enable && !ctl.halt, "CTRL holds without byte 0");
 
     // read-only registers ignore writes
     write(reg_at("ID"), 32'h0);
@@ -989,6 +993,30 @@ module tb_csr;
     @(negedge clk);
     glb_status.scrub_corrected = '0;
     expect_reg("SCRUB_CORRECTED", 32'hFFFF_FFFF);
+    force u_dut.scrub_uncorrectable = 32'hFFFF_FFFE;
+    @(negedge clk);
+    release u_dut.scrub_uncorrectable;
+    glb_status.scrub_uncorrectable = 5'd3;
+    @(negedge clk);
+    glb_status.scrub_uncorrectable = '0;
+    expect_reg("SCRUB_UNCORRECTABLE", 32'hFFFF_FFFF);
+
+    force u_dut.u_counters.ecc_corrected = 32'hFFFF_FFF0;
+    @(negedge clk);
+    release u_dut.u_counters.ecc_corrected;
+    glb_status.ecc_corrected = 5'd31;
+    @(negedge clk);
+    glb_status.ecc_corrected = '0;
+    expect_reg("ECC_CORRECTED", 32'hFFFF_FFFF);
+    force u_dut.u_counters.ecc_uncorrectable = 32'hFFFF_FFFF;
+    @(negedge clk);
+    release u_dut.u_counters.ecc_uncorrectable;
+    glb_status.ecc_uncorrectable = 1'b1;
+    glb_status.ecc_addr = 15'h0ABC;
+    repeat (2) @(negedge clk);
+    glb_status.ecc_uncorrectable = 1'b0;
+    expect_reg("ECC_UNCORRECTABLE", 32'hFFFF_FFFF);
+    expect_reg("ECC_LAST_ROW", 32'h0ABC);
 
     write(reg_at("IRQ_STATUS"), cn_field_mask("IRQ_ALL"));
     write(reg_at("SCRUB_CTRL"), 32'h0);

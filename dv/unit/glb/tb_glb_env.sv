@@ -1079,6 +1079,64 @@ module tb_glb_env #(
     check(int'(status.scrub_row) >= row, $sformatf("scrub never reached row %0d", row));
   endtask
 
+  // A requester keeps the bank busy while a corrected row waits for its
+  // write-back, then overwrites that row, so the write-back must be dropped.
+  task automatic directed_scrub_blocked();
+    logic [10:0] paused_row;
+    int          blocked_row;
+    int          k;
+    int          b;
+
+    for (int n = 0; n < NODES; n++) begin
+      b = n % 2;
+      k = 2 * n + b;
+
+      @(negedge clk);
+      status.scrub_enable = 1'b0;
+      repeat (40) @(negedge clk);
+      paused_row  = status.scrub_row;
+      blocked_row = int'(paused_row) + 3;
+      backdoor_flip(k, blocked_row, 1, ECC_CODE_W'(1) << (5 + n));
+      repeat (3) @(negedge clk);
+      status.scrub_enable = 1'b1;
+      while (!(m_gnt[n][b] && !m_we[n][b] && int'(m_row[n][b]) == blocked_row)) @(posedge clk);
+
+      // reads of another row hold the maintenance slot off
+      repeat (8) begin
+        @(negedge clk);
+        #1;
+        p_req[n][4]     = 1'b1;
+        p_we[n][4]      = 1'b0;
+        p_addr[n][4]    = {1'(b), GLB_ROW_W'(blocked_row + 40)};
+        p_lane_we[n][4] = '1;
+      end
+      check(!scrub_written[k][blocked_row], $sformatf(
+            "bank %0d row %0d written back while the bank was busy", k, blocked_row));
+
+      @(negedge clk);
+      #1;
+      p_req[n][4]     = 1'b1;
+      p_we[n][4]      = 1'b1;
+      p_addr[n][4]    = {1'(b), GLB_ROW_W'(blocked_row)};
+      p_wdata[n][4]   = random_row();
+      p_lane_we[n][4] = 4'b0001;
+      @(negedge clk);
+      #1;
+      p_req[n][4] = 1'b0;
+
+      wait_scrub_row(blocked_row + 2);
+      check(!scrub_written[k][blocked_row], $sformatf(
+            "bank %0d row %0d written back over a newer write", k, blocked_row));
+      begin
+        logic [3:0] single;
+        logic [3:0] double;
+        lane_state(k, blocked_row, single, double);
+        check(single == 4'b0010 && double == '0, $sformatf(
+              "bank %0d row %0d lost its single error without a write-back", k, blocked_row));
+      end
+    end
+  endtask
+
   task automatic directed_scrub(input logic full_pass);
     int singles;
     int doubles;
@@ -1186,6 +1244,8 @@ module tb_glb_env #(
       check(scrub_written[race_k][race_row], "raced row not corrected on the next pass");
       check(scrub_passes_seen == 1, $sformatf("%0d passes reported", scrub_passes_seen));
     end
+
+    directed_scrub_blocked();
 
     // reset in mid-walk: the walk restarts at row 0 after the sweep, never during it
     status.scrub_enable = 1'b1;
