@@ -212,11 +212,12 @@ formal-sim: FORCE
 	@scripts/check_result.sh $(BUILD)/formal/sim/run.log
 
 # MUTANTS
-# Rows caught by a unit testbench run in CI. Rows of the node glue and the
-# mesh links need an instance case each and run in mutants-top.
-mutants:
+# make mutants runs every row of the table, the instance rows beside the unit
+# rows, and proves again every row accepted as equivalent. mutants-top runs
+# the instance rows alone.
+mutants: cases
 	@mkdir -p $(BUILD)
-	set -o pipefail; $(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) | tee $(BUILD)/mutants.log
+	set -o pipefail; $(PYTHON) scripts/mutants.py run --all --build $(BUILD) --jobs $(JOBS) | tee $(BUILD)/mutants.log
 	@scripts/check_result.sh $(BUILD)/mutants.log
 
 mutants-top: cases

@@ -5,12 +5,12 @@ draw:  picks lines with shuf on a fixed seed and one fault for each, taking the
        fault kinds in turn; rows are only ever appended to the table.
 run:   applies each row to a copy of the tree and runs the row's test there;
        a failing check or the testbench watchdog is a kill, a build error or
-       a time-out is not.
+       a time-out is not. The proof of every row accepted as equivalent is
+       run again beside the rows.
 prove: checks a surviving row for equivalence with eqy.
 """
 import argparse
 import concurrent.futures
-import contextlib
 import csv
 import glob
 import os
@@ -19,7 +19,6 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
 import time
 
 TABLE = "dv/mutants/table.csv"
@@ -31,6 +30,7 @@ MAX_WAIVERS = 2
 NEAR = 60  # lines either side searched for a row whose line has moved
 TIMEOUT = 900
 CASE_TIMEOUT = 3600
+PROOF_TIMEOUT = 1800
 MUTANT_CXX_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # unit name -> (RTL folders, catching test)
@@ -475,7 +475,7 @@ def copy_tree(work):
         shutil.copy2(name, target)
 
 
-def run_one(row, build, python, build_jobs=1, build_lock=None):
+def run_one(row, build, python, build_jobs=1):
     work = os.path.join(build, "mutants", f"m{row['id']}")
     copy_tree(work)
     line, reason = apply(row, ".", work)
@@ -498,11 +498,10 @@ def run_one(row, build, python, build_jobs=1, build_lock=None):
                                  f"+case={folder} > build/tb/{case}.log 2>&1"]
     # Nearly every generated file changes with the mutated module, so the
     # model is compiled at -O0, which halves the compile of each file.
-    with build_lock or contextlib.nullcontext():
-        start = time.monotonic()
-        built = subprocess.run(["make", "-s", model, f"JOBS={build_jobs}", f"CXX_OPT={MUTANT_CXX_OPT}"], cwd=work,
-                               capture_output=True, text=True, env=environment)
-        built_at = time.monotonic()
+    start = time.monotonic()
+    built = subprocess.run(["make", "-s", model, f"JOBS={build_jobs}", f"CXX_OPT={MUTANT_CXX_OPT}"], cwd=work,
+                           capture_output=True, text=True, env=environment)
+    built_at = time.monotonic()
     try:
         if built.returncode != 0:
             return "no build", line, (built_at - start, 0)
@@ -525,10 +524,86 @@ def read_ids(path, accept=lambda row: True):
         return {row["id"] for row in csv.DictReader(handle) if accept(row)}
 
 
+def read_proofs():
+    """Rows accepted as equivalent, with their proof and the killed rows it must fail on."""
+    if not os.path.exists(EQUIVALENT):
+        return {}
+    with open(EQUIVALENT) as handle:
+        return {row["id"]: row for row in csv.DictReader(handle) if row["result"] == "PASS"}
+
+
+def proof_command(proof, row_id, build, python):
+    options = proof["options"].split()
+    if proof["tool"] == "miter":
+        return [python, "dv/mutants/prove_miter.py", row_id, *options, "--build", build]
+    if proof["tool"] == "eqy":
+        return [python, "scripts/mutants.py", "prove", row_id, *options, "--build", build]
+    return None
+
+
+def run_proof(proof, row_id, build, python):
+    """PASS, FAIL or a reason why the proof gave no answer, and its wall time.
+
+    Both provers print a last line that starts with PASS or FAIL and names
+    the row. Anything else, or no line in time, is no answer."""
+    command = proof_command(proof, row_id, build, python)
+    if command is None:
+        return f"unknown tool {proof['tool']}", 0
+    start = time.monotonic()
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "no answer in time", time.monotonic() - start
+    spent = time.monotonic() - start
+    lines = result.stdout.strip().splitlines()
+    last = lines[-1] if lines else ""
+    if last.startswith(f"PASS mutant {row_id}:") and result.returncode == 0:
+        return "PASS", spent
+    if re.match(rf"FAIL mutant {row_id}: FAIL\b", last) and result.returncode != 0:
+        return "FAIL", spent
+    return f"no answer ({last or result.stderr.strip()[-200:]})", spent
+
+
+def check_proofs(proofs, build, python):
+    """Each row's proof must pass and the same proof of each of its controls must fail.
+
+    Controls shared by several rows are proved once."""
+    answers = {}
+    results = {}
+    for row_id, proof in proofs.items():
+        notes = []
+        good = True
+        for target in [row_id] + proof["controls"].split():
+            key = (proof["tool"], proof["options"], target)
+            if key not in answers:
+                answers[key] = run_proof(proof, target, build, python)
+            outcome, spent = answers[key]
+            expected = "PASS" if target == row_id else "FAIL"
+            good = good and outcome == expected
+            notes.append(f"{'proof' if target == row_id else 'control ' + target} {outcome} {spent:.0f} s")
+        results[row_id] = (good, ", ".join(notes))
+    return results
+
+
+def worker_counts(jobs, instance_rows, unit_rows):
+    """Concurrent instance rows, compile jobs of each, and concurrent unit rows.
+
+    An instance model takes several GB while it compiles, so at most three
+    are built at once. Each takes two compile jobs and the unit rows share
+    the cores that are left."""
+    instance_workers = min(3, max(1, jobs // 4), instance_rows) if instance_rows else 0
+    build_jobs = 2 if jobs >= 2 else 1
+    unit_workers = max(1, jobs - 2 * instance_workers) if unit_rows else 0
+    return instance_workers, build_jobs, unit_workers
+
+
 def run(args):
-    instance = args.instance
-    rows = [row for row in read_table()
-            if row["test"].startswith("top-") == instance and (not args.units or row["unit"] in args.units)]
+    table = read_table()
+    if args.all:
+        rows = [row for row in table if not args.units or row["unit"] in args.units]
+    else:
+        rows = [row for row in table
+                if row["test"].startswith("top-") == args.instance and (not args.units or row["unit"] in args.units)]
     if args.ids:
         order = args.ids.split(",")
         rows = sorted((row for row in rows if row["id"] in order), key=lambda row: order.index(row["id"]))
@@ -536,7 +611,8 @@ def run(args):
         print("no mutant rows for the given units")
         return 1
     waived = read_ids(WAIVERS)
-    equivalent = read_ids(EQUIVALENT, lambda row: row["result"] == "PASS")
+    proofs = read_proofs()
+    equivalent = set(proofs)
     listed = read_ids(OPEN)
     failures = 0
     checks = 0
@@ -544,45 +620,60 @@ def run(args):
         print(f"FAIL {WAIVERS}: {len(waived)} waivers, at most {MAX_WAIVERS}")
         failures += 1
         checks += 1
-    stale = sorted(listed - {row["id"] for row in read_table()}, key=int)
+    stale = sorted((listed | waived | equivalent) - {row["id"] for row in table}, key=int)
     if stale:
-        print(f"FAIL {OPEN}: rows {', '.join(stale)} are not in the table")
+        print(f"FAIL rows {', '.join(stale)} are listed as open, waived or equivalent but are not in the table")
         failures += 1
         checks += 1
     python = args.python or sys.executable
+    instance_rows = [row for row in rows if row["test"].startswith("top-")]
+    unit_rows = [row for row in rows if not row["test"].startswith("top-")]
+    instance_workers, build_jobs, unit_workers = worker_counts(args.jobs, len(instance_rows), len(unit_rows))
+    instance_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, instance_workers))
+    unit_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, unit_workers))
+    # instance rows first, because their builds and cases take longest
+    selected = {row["id"] for row in rows}
+    proof_future = unit_pool.submit(check_proofs, {i: p for i, p in proofs.items() if i in selected}, args.build,
+                                    python)
+    futures = {instance_pool.submit(run_one, row, args.build, python, build_jobs): row for row in instance_rows}
+    futures.update({unit_pool.submit(run_one, row, args.build, python): row for row in unit_rows})
     counts = {}
-    # An instance model needs several GB while it compiles, so instance rows
-    # are built one at a time with every job slot. The next row builds while
-    # the case of the last one runs.
-    rows_at_once, build_jobs = (2, args.jobs) if instance else (args.jobs, 1)
-    build_lock = threading.Lock() if instance else None
-    pool = concurrent.futures.ThreadPoolExecutor(max_workers=rows_at_once)
-    futures = {pool.submit(run_one, row, args.build, python, build_jobs, build_lock): row for row in rows}
     # each result is printed as it comes, so a stopped run still shows its rows
     for future in concurrent.futures.as_completed(futures):
         row = futures[future]
         outcome, line, times = future.result()
-        accepted = outcome == "killed" or (outcome == "survived" and row["id"] in waived | equivalent | listed)
-        failures += 0 if accepted else 1
-        note = ""
-        if outcome == "survived" and row["id"] in waived:
-            note = " (waived)"
-        elif outcome == "survived" and row["id"] in equivalent:
-            note = " (equivalent)"
+        if outcome == "survived" and row["id"] in equivalent:
+            proved, proof_note = proof_future.result()[row["id"]]
+            status = "proved" if proved else "proof failed"
+            note = f" ({proof_note})"
+        elif outcome == "survived" and row["id"] in waived:
+            status, note = "waived", ""
         elif outcome == "survived" and row["id"] in listed:
-            note = f" (open, listed in {OPEN})"
+            status, note = "open", f" (listed in {OPEN})"
         elif outcome == "killed" and row["id"] in listed:
-            note = f" (listed as open, remove it from {OPEN})"
+            status, note = "killed", f" (listed as open, remove it from {OPEN})"
+        elif outcome == "killed" and row["id"] in waived | equivalent:
+            status, note = "killed but accepted", " (killed, so its waiver or proof is wrong)"
         elif outcome in ("line gone", "line ambiguous"):
-            note = f": {row['old']}"
+            status, note = outcome, f": {row['old']}"
+        else:
+            status, note = outcome, ""
+        accepted = status in ("killed", "proved", "waived", "open")
+        failures += 0 if accepted else 1
         where = f"{row['file']}:{line or row['line']}"
         spent = f" (build {times[0] / 60:.1f} min, test {times[1] / 60:.1f} min)" if times else ""
-        print(f"mutant {row['id']:>3} {row['unit']:<8} {outcome:<14} {where}{spent}{note}", flush=True)
-        counts.setdefault(row["unit"], {}).setdefault(outcome, 0)
-        counts[row["unit"]][outcome] += 1
-    pool.shutdown()
+        print(f"mutant {row['id']:>3} {row['unit']:<8} {status:<14} {where}{spent}{note}", flush=True)
+        group = {"killed": "killed", "proved": "proved", "waived": "waived", "open": "open"}.get(status, "other")
+        counts.setdefault(row["unit"], {}).setdefault(group, 0)
+        counts[row["unit"]][group] += 1
+    for pool in (instance_pool, unit_pool):
+        pool.shutdown()
+    groups = ["killed", "proved", "waived", "open", "other"]
+    total = {group: sum(unit.get(group, 0) for unit in counts.values()) for group in groups}
+    print(f"{'unit':<8} {'rows':>5} " + " ".join(f"{group:>7}" for group in groups))
     for unit in sorted(counts):
-        print(f"unit {unit:<8} " + ", ".join(f"{n} {o}" for o, n in sorted(counts[unit].items())))
+        print(f"{unit:<8} {sum(counts[unit].values()):>5} " + " ".join(f"{counts[unit].get(g, 0):>7}" for g in groups))
+    print(f"{'table':<8} {len(rows):>5} " + " ".join(f"{total[g]:>7}" for g in groups))
     print(f"{len(rows) + checks - failures} passed, {failures} failed")
     return 1 if failures else 0
 
@@ -621,8 +712,15 @@ def prove(args):
             handle.write("[match *]\n" + "".join(f"gold-nomatch {n}\ngate-nomatch {n}\n" for n in nets) + "\n")
         handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
     result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=work, capture_output=True, text=True)
-    print(result.stdout.splitlines()[-1] if result.stdout else result.stderr)
-    return result.returncode
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    status = re.findall(r"DONE \((\w+), rc=\d+\)", result.stdout)
+    verdict = status[-1] if status else "ERROR"
+    if verdict == "PASS" and result.returncode == 0:
+        print(f"PASS mutant {row['id']}: equivalent on the ports of {top}")
+        return 0
+    print(f"FAIL mutant {row['id']}: {verdict} on the ports of {top}, see {work}/eqy.log")
+    return 1
 
 
 def main():
@@ -636,6 +734,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     run_parser.add_argument("--python", help="interpreter passed to make as PYTHON")
     run_parser.add_argument("--instance", action="store_true", help="the rows caught by instance cases")
+    run_parser.add_argument("--all", action="store_true", help="every row, instance and unit rows together")
     run_parser.add_argument("--ids", help="comma-separated row ids")
     run_parser.add_argument("units", nargs="*")
     prove_parser = sub.add_parser("prove")

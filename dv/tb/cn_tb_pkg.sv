@@ -7,6 +7,8 @@ package cn_tb_pkg;
   int unsigned passed;
   int unsigned failed;
   longint unsigned cycle;  // rising edges since time zero
+  longint unsigned last_progress;  // cycle of the last step of the script or on the links
+  longint unsigned longest_stall;
   int unsigned fail_messages_left = 200;
 
   // Functional cover points, created by tb_top before the models.
@@ -33,8 +35,15 @@ package cn_tb_pkg;
     check(1'b0, what);
   endfunction
 
+  function automatic void note_progress();
+    if (cycle - last_progress > longest_stall) longest_stall = cycle - last_progress;
+    last_progress = cycle;
+  endfunction
+
   function automatic void finish_run();
+    note_progress();
     if (points != null) points.report();
+    $display("longest stall %0d cycles", longest_stall);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   endfunction

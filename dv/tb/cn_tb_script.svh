@@ -140,8 +140,12 @@ class cn_tb_script;
     if (resp != RESP_OKAY) fail($sformatf("%s: read %03h got RRESP %0d", where, addr, resp));
   endtask
 
+  // A wait of a fixed length is a step of the script on every cycle.
   task automatic wait_cycles(input longint unsigned cycles);
-    for (longint unsigned i = 0; i < cycles; i++) host.next_cycle();
+    for (longint unsigned i = 0; i < cycles; i++) begin
+      note_progress();
+      host.next_cycle();
+    end
   endtask
 
   // Polls a register until the masked value matches; a time-out ends the run.
@@ -550,7 +554,11 @@ class cn_tb_script;
         longint unsigned cycles;
         start  = mark_arg(1);
         cycles = dec_arg(2);
-        if (syntax_ok) while (cycle < start + cycles) host.next_cycle();
+        if (syntax_ok)
+          while (cycle < start + cycles) begin
+            note_progress();
+            host.next_cycle();
+          end
       end
 
       "wait_read_count": begin
@@ -1266,6 +1274,7 @@ class cn_tb_script;
       split_words(line, words);
       if (words.size() == 0) continue;
       where = $sformatf("script.txt line %0d (%s)", line_no, words[0]);
+      note_progress();
       execute();
     end
     $fclose(fd);

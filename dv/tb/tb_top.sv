@@ -32,6 +32,26 @@ module tb_top;
     if (cycle >= max_cycles) abort_run($sformatf("watchdog: %0d cycles", max_cycles));
   end
 
+  // PROGRESS WATCHDOG
+  // A hung layer leaves the script polling a register, which is no progress.
+  // The limit is above the longest stall of every case on the unmutated
+  // design, and a hang ends at it instead of at the long time-outs of the
+  // script.
+  localparam longint unsigned STALL_LIMIT = 64'd100_000;
+  logic irq_q;
+
+  always @(posedge clock_if.clk) begin
+    irq_q <= axil_if.irq;
+    if (axi_if.ar_valid && axi_if.ar_ready || axi_if.r_valid && axi_if.r_ready ||
+        axi_if.aw_valid && axi_if.aw_ready || axi_if.w_valid && axi_if.w_ready ||
+        axi_if.b_valid && axi_if.b_ready || sem_if.tx_valid && sem_if.tx_ready ||
+        sem_if.rx_valid && sem_if.rx_ready || axil_if.irq !== irq_q)
+      note_progress();
+    if (cycle - last_progress > STALL_LIMIT)
+      abort_run($sformatf("watchdog: no step of the script and no DRAM, semaphore or interrupt traffic for %0d cycles",
+                          STALL_LIMIT));
+  end
+
   // ==========================================================================
   // LINKS
   // ==========================================================================
