@@ -481,7 +481,9 @@ def run_one(row, build, python, build_jobs=1):
     line, reason = apply(row, ".", work)
     if line is None:
         return reason, None, None
-    environment = dict(os.environ, MAKEFLAGS="")
+    # A make that calls this script puts its command-line variables, BUILD
+    # among them, into the environment, so the copy's build folder is named.
+    environment = dict(os.environ, MAKEFLAGS="", BUILD="build")
     if row["test"].startswith("unit-"):
         unit = row["test"][5:]
         model, log = f"build/unit/{unit}/Vtb", os.path.join(work, "build", "unit", unit, "run.log")
@@ -504,6 +506,8 @@ def run_one(row, build, python, build_jobs=1):
     built_at = time.monotonic()
     try:
         if built.returncode != 0:
+            with open(os.path.join(work, "build_error.log"), "w") as handle:
+                handle.write(built.stdout + built.stderr)
             return "no build", line, (built_at - start, 0)
         subprocess.run(command, cwd=work, capture_output=True, text=True, env=environment,
                        timeout=TIMEOUT if row["test"].startswith("unit-") else CASE_TIMEOUT)
