@@ -554,18 +554,23 @@ def run_proof(proof, row_id, build, python):
     if command is None:
         return f"unknown tool {proof['tool']}", 0
     start = time.monotonic()
+    # The prover's own solver processes are stopped with it.
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True,
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+        stdout, stderr = process.communicate(timeout=PROOF_TIMEOUT)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, 9)
+        process.communicate()
         return "no answer in time", time.monotonic() - start
     spent = time.monotonic() - start
-    lines = result.stdout.strip().splitlines()
+    lines = stdout.strip().splitlines()
     last = lines[-1] if lines else ""
-    if last.startswith(f"PASS mutant {row_id}:") and result.returncode == 0:
+    if last.startswith(f"PASS mutant {row_id}:") and process.returncode == 0:
         return "PASS", spent
-    if re.match(rf"FAIL mutant {row_id}: FAIL\b", last) and result.returncode != 0:
+    if re.match(rf"FAIL mutant {row_id}: FAIL\b", last) and process.returncode != 0:
         return "FAIL", spent
-    return f"no answer ({last or result.stderr.strip()[-200:]})", spent
+    return f"no answer ({last or stderr.strip()[-200:]})", spent
 
 
 def check_proofs(proofs, build, python):
@@ -657,7 +662,7 @@ def run(args):
         elif outcome == "killed" and row["id"] in listed:
             status, note = "killed", f" (listed as open, remove it from {OPEN})"
         elif outcome == "killed" and row["id"] in waived | equivalent:
-            status, note = "killed but accepted", " (killed, so its waiver or proof is wrong)"
+            status, note = "contradicted", " (killed, so its waiver or proof is wrong)"
         elif outcome in ("line gone", "line ambiguous"):
             status, note = outcome, f": {row['old']}"
         else:
