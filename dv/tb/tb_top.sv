@@ -34,9 +34,8 @@ module tb_top;
 
   // PROGRESS WATCHDOG
   // A hung layer leaves the script polling a register, which is no progress.
-  // The limit is above the longest stall of every case on the unmutated
-  // design, and a hang ends at it instead of at the long time-outs of the
-  // script.
+  // The longest stall of a passing case, the GLB scrub, is about a third of
+  // the limit.
   localparam longint unsigned STALL_LIMIT = 64'd100_000;
   logic irq_q;
 
