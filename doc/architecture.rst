@@ -580,10 +580,11 @@ register file. We list each large storage with the macro question below.
        does not define a read of the entry written in the same cycle, and
        the multiply stage reads an odd word it does not use in INT8 steps,
        so the split needs its own hazard proof.
-   * - cluster drain queues (``cn_cluster_drain``)
-     - 16 x 4 x 256 per cluster (16 Kbit)
-     - all 16 queues pushed in one step, all heads read together into the
-       adder tree, head read without a clock
+   * - cluster drain queue (``cn_cluster_drain``)
+     - 4 x 4,096 per cluster (16 Kbit), the words of the 16 PEs side by
+       side under one set of pointers
+     - all 16 words pushed in one step, the head read into the adder tree
+       without a clock
      - Flops are kept. A macro would be 4,096 bits wide and four entries
        deep, 64 ``fakeregfile_64x64`` with 94% of their rows empty.
    * - cluster fill buffers and psum-network buffer

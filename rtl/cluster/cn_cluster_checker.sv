@@ -4,7 +4,6 @@ module cn_cluster_checker
 #(
     parameter int unsigned PES           = PES_PER_CLUSTER,
     parameter int unsigned PSUM_ADDR_W   = 4,
-    parameter int unsigned QUEUE_COUNT_W = 3,
     parameter int unsigned BUFFERS       = 5,
     parameter int unsigned COUNT_W       = $clog2(NOC_BUF_DEPTH + 1)
 ) (
@@ -33,9 +32,8 @@ module cn_cluster_checker
     input logic [PSUM_ADDR_W-1:0] write_entry,
 
     // DRAIN QUEUES
-    input logic                              queue_push,
-    input logic [PES-1:0]                    queue_full,
-    input logic [PES-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input logic queue_push,
+    input logic queue_full,
 
     // DRAIN MODE
     input logic               drain_idle,
@@ -79,13 +77,8 @@ module cn_cluster_checker
   else $error("psum entry read while its write-back is in flight");
 
   // DRAIN QUEUES
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_full == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full)
   else $error("drain queue overflow");
-
-  for (genvar p = 1; p < PES; p++) begin : g_queue
-    assert property (@(posedge clk) disable iff (!rst_n) queue_count[p] == queue_count[0])
-    else $error("drain queue %0d out of step", p);
-  end
 
   // DRAIN MODE
   // The drain works from registered copies of the mode bit, one cycle
@@ -126,9 +119,8 @@ module cn_cluster_checker
 endmodule
 
 bind cn_cluster cn_cluster_checker #(
-    .PES          (PES),
-    .PSUM_ADDR_W  (PSUM_ADDR_W),
-    .QUEUE_COUNT_W($clog2(DRAIN_DEPTH + 1))
+    .PES        (PES),
+    .PSUM_ADDR_W(PSUM_ADDR_W)
 ) u_cluster_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -149,7 +141,6 @@ bind cn_cluster cn_cluster_checker #(
     .write_entry    (u_seq.write_q.entry),
     .queue_push     (write_drain),
     .queue_full     (u_drain.queue_full),
-    .queue_count    (u_drain.queue_count),
     .drain_idle       (drain_idle),
     .drain_mode       (flags.mac_mode[1]),
     .drain_mode_copies({u_drain.float_ctrl, u_drain.float_out, u_drain.float_sel}),

@@ -60,9 +60,9 @@ module cn_cluster_drain
   logic float_ctrl;
   logic [PES-1:0] float_sel;
   logic [1:0] float_out;
-  logic [PES-1:0] queue_empty;
-  logic [PES-1:0] queue_full;
-  logic [PES-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic queue_empty;
+  logic queue_full;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
   logic [GROUP_W-1:0] group;
   logic [GROUP_LEVELS:0][PES-1:0][PSUM_WORD_W-1:0] level_word;
   // the top level and the words above each level's width are unused
@@ -161,29 +161,31 @@ module cn_cluster_drain
     end
   end
 
-  // PE DRAIN QUEUES
-  // Every queue is pushed at the same drain step and popped together, so
-  // the queues stay in lockstep and queue 0 speaks for all of them.
-  for (genvar p = 0; p < PES; p++) begin : g_queue
-    cn_fifo #(
-        .WIDTH(PSUM_WORD_W),
-        .DEPTH(DRAIN_DEPTH)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (flush),
-        .push     (push),
-        .push_data(push_data[p]),
-        .full     (queue_full[p]),
-        .pop      (step_pop),
-        .pop_data (queue_head[p]),
-        .empty    (queue_empty[p]),
-        .count    (queue_count[p])
-    );
+  // PE DRAIN QUEUE
+  // Every PE word is pushed at the same drain step and popped together, so
+  // the words of all PEs share one queue. One set of pointers keeps the
+  // load of the pop to a few flops.
+  cn_fifo #(
+      .WIDTH(PES * PSUM_WORD_W),
+      .DEPTH(DRAIN_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .push     (push),
+      .push_data(push_data),
+      .full     (queue_full),
+      .pop      (step_pop),
+      .pop_data (queue_head),
+      .empty    (queue_empty),
+      .count    (queue_count)
+  );
+
+  for (genvar p = 0; p < PES; p++) begin : g_queue_word
     assign level_word[0][p] = pe_enable[p] ? queue_head[p] : (float_sel[0] ? FLOAT_IDENTITY : '0);
   end
 
-  assign level_valid[0] = !queue_empty[0];
+  assign level_valid[0] = !queue_empty;
   assign step_pop = level_valid[0] && level_ready[0];
   assign group = (group_log2 > 3'(GROUP_LEVELS)) ? GROUP_W'(GROUP_LEVELS) : GROUP_W'(group_log2);
 
@@ -496,6 +498,6 @@ module cn_cluster_drain
 
   // Queue and buffer occupancy is observed by the bound checker.
   logic unused_status;
-  assign unused_status = ^{queue_empty[PES-1:1], queue_full, queue_count, net_full, net_count};
+  assign unused_status = ^{queue_full, queue_count, net_full, net_count};
 
 endmodule
