@@ -110,12 +110,6 @@ module cn_cluster_drain
   logic int_out_valid;
   logic [1:0] int_out_word_valid;
   logic [1:0][PSUM_WORD_W-1:0] int_out_data;
-  logic int_out_move;
-  logic [1:0] int_in_word_valid;
-  logic [1:0][PSUM_WORD_W-1:0] int_in_data;
-  logic skid_valid;
-  logic [1:0] skid_word_valid;
-  logic [1:0][PSUM_WORD_W-1:0] skid_data;
   logic glb_stage_take;
   logic glb_float;
   logic glb_float_take;
@@ -427,49 +421,27 @@ module cn_cluster_drain
 
   // GLB PSUM ADD
   assign glb_float = float_ctrl && glb_in;
-  assign glb_add_ready = !skid_valid;
+  assign glb_add_ready = !int_out_valid || out_ready;
   assign glb_add_take = !glb_float && net_add_valid && glb_add_ready && (!glb_in || glb_valid);
   assign glb_float_take = glb_float && net_add_valid && glb_valid && glb_float_ready;
   assign glb_stage_take = glb_add_take || glb_float_take;
   assign glb_ready = glb_float ? net_add_valid && glb_float_ready : net_add_valid && glb_add_ready && glb_in;
 
-  assign int_in_word_valid = net_add_word_valid;
-  assign int_in_data[0] = glb_in ? add_lanes(net_add_data[0], glb_data) : net_add_data[0];
-  assign int_in_data[1] = net_add_data[1];
-
-  // OUTPUT REGISTER AND SKID
-  // The integer stages take a word only while the skid register is empty,
-  // so the ready of the psum network or the post-processor stops at the
-  // output register and does not ripple through every drain stage to the
-  // queue pops. A word taken while the output stalls waits in the skid.
-  assign int_out_move = !int_out_valid || out_ready;
-
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       int_out_valid <= 1'b0;
-      skid_valid <= 1'b0;
-    end else if (int_out_move) begin
-      int_out_valid <= skid_valid || glb_add_take;
-      skid_valid <= 1'b0;
     end else if (glb_add_take) begin
-      skid_valid <= 1'b1;
+      int_out_valid <= 1'b1;
+    end else if (out_ready) begin
+      int_out_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (int_out_move && skid_valid) begin
-      int_out_word_valid <= skid_word_valid;
-      int_out_data <= skid_data;
-    end else if (int_out_move && glb_add_take) begin
-      int_out_word_valid <= int_in_word_valid;
-      int_out_data <= int_in_data;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!int_out_move && glb_add_take) begin
-      skid_word_valid <= int_in_word_valid;
-      skid_data <= int_in_data;
+    if (glb_add_take) begin
+      int_out_word_valid <= net_add_word_valid;
+      int_out_data[0] <= glb_in ? add_lanes(net_add_data[0], glb_data) : net_add_data[0];
+      int_out_data[1] <= net_add_data[1];
     end
   end
 
@@ -494,7 +466,7 @@ module cn_cluster_drain
   assign out_data[1] = float_out[1] && glb_in ? '0 : int_out_data[1];
 
   assign idle = !(|level_valid || |level_busy || serial_valid || net_add_valid || net_float_busy || int_out_valid ||
-      skid_valid || glb_float_busy);
+      glb_float_busy);
 
   // Queue and buffer occupancy is observed by the bound checker.
   logic unused_status;
