@@ -161,7 +161,8 @@ module cn_cluster_drain
   // load of the pop to a few flops.
   cn_fifo #(
       .WIDTH(PES * PSUM_WORD_W),
-      .DEPTH(DRAIN_DEPTH)
+      .DEPTH(DRAIN_DEPTH),
+      .BANKS(PES)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),

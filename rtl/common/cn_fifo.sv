@@ -2,6 +2,7 @@
 module cn_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4,
+    parameter int unsigned BANKS = 1,  // storage arrays side by side, each WIDTH / BANKS wide
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -17,8 +18,8 @@ module cn_fifo #(
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned BANK_W = WIDTH / BANKS;
 
-  logic [WIDTH-1:0] storage[DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic             do_push;
@@ -28,7 +29,6 @@ module cn_fifo #(
   assign do_pop   = pop && !empty;
   assign full     = count == COUNT_W'(DEPTH);
   assign empty    = count == '0;
-  assign pop_data = storage[rd_ptr];
 
   // POINTERS
   always_ff @(posedge clk) begin
@@ -44,8 +44,20 @@ module cn_fifo #(
   end
 
   // STORAGE
-  always_ff @(posedge clk) begin
-    if (do_push) storage[wr_ptr] <= push_data;
+  // A wide queue is kept as several arrays under one set of pointers, so
+  // that no inferred memory is wider than a bank.
+  if (BANKS == 0 || BANK_W * BANKS != WIDTH) begin : g_bad_banks
+    $error("cn_fifo: WIDTH must be a multiple of BANKS");
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [BANK_W-1:0] storage[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (do_push) storage[wr_ptr] <= push_data[b*BANK_W+:BANK_W];
+    end
+
+    assign pop_data[b*BANK_W+:BANK_W] = storage[rd_ptr];
   end
 
 endmodule
