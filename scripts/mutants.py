@@ -31,6 +31,7 @@ NEAR = 60  # lines either side searched for a row whose line has moved
 TIMEOUT = 900
 CASE_TIMEOUT = 3600
 PROOF_TIMEOUT = 1800
+ACCEPTED = ("killed", "proved", "waived", "open")  # row results that pass the run
 MUTANT_CXX_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # unit name -> (RTL folders, catching test)
@@ -667,17 +668,16 @@ def run(args):
             status, note = outcome, f": {row['old']}"
         else:
             status, note = outcome, ""
-        accepted = status in ("killed", "proved", "waived", "open")
-        failures += 0 if accepted else 1
+        failures += 0 if status in ACCEPTED else 1
         where = f"{row['file']}:{line or row['line']}"
         spent = f" (build {times[0] / 60:.1f} min, test {times[1] / 60:.1f} min)" if times else ""
         print(f"mutant {row['id']:>3} {row['unit']:<8} {status:<14} {where}{spent}{note}", flush=True)
-        group = {"killed": "killed", "proved": "proved", "waived": "waived", "open": "open"}.get(status, "other")
+        group = status if status in ACCEPTED else "other"
         counts.setdefault(row["unit"], {}).setdefault(group, 0)
         counts[row["unit"]][group] += 1
     for pool in (instance_pool, unit_pool):
         pool.shutdown()
-    groups = ["killed", "proved", "waived", "open", "other"]
+    groups = [*ACCEPTED, "other"]
     total = {group: sum(unit.get(group, 0) for unit in counts.values()) for group in groups}
     print(f"{'unit':<8} {'rows':>5} " + " ".join(f"{group:>7}" for group in groups))
     for unit in sorted(counts):
