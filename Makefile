@@ -43,13 +43,17 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint elab test unit cases model-check onnx-check modes-check top coverage cov-top cov-cases cov-report mutants \
+.PHONY: all lint mutant-table elab test unit cases model-check onnx-check modes-check top coverage cov-top cov-cases cov-report mutants \
 	mutants-top formal formal-sim clean FORCE
 
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) mutant-table
+
+# every row of the mutant table still names the line that holds its text
+mutant-table:
+	$(PYTHON) scripts/mutants.py check
 
 lint-%:
 	@mkdir -p $(BUILD)/lint

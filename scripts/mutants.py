@@ -732,6 +732,23 @@ def prove(args):
     return 1
 
 
+def check(args):
+    """Every row's recorded line holds its text, so a moved line fails here and not after the builds."""
+    failures = 0
+    for row in read_table():
+        with open(row["file"]) as handle:
+            lines = handle.readlines()
+        index, reason = locate(lines, row)
+        if index is None:
+            print(f"FAIL mutant {row['id']}: {reason} in {row['file']}: {row['old']}")
+            failures += 1
+        elif index + 1 != int(row["line"]):
+            print(f"FAIL mutant {row['id']}: recorded at {row['file']}:{row['line']}, found at line {index + 1}")
+            failures += 1
+    print(f"mutant table: {len(read_table()) - failures} rows at their lines, {failures} moved or gone")
+    return 1 if failures else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -746,12 +763,13 @@ def main():
     run_parser.add_argument("--all", action="store_true", help="every row, instance and unit rows together")
     run_parser.add_argument("--ids", help="comma-separated row ids")
     run_parser.add_argument("units", nargs="*")
+    sub.add_parser("check", help="every row's recorded line holds its text")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("--build", default="build")
     prove_parser.add_argument("id")
     prove_parser.add_argument("--ports-only", action="store_true", help="match the ports only, for a pipelined module")
     args = parser.parse_args()
-    sys.exit({"draw": draw, "run": run, "prove": prove}[args.command](args))
+    sys.exit({"draw": draw, "run": run, "check": check, "prove": prove}[args.command](args))
 
 
 if __name__ == "__main__":
