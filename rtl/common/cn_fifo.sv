@@ -18,7 +18,7 @@ module cn_fifo #(
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int unsigned BANK_W = WIDTH / BANKS;
+  localparam int unsigned BANK_W = WIDTH / (BANKS > 0 ? BANKS : 1);
 
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
