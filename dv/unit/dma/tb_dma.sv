@@ -114,6 +114,7 @@ module tb_dma;
   int read_done_count;
   int fetch_taken;
   int glb_writes;
+  int glb_reads;
   longint cycle;
 
   always @(posedge clk) begin
@@ -130,6 +131,7 @@ module tb_dma;
       if (fetch.req_valid && fetch.req_ready) fetch_taken++;
       if (store.ack_done) ack_log.push_back('{store.ack_error, longint'(store.error_addr), store.error_code});
       for (int p = 0; p < 2; p++) if (glb.wr_valid[p] && glb.wr_ready[p]) glb_writes++;
+      if (glb.rd_valid && glb.rd_ready) glb_reads++;
     end
   end
 
@@ -1713,6 +1715,30 @@ module tb_dma;
     u_mem.error_hi.delete();
   endtask
 
+  // A job of a disabled store stream reads no row and writes nothing, and is still read and acknowledged.
+  task automatic test_store_disabled();
+    stream_t s[3];
+    stream_t st;
+    job_t j;
+    int reads_before;
+    clear_expected();
+    set_pressure(70);
+    for (int i = 0; i < 3; i++) s[i] = idle_stream();
+    st = idle_stream();
+    configure(s, st, 0, 1);
+    reads_before = glb_reads;
+    for (int t = 0; t < 3; t++) begin
+      j = '{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: t};
+      push_store(j);
+    end
+    wait_acks(3, 5000, "disabled store");
+    check(read_done_count == 3, $sformatf("disabled store: %0d of 3 jobs read", read_done_count));
+    foreach (ack_log[i]) check(!ack_log[i].error, $sformatf("disabled store: job %0d acknowledged without error", i));
+    check(u_mem.aw_log.size() == 0 && u_mem.w_beats == 0, "disabled store: no write burst");
+    check(glb_reads == reads_before, "disabled store: no GLB row read");
+    wait_idle(2000, "disabled store");
+  endtask
+
   // An uncorrectable row read by a store cuts that store and faults it with
   // ECC. The next job of the same stream is written in full.
   task automatic test_store_ecc(int rounds, int pressure);
@@ -1854,6 +1880,7 @@ module tb_dma;
     test_hold();
     test_fetch();
     test_write_error();
+    test_store_disabled();
     test_store_ecc(12, 70);
     test_store_ecc(4, 100);
     test_save_restore(8);
