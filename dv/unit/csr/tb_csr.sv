@@ -1243,6 +1243,30 @@ module tb_csr;
     repeat (3) @(negedge clk);
     read_perf(23, value);
     check(value == 64'(tb_first_max) && value < 110, $sformatf("PERF_FIRST_WRITE_MAX kept %0d after a resume", value));
+
+    // first-write latency saturation
+    write(reg_at("PERF_CLEAR"), 32'h1);
+    ctl.ring_state = '{RING_IDLE, RING_RUNNING, RING_IDLE, RING_IDLE};
+    repeat (4) @(negedge clk);
+    write(reg_at("RING0_HEAD"), 32'h3);
+    repeat (10) @(negedge clk);
+    // The latency needs 2^32 cycles to reach its top, so it is forced close to it.
+    force u_dut.u_perf.first_latency = 32'hFFFF_FFF0;
+    @(negedge clk);
+    release u_dut.u_perf.first_latency;
+    repeat (40) @(negedge clk);
+    ctl.commit = 1'b1;
+    ctl.commit_ring = 2'd0;
+    @(negedge clk);
+    ctl.commit = 1'b0;
+    perf.glb_write = 1'b1;
+    @(negedge clk);
+    perf.glb_write = 1'b0;
+    ctl.ring_state = '{default: RING_IDLE};
+    repeat (3) @(negedge clk);
+    read_perf(23, value);
+    check(value == 64'hFFFF_FFFF, $sformatf("PERF_FIRST_WRITE_MAX %0h holds at the top of the latency", value));
+    tb_first_armed = 1'b0;
     write(reg_at("RING0_HEAD"), 32'h0);
     write(reg_at("RING0_SIZE"), 32'h0);
 
