@@ -8,6 +8,7 @@ module tb_cmd;
   localparam logic [AXI_ADDR_W-1:0] DESC_AREA = 40'h20_0000_0000;
   localparam logic [AXI_ADDR_W-1:0] LOAD_ERROR_ADDR = 40'h33_4455_6600;
   localparam logic [AXI_ADDR_W-1:0] STORE_ERROR_ADDR = 40'h44_0000_0040;
+  localparam logic [AXI_ADDR_W-1:0] SMALL_RING_AREA = 40'h18_0000_0000;
 
   logic clk;
   logic rst_n;
@@ -127,11 +128,13 @@ module tb_cmd;
   int load_error_ctx = -1;  // or the first load job of this context
   int store_error_job = -1;
   int discards;
+  int discard_at;  // cycle of the first discard in the test
   int load_error_at;
   logic [1:0] discard_ctx;
   int load_min = 2;
   int load_latency = 20;
   int store_latency = 20;
+  int store_ack_min = 1;  // cycles from a store's read to its B response, at least
   int ready_percent = 70;
 
   // ==========================================================================
@@ -175,6 +178,9 @@ module tb_cmd;
   int commits_store;
   int commit_compute_at;
   int cfg_incomplete;
+  int cfg_write_at[$];
+  int compute_commit_at[$];
+  int store_commit_at[$];
 
   typedef struct {
     cn_fault_e code;
@@ -195,11 +201,16 @@ module tb_cmd;
       if (cfg.valid) begin
         shadow[cfg.addr]  = cfg.data;
         written[cfg.addr] = 1'b1;
+        cfg_write_at.push_back(cycle);
       end
       if (cfg.commit_load) commits_load++;
-      if (cfg.commit_store) commits_store++;
+      if (cfg.commit_store) begin
+        commits_store++;
+        store_commit_at.push_back(cycle);
+      end
       if (cfg.commit_compute) begin
         commits_compute++;
+        compute_commit_at.push_back(cycle);
         commit_compute_at = cycle;
         for (int a = 0; a < CFG_WORDS; a++) begin
           if (!written[a]) cfg_incomplete++;
@@ -301,6 +312,7 @@ module tb_cmd;
     load.error      = 1'b0;
     // Discarded jobs still wait for their reads, which may return an error, but never report done.
     if (load.discard) begin
+      if (discards == 0) discard_at = cycle + 1;
       discards++;
       discard_ctx = load.discard_ctx;
       foreach (load_pending[i]) begin
@@ -349,6 +361,9 @@ module tb_cmd;
   endtask
 
   task automatic step_store();
+    // Idle follows the jobs taken and acknowledged before this cycle, as the DMA's registered job count does, so it
+    // stays high in the cycle a job is taken. A tile store can be taken in the cycle its store group commits.
+    store.idle = store_unacked.size() == 0;
     store.read_done = 1'b0;
     store.ack_done  = 1'b0;
     store.ack_error = 1'b0;
@@ -360,7 +375,7 @@ module tb_cmd;
       job.ctx      = store.job_ctx;
       job.accepted = cycle + 1;
       job.read_due = cycle + $urandom_range(2, store_latency);
-      job.ack_due  = job.read_due + $urandom_range(1, store_latency);
+      job.ack_due  = job.read_due + $urandom_range(store_ack_min, store_latency);
       job.read     = -1;
       job.acked    = -1;
       job.error    = store_log.size() == store_error_job;
@@ -383,7 +398,6 @@ module tb_cmd;
       store_log[store_unacked[0]].acked = cycle + 1;
       void'(store_unacked.pop_front());
     end
-    store.idle = store_unacked.size() == 0 && !(store.job_valid && store.job_ready);
   endtask
 
   task automatic step_nodes();
@@ -447,6 +461,116 @@ module tb_cmd;
       step_load();
       step_store();
       step_nodes();
+    end
+  end
+
+  // ==========================================================================
+  // FOUR-NODE INSTANCE
+  // ==========================================================================
+  // A second command processor built for four nodes, with its own reset. It
+  // reads entries and descriptors from the same memory, and its load, store
+  // and tile ports stay idle, so a layer it accepts runs no tile.
+  localparam int unsigned SMALL_NODES = 4;
+
+  logic small_rst_n;
+  cn_csr_if small_csr ();
+  cn_fetch_if small_fetch ();
+  cn_load_if small_load ();
+  cn_store_if small_store ();
+  cn_cfg_if small_cfg ();
+  cn_tile_if small_tile[SMALL_NODES] ();
+
+  cn_cmd #(
+      .NODES    (SMALL_NODES),
+      .MESH_ROWS(2),
+      .MESH_COLS(2)
+  ) u_small (
+      .clk  (clk),
+      .rst_n(small_rst_n),
+      .csr  (small_csr),
+      .fetch(small_fetch),
+      .load (small_load),
+      .store(small_store),
+      .cfg  (small_cfg),
+      .tile (small_tile)
+  );
+
+  for (genvar n = 0; n < SMALL_NODES; n++) begin : g_small_node
+    assign small_tile[n].done       = 1'b0;
+    assign small_tile[n].fault      = 1'b0;
+    assign small_tile[n].fault_code = FAULT_NONE;
+    assign small_tile[n].empty      = 1'b1;
+  end
+
+  initial begin
+    small_rst_n                  = 1'b0;
+    small_csr.enable             = 1'b1;
+    small_csr.halt               = 1'b0;
+    small_csr.glb_ready          = 1'b1;
+    small_csr.ring_size_log2     = '0;
+    small_csr.ring_size_log2[0]  = 4'd4;
+    small_csr.ring_head          = '0;
+    small_csr.doorbell           = '0;
+    small_csr.ring_clear         = '0;
+    small_csr.ring_save          = '0;
+    small_csr.tile_limit         = '0;
+    small_csr.watchdog_limit     = '0;
+    small_csr.sem_count          = '0;
+    small_csr.sem_faulted        = '0;
+    small_csr.sem_signal_ready   = 1'b0;
+    small_csr.sem_take_done      = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) small_csr.ring_base[r] = SMALL_RING_AREA + AXI_ADDR_W'(r) * 40'h1_0000;
+    small_load.job_ready         = 1'b0;
+    small_load.done              = 1'b0;
+    small_load.done_error        = 1'b0;
+    small_load.done_ctx          = '0;
+    small_load.error             = 1'b0;
+    small_load.error_ctx         = '0;
+    small_load.error_addr        = '0;
+    small_load.idle              = 1'b1;
+    small_store.job_ready        = 1'b0;
+    small_store.read_done        = 1'b0;
+    small_store.ack_done         = 1'b0;
+    small_store.ack_error        = 1'b0;
+    small_store.error_addr       = '0;
+    small_store.error_code       = FAULT_STORE_ERROR;
+    small_store.idle             = 1'b1;
+  end
+
+  fetch_req_t small_fetch_queue[$];
+  int small_fetch_beat;
+  fault_rec_t small_fault_log[$];
+  int small_cfg_writes;
+
+  // every request is taken at once and answered 4 cycles later
+  always @(negedge clk) begin
+    small_fetch.rsp_valid = 1'b0;
+    small_fetch.rsp_last  = 1'b0;
+    small_fetch.rsp_error = 1'b0;
+    small_fetch.req_ready = 1'b1;
+    if (!small_rst_n) begin
+      small_fetch_queue.delete();
+      small_fetch_beat = 0;
+    end else begin
+      if (small_fetch.req_valid) begin
+        small_fetch_queue.push_back('{small_fetch.req_addr, int'(small_fetch.req_beats), small_fetch.req_id, cycle + 4});
+      end
+      if (small_fetch_queue.size() != 0 && small_fetch_queue[0].ready_at <= cycle) begin
+        small_fetch.rsp_valid = 1'b1;
+        small_fetch.rsp_data  = beat_at(small_fetch_queue[0].addr + AXI_ADDR_W'(32 * small_fetch_beat));
+        small_fetch.rsp_id    = small_fetch_queue[0].id;
+        small_fetch_beat++;
+        if (small_fetch_beat == small_fetch_queue[0].beats) begin
+          small_fetch.rsp_last = 1'b1;
+          small_fetch_beat     = 0;
+          void'(small_fetch_queue.pop_front());
+        end
+      end
+      if (small_csr.fault_valid) begin
+        small_fault_log.push_back('{small_csr.fault_code, small_csr.fault_ring, small_csr.fault_desc,
+                                    small_csr.fault_addr, cycle});
+      end
+      if (small_cfg.valid) small_cfg_writes++;
     end
   end
 
@@ -632,9 +756,13 @@ module tb_cmd;
     tiles_done      = 0;
     overruns        = 0;
     discards        = 0;
+    discard_at      = -1;
     aborted_idle    = '0;
     signal_log.delete();
     takes           = 0;
+    cfg_write_at.delete();
+    compute_commit_at.delete();
+    store_commit_at.delete();
   endtask
 
   task automatic test_nop_doorbells();
@@ -2320,6 +2448,239 @@ module tb_cmd;
     clear_ring(3);
   endtask
 
+  // The next layer's words wait while the store group of the running layer
+  // has not taken the shadow. Here that group waits for the B responses of
+  // the ring 3 context that gave way.
+  task automatic test_shadow_held();
+    desc_t d;
+    desc_t e;
+    int held_from;
+    int held_to;
+    int second_read;
+    int writes_held;
+    int writes_after;
+    start_test("next layer waits for the shadow held by the store group");
+    tile_min = 20;
+    tile_max = 30;
+    store_latency = 1200;
+    store_ack_min = 1000;
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0007);
+    e = base_desc(8'h0F, 4'h0, 32'h0000_0001);
+    put_desc(DESC_AREA + 40'h4800, d);
+    put_desc(DESC_AREA + 40'h4A00, e);
+    put_desc(DESC_AREA + 40'h4C00, e);
+    push_entry(3, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4800);
+    ring_doorbell(3);
+    while (store_log.size() == 0) @(negedge clk);
+    store_latency = 20;
+    store_ack_min = 1;
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4A00);
+    push_entry(0, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4C00);
+    ring_doorbell(0);
+    wait_idle(40000, "two ring 0 layers and the resumed ring 3 layer");
+    check(fault_log.size() == 0 && layers_done == 3, "three layers complete");
+    check(ring_done_log.size() == 3 && ring_done_log[0] == 0 && ring_done_log[1] == 0 && ring_done_log[2] == 3,
+          "both ring 0 layers, then ring 3");
+    check(cfg_incomplete == 0, "every shadow word written before each commit");
+    check(compute_commit_at.size() >= 3 && store_commit_at.size() >= 3, "compute and store groups of three layers commit");
+    if (compute_commit_at.size() >= 3 && store_commit_at.size() >= 3) begin
+      held_from = compute_commit_at[1];
+      held_to   = store_commit_at[1];
+      check(held_to - held_from > 100, $sformatf("store group of the first ring 0 layer commits %0d cycles after compute",
+                                                 held_to - held_from));
+      second_read = -1;
+      foreach (fetch_log[i]) if (fetch_log[i] == DESC_AREA + 40'h4C00 && second_read < 0) second_read = fetch_time[i];
+      check(second_read > 0 && second_read < held_to, $sformatf(
+            "second ring 0 descriptor read at %0d, before the store commit at %0d", second_read, held_to));
+      writes_held  = 0;
+      writes_after = 0;
+      foreach (cfg_write_at[i]) begin
+        if (cfg_write_at[i] > held_from && cfg_write_at[i] <= held_to) writes_held++;
+        if (cfg_write_at[i] > held_to && cfg_write_at[i] < compute_commit_at[2]) writes_after++;
+      end
+      check(writes_held == 0, $sformatf("%0d shadow words written while the store group held the shadow", writes_held));
+      check(writes_after == CFG_WORDS, $sformatf("%0d shadow words of the second layer after the store commit",
+                                                 writes_after));
+    end
+    check_tiles_once(3, 8, "resumed ring 3 layer");
+  endtask
+
+  // The tile length and input wait counters stop at 2^32 - 1, where a limit
+  // of the same value still matches.
+  task automatic test_counters_saturate();
+    desc_t d;
+    int forced_at;
+    start_test("tile length counter holds at its top");
+    tile_min = 60;
+    tile_max = 60;
+    @(negedge clk);
+    csr.tile_limit = 32'hFFFF_FFFF;
+    d = base_desc(8'h0F, 4'h0, 32'h0000_0001);
+    put_desc(DESC_AREA + 40'h4E00, d);
+    push_entry(2, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h4E00);
+    ring_doorbell(2);
+    while (tile_log.size() == 0) @(negedge clk);
+    // The counter needs 2^32 cycles to reach its top, so it is set 15 below it.
+    force u_dut.u_tiles.tile_cycles = 32'hFFFF_FFF0;
+    @(negedge clk);
+    release u_dut.u_tiles.tile_cycles;
+    wait_idle(5000, "two tiles under the top limit");
+    check(fault_log.size() == 0 && layers_done == 1 && tile_log.size() == 2, "layer of two tiles completes");
+    check(overruns == 1, $sformatf("the forced tile overruns and the next does not (%0d overruns)", overruns));
+    csr.tile_limit = '0;
+
+    start_test("input wait counter holds at its top");
+    load_min = 300;
+    load_latency = 400;
+    @(negedge clk);
+    csr.watchdog_limit = 32'hFFFF_FFFF;
+    d = base_desc(8'hFF, 4'b0000, 32'h0000_0003);
+    put_desc(DESC_AREA + 40'h5000, d);
+    push_entry(1, ENTRY_LAYER, 1'b0, DESC_AREA + 40'h5000);
+    ring_doorbell(1);
+    while (load_log.size() == 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    // The counter needs 2^32 cycles to reach its top, so it is set 15 below it.
+    forced_at = cycle;
+    force u_dut.u_tiles.wait_cycles = 32'hFFFF_FFF0;
+    @(negedge clk);
+    release u_dut.u_tiles.wait_cycles;
+    wait_idle(5000, "input timeout at the top limit");
+    check_fault(FAULT_INPUT_TIMEOUT, 1, DESC_AREA + 40'h5000, '0, "input wait at the top limit");
+    check(discards == 1 && discard_at - forced_at >= 16 && discard_at - forced_at <= 40 &&
+          load_log.size() != 0 && discard_at < load_log[0].due, $sformatf(
+          "loads discarded %0d cycles after the force, before the prologue load is due", discard_at - forced_at));
+    check(tile_log.size() == 0, "no tile starts");
+    load_min = 2;
+    load_latency = 20;
+    csr.watchdog_limit = 32'h0001_0000;
+    clear_ring(1);
+  endtask
+
+  // A four-node build rejects a node mask that names nodes 4 to 7.
+  task automatic test_small_node_mask();
+    logic [7:0] masks[3];
+    masks = '{8'h10, 8'h81, 8'h0F};
+    start_test("node mask of a four-node build");
+    small_fault_log.delete();
+    @(negedge clk);
+    small_rst_n = 1'b1;
+    for (int c = 0; c < 3; c++) begin
+      logic [AXI_ADDR_W-1:0] desc_addr;
+      logic [AXI_ADDR_W-1:0] addr;
+      int faults;
+      int writes;
+      int waited;
+      desc_addr = DESC_AREA + 40'h8000 + AXI_ADDR_W'(c) * 40'h200;
+      put_desc(desc_addr, base_desc(masks[c], 4'h0, 32'h0));
+      addr = SMALL_RING_AREA + AXI_ADDR_W'(32 * c);
+      dram[addr] = '0;
+      write_word(addr, {23'b0, 1'b0, 4'b0, ENTRY_LAYER});
+      write_word(addr + 4, desc_addr[31:0]);
+      write_word(addr + 8, {24'b0, desc_addr[39:32]});
+      faults = small_fault_log.size();
+      writes = small_cfg_writes;
+      @(negedge clk);
+      small_csr.ring_head[0] = RING_IDX_W'(c + 1);
+      waited = 0;
+      while (small_fault_log.size() == faults && small_cfg_writes - writes < CFG_WORDS && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      repeat (20) @(negedge clk);
+      if (c < 2) begin
+        check(small_fault_log.size() == faults + 1, $sformatf("four nodes, mask %02h: one fault", masks[c]));
+        if (small_fault_log.size() == faults + 1) begin
+          check(small_fault_log[faults].code == FAULT_DESC_INVALID && small_fault_log[faults].ring == 2'd0 &&
+                small_fault_log[faults].desc == desc_addr && small_fault_log[faults].addr == '0, $sformatf(
+                "four nodes, mask %02h: DESC_INVALID record", masks[c]));
+        end
+        check(small_cfg_writes == writes && small_csr.ring_state[0] == RING_FAULTED &&
+              small_csr.ring_tail[0] == RING_IDX_W'(c + 1), $sformatf(
+              "four nodes, mask %02h: nothing broadcast, ring FAULTED past the entry", masks[c]));
+        @(negedge clk);
+        small_csr.ring_clear[0] = 1'b1;
+        @(negedge clk);
+        small_csr.ring_clear = '0;
+      end else begin
+        check(small_fault_log.size() == faults && small_cfg_writes - writes == CFG_WORDS,
+              "four nodes, mask 0F: every shadow word broadcast without a fault");
+        check(small_csr.ring_state[0] == RING_RUNNING, "four nodes, mask 0F: layer taken");
+      end
+    end
+    @(negedge clk);
+    small_rst_n = 1'b0;
+  endtask
+
+  // A higher ring's work that shows for one cycle (a blocked WAIT whose
+  // semaphore is incremented and cleared in consecutive cycles) starts a
+  // preemption of ring 1, and the front end then fetches the FENCE behind the
+  // layer that gives way. The FENCE must still wait for that layer.
+  task automatic test_fence_behind_yield();
+    desc_t d;
+    logic [RING_IDX_W-1:0] layer_tail;
+    logic [AXI_ADDR_W-1:0] fence_addr;
+    int fence_reads;
+    int yielding;
+    start_test("FENCE behind a layer giving way to work that vanished");
+    @(negedge clk);
+    sem_value[10] = 8'd0;
+    push_sync(0, ENTRY_WAIT, 1'b0, {8'd1, 4'd10, 4'd0});
+    ring_doorbell(0);
+    repeat (100) @(negedge clk);
+    check(csr.ring_state[0] == RING_WAITING, "ring 0 WAITING on semaphore 10");
+    tile_min = 30;
+    tile_max = 40;
+    store_latency = 600;
+    store_ack_min = 400;
+    d = base_desc(8'hFF, 4'h0, 32'h0000_0007);
+    put_desc(DESC_AREA + 40'h5200, d);
+    layer_tail = head[1];
+    fence_addr = entry_addr(1, int'(layer_tail) + 1);
+    push_entry(1, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h5200);
+    push_sync(1, ENTRY_FENCE, 1'b1, '0);
+    ring_doorbell(1);
+    while (store_log.size() == 0) @(negedge clk);
+    repeat (5) @(negedge clk);
+    fence_reads = 0;
+    foreach (fetch_log[i]) if (fetch_log[i] == fence_addr) fence_reads++;
+    check(fence_reads == 1, "FENCE read ahead while the layer runs");
+    sem_value[10] = 8'd1;
+    @(negedge clk);
+    sem_value[10] = 8'd0;
+    store_latency = 20;
+    store_ack_min = 1;
+    yielding = 0;
+    repeat (3000) begin
+      @(negedge clk);
+      if (csr.ring_state[1] == RING_YIELDING) yielding++;
+    end
+    check(yielding > 0, "ring 1 gave way to the one-cycle request");
+    // ring 0 still waits, so only ring 1 is awaited
+    begin
+      int waited;
+      waited = 0;
+      while (!(csr.ring_tail[1] == head[1] && csr.ring_state[1] == RING_IDLE && csr.idle) && waited < 40000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 40000, "ring 1 reaches IDLE past the FENCE");
+    end
+    fence_reads = 0;
+    foreach (fetch_log[i]) if (fetch_log[i] == fence_addr) fence_reads++;
+    check(fence_reads >= 2, $sformatf("FENCE read again after the request vanished (%0d reads)", fence_reads));
+    check(fault_log.size() == 0 && layers_done == 1, $sformatf("ring 1 layer completes (%0d layers done)", layers_done));
+    check(ring_done_log.size() == 2, $sformatf("two RING_DONE pulses on ring 1 (%0d seen)", ring_done_log.size()));
+    check(!csr.ctx_valid[1], "no context record left on ring 1");
+    check_tiles_once(1, 8, "ring 1 layer");
+
+    // release the WAIT of ring 0
+    @(negedge clk);
+    sem_value[10] = 8'd1;
+    wait_idle(2000, "WAIT of ring 0");
+    check(csr.ring_tail[0] == head[0] && sem_value[10] == 8'd0, "WAIT of ring 0 completes");
+  endtask
+
   // ==========================================================================
   // MAIN
   // ==========================================================================
@@ -2374,10 +2735,15 @@ module tb_cmd;
     test_preempt_pool_rows();
     test_prologue_doorbell();
     test_early_commit();
+    test_shadow_held();
+    test_counters_saturate();
+    test_small_node_mask();
     ready_percent = 100;
     test_three_pointer();
     ready_percent = 40;
     test_reset_mid_operation();
+    ready_percent = 70;
+    test_fence_behind_yield();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
