@@ -108,7 +108,7 @@ module cn_cmd_front
   // blocked in WAIT or gave way to a higher ring.
   always_comb begin
     drop = !serve || ring_state[entry_ring] == RING_FAULTED;
-    if (ring_state[entry_ring] inside {RING_WAITING, RING_PREEMPTED} && entry_index != ring_tail[entry_ring]) begin
+    if (ring_state[entry_ring] inside {RING_WAITING, RING_PREEMPTED, RING_YIELDING} && entry_index != ring_tail[entry_ring]) begin
       drop = 1'b1;
     end
     for (int r = 0; r < NUM_RINGS; r++) begin
