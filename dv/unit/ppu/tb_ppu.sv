@@ -270,6 +270,26 @@ module tb_ppu #(
   // ==========================================================================
   // POOLING REFERENCE
   // ==========================================================================
+  // E5M2 average windows with infinities of one sign and no NaN
+  int pos_inf_windows = 0;
+  int neg_inf_windows = 0;
+
+  function automatic void count_infinities(input bit [7:0] values[$]);
+    bit nan;
+    bit pos_inf;
+    bit neg_inf;
+    nan = 1'b0;
+    pos_inf = 1'b0;
+    neg_inf = 1'b0;
+    foreach (values[e]) begin
+      nan |= values[e][6:0] > 7'h7C;
+      pos_inf |= values[e] == 8'h7C;
+      neg_inf |= values[e] == 8'hFC;
+    end
+    if (!nan && pos_inf && !neg_inf) pos_inf_windows++;
+    if (!nan && neg_inf && !pos_inf) neg_inf_windows++;
+  endfunction
+
   // The block is read from a copy of the buffer with this tile's outputs applied.
   task automatic expect_pool(input bit half);
     logic [127:0] image[int];
@@ -327,7 +347,10 @@ module tb_ppu #(
               end
             end
           end
-          for (int i = 0; i < LANES; i++) pooled[8*i+:8] = pool_byte(tc, values[i], k * k);
+          for (int i = 0; i < LANES; i++) begin
+            pooled[8*i+:8] = pool_byte(tc, values[i], k * k);
+            if (tc.pool_average && tc.mac_mode == 2'b11) count_infinities(values[i]);
+          end
           unit = (int'(tc.out_base) + block + (yo * (int'(tc.out_width_m1) + 1) + xo) * pitch + g) & 32'h1FFF;
           if (half && tc.out_streaming) unit = unit ^ 32'h1000;
           w.row = 12'(unit >> 1);
@@ -354,7 +377,8 @@ module tb_ppu #(
     if (rst_n && tile.abort) aborts_seen++;
   end
 
-  // psum_mode 0 random, 1 exact ties, 2 large magnitudes, 3 binary32 patterns, 4 FP8 ties
+  // psum_mode 0 random, 1 exact ties, 2 large magnitudes, 3 binary32 patterns, 4 FP8 ties,
+  // 5 scale carry or bias overflow, 6 binary32 patterns without NaN
   task automatic run_tile(input int psum_mode, input int abort_after, input bit expect_fault);
     psum_word_t words         [$];
     bit         active;
@@ -378,6 +402,8 @@ module tb_ppu #(
             2: w[i] = ($urandom % 2 == 1) ? 32'h7FFF_0000 + $urandom % 65536 : 32'h8000_0000 + $urandom % 65536;
             3: w[i] = ($urandom % 4 == 0) ? random_psum() : random_psum_float(tc.mac_mode[0]);
             4: w[i] = fp8_tie_psum(tc.mac_mode[0]);
+            5: w[i] = ch.bias[30:23] == 8'hFE ? {ch.bias[31], 8'hFE, 23'($urandom)} : carry_psum(ch.scale);
+            6: w[i] = random_psum_finite(tc.mac_mode[0]);
             default: w[i] = random_psum();
           endcase
         end
@@ -855,6 +881,80 @@ module tb_ppu #(
                                                   elements));
   endtask
 
+  // Even channels scale a psum to a product that rounds up into the next
+  // binade. Odd channels add a bias of the top binade to a psum of the same
+  // sign, which overflows to infinity.
+  task automatic scenario_float_carry(input int tiles);
+    repeat (tiles) begin
+      tc = random_float_cfg(TB_NODE);
+      {tc.clamp_min, tc.clamp_max} = tc.mac_mode[0] ? {8'hFB, 8'h7B} : {8'hFE, 8'h7E};
+      for (int k = 0; k < 64; k++) begin
+        channels[k] = random_channel();
+        if (k % 2 == 0) begin
+          channels[k].scale = carry_scale();
+          channels[k].bias  = {1'($urandom), 31'd0};
+        end else begin
+          channels[k].scale = {1'($urandom), 8'(112 + $urandom % 30), 23'($urandom)};
+          channels[k].bias  = {1'($urandom), 8'hFE, 23'($urandom)};
+        end
+      end
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      commit_cfg();
+      run_tile(5, -1, 1'b0);
+    end
+  endtask
+
+  // E5M2 average pools across row tiles whose windows reach into the row
+  // tile before. Those rows are read from the buffer as they are, so lane 0
+  // holds -inf there, lane 1 +inf, lane 2 either and the other lanes finite
+  // values. The psums and parameters give no NaN.
+  task automatic scenario_pool_infinities(input int layers);
+    int pos_before;
+    int neg_before;
+    pos_before = pos_inf_windows;
+    neg_before = neg_inf_windows;
+    repeat (layers) begin
+      int pitch;
+      int block;
+      do begin
+        tc = random_float_cfg(TB_NODE);
+        tc.mac_mode = 2'b11;
+        tc = random_rows_cfg(tc);
+      end while (tc.pad_top == 0 || tc.row_tiles_m1 == 0);
+      tc.pool_average = 1'b1;
+      {tc.clamp_min, tc.clamp_max} = {8'hFB, 8'h7B};
+      for (int k = 0; k < 64; k++) begin
+        channels[k] = random_channel();
+        channels[k].scale = {1'($urandom), 8'(112 + $urandom % 30), 23'($urandom)};
+        channels[k].bias  = {1'($urandom), 8'(100 + $urandom % 40), 23'($urandom)};
+      end
+      tile_half = 1'($urandom);
+      tile_last = 1'b1;
+      tile_rank = 8'(1 + $urandom % int'(tc.row_tiles_m1));
+      commit_cfg();
+
+      // previous block
+      pitch = tc.pool_sparse ? 2 * (int'(tc.groups_m1) + 1) : int'(tc.groups_m1) + 1;
+      block = (int'(tc.in_width_m1) + 1) * (int'(tc.in_height_m1) + 1) * pitch;
+      for (int u = 0; u < block; u++) begin
+        int unit;
+        bit [63:0] bytes;
+        unit = (int'(tc.out_base) + u) & 32'h1FFF;
+        if (!tile_half) unit = unit ^ 32'h1000;
+        bytes[7:0]   = 8'hFC;
+        bytes[15:8]  = 8'h7C;
+        bytes[23:16] = u % 2 == 1 ? 8'hFC : 8'h7C;
+        for (int i = 3; i < LANES; i++) bytes[8*i+:8] = {1'($urandom), 7'($urandom % 8'h7C)};
+        mem[unit>>1][64*(unit%2)+:64] = bytes;
+      end
+      run_tile(6, -1, 1'b0);
+      tile_rank = '0;
+    end
+    check(pos_inf_windows > pos_before, "no E5M2 average window held +inf alone");
+    check(neg_inf_windows > neg_before, "no E5M2 average window held -inf alone");
+  endtask
+
   task automatic scenario_long(input int tiles);
     // deep nests with full queues behind a slow output port
     repeat (tiles) begin
@@ -997,6 +1097,8 @@ module tb_ppu #(
     drain_valid_percent = 100;
     scenario_pool_rows(40);
     scenario_pool_rows_resume(40);
+    scenario_float_carry(4);
+    scenario_pool_infinities(8);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -378,6 +378,37 @@ package tb_ppu_ref_pkg;
     return v;
   endfunction
 
+  // A psum drawn as above that is never NaN
+  function automatic bit [31:0] random_psum_finite(input bit e5m2);
+    bit [31:0] v;
+    do v = random_psum_float(e5m2); while (v[30:23] == 8'hFF && v[22:0] != '0);
+    return v;
+  endfunction
+
+  // SCALE CARRY
+  // With significands a and b as integers in [2^23, 2^24), a product in
+  // [2^47 - 2^22, 2^47) has 25 leading ones, so its binary32 rounding carries
+  // into the next binade. The partner a = ceil((2^47 - 2^22) / b) is the only
+  // candidate, and it fits for about a third of all b.
+  function automatic longint carry_partner(input bit [22:0] fraction);
+    longint b;
+    b = (longint'(1) << 23) | longint'(fraction);
+    return ((longint'(1) << 47) - (longint'(1) << 22) + b - 1) / b;
+  endfunction
+
+  // a scale near 1.0 whose significand has a carry partner
+  function automatic bit [31:0] carry_scale();
+    bit [22:0] fraction;
+    do fraction = 23'($urandom);
+    while (carry_partner(fraction) * ((longint'(1) << 23) | longint'(fraction)) >= (longint'(1) << 47));
+    return {1'($urandom), 8'(124 + $urandom % 7), fraction};
+  endfunction
+
+  // a psum near 1.0 whose product with the scale rounds up to a power of two
+  function automatic bit [31:0] carry_psum(input bit [31:0] scale);
+    return {1'($urandom), 8'(124 + $urandom % 7), 23'(carry_partner(scale[22:0]))};
+  endfunction
+
   function automatic channel_t random_channel();
     channel_t c;
     c.scale = random_float(1'b1);
