@@ -23,6 +23,7 @@ module tb_noc_mesh
   localparam int unsigned PORTS = 6;  // GLB requesters 0 to 5
   localparam int unsigned WORD_W = $bits(cn_noc_word_t);
   localparam int unsigned TIMEOUT = 20000;
+  localparam int unsigned FLUSH_CYCLES = NOC_BUF_DEPTH + 8;  // abort flush window of the tile control
 
   typedef logic [PSUM_WORD_W-1:0] wide_t;
 
@@ -274,6 +275,7 @@ module tb_noc_mesh
   bit inject_error;
   int error_node;
   int error_port;
+  bit gnt_block;  // no grant on any port
 
   logic [NODES-1:0][PORTS-1:0] gnt_ok;
   logic [NODES-1:0][PORTS-1:0][GLB_RD_LATENCY-1:0] pipe_valid;
@@ -291,7 +293,7 @@ module tb_noc_mesh
   always_comb begin
     for (int n = 0; n < NODES; n++) begin
       for (int k = 0; k < PORTS; k++) begin
-        glb_gnt[n][k] = glb_req[n][k] && gnt_ok[n][k];
+        glb_gnt[n][k] = glb_req[n][k] && gnt_ok[n][k] && !gnt_block;
         glb_rvalid[n][k] = pipe_valid[n][k][GLB_RD_LATENCY-1];
         glb_rerr[n][k] = pipe_err[n][k][GLB_RD_LATENCY-1];
         glb_rdata[n][k] = row_data(n, pipe_addr[n][k][GLB_RD_LATENCY-1], salt);
@@ -457,6 +459,24 @@ module tb_noc_mesh
             fault_count[n][u]++;
             check(tile_code[n][u] == FAULT_ECC, "fault code is not ECC");
           end
+        end
+      end
+    end
+  end
+
+  // DONE AFTER THE LAST ACCESS
+  // GLB ports 2u and 2u + 1 belong to unit u. A unit that reports done has no
+  // request up and no read data to come.
+  bit check_done_idle;
+
+  always @(posedge clk) begin
+    if (rst_n && check_done_idle) begin
+      for (int n = 0; n < NODES; n++) begin
+        for (int u = 0; u < UNITS; u++) begin
+          bit outstanding;
+          outstanding = 1'b0;
+          for (int k = 2 * u; k < 2 * u + 2; k++) outstanding |= glb_req[n][k] || pipe_valid[n][k] != '0;
+          if (tile_done[n][u]) check(!outstanding, $sformatf("node %0d unit %0d done with a GLB access outstanding", n, u));
         end
       end
     end
@@ -919,6 +939,59 @@ module tb_noc_mesh
     expect_silence = 1'b0;
   endtask
 
+  // Abort while the GLB grants nothing, and hold the grants past the flush
+  // window. Units with a request still waiting then must not report done
+  // until their reads have been granted and have returned.
+  task automatic run_abort_held_grant(input int after);
+    logic [NODES-1:0][UNITS-1:0] waiting;
+    int waited = 0;
+    expect_tile(1'b0, 1'b1, 1'b1);
+    pulse_start(1'b0, 1'b1, 1'b1);
+    repeat (after) @(posedge clk);
+    gnt_block <= 1'b1;
+    repeat (2) @(posedge clk);
+    for (int n = 0; n < NODES; n++) for (int u = 0; u < UNITS; u++) done_count[n][u] = 0;
+    check_done_idle = 1'b1;
+    tile_abort <= 1'b1;
+    @(posedge clk);
+    tile_abort <= 1'b0;
+    expect_silence = 1'b1;
+    repeat (FLUSH_CYCLES + 16) @(posedge clk);
+
+    // units still waiting are not done, every other unit is
+    for (int n = 0; n < NODES; n++) begin
+      for (int u = 0; u < UNITS; u++) begin
+        waiting[n][u] = 1'b0;
+        for (int k = 2 * u; k < 2 * u + 2; k++) waiting[n][u] |= glb_req[n][k];
+        check(done_count[n][u] == (waiting[n][u] ? 0 : 1), $sformatf(
+              "held grants: node %0d unit %0d done %0d times, %s",
+              n,
+              u,
+              done_count[n][u],
+              waiting[n][u] ? "a request still waiting" : "no request waiting"
+              ));
+      end
+    end
+    check(waiting != '0, "held grants: no request waited past the flush window");
+
+    gnt_block <= 1'b0;
+    while (!all_done() && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 200, "held grants: abort did not finish");
+    for (int n = 0; n < NODES; n++) begin
+      for (int p = 0; p < PLANES; p++) begin
+        exp_word[n][p].delete();
+      end
+      exp_write[n].delete();
+      exp_psum_in[n].delete();
+    end
+    check_quiet("abort with held grants");
+    check_done_idle = 1'b0;
+    expect_silence = 1'b0;
+  endtask
+
   // Full-rate streaming: one long walk per plane, every grant and pop at once.
   task automatic run_rate();
     int  measured;
@@ -983,6 +1056,8 @@ module tb_noc_mesh
     cluster_flush = 1'b0;
     expect_silence = 1'b0;
     inject_error = 1'b0;
+    gnt_block = 1'b0;
+    check_done_idle = 1'b0;
     gnt_pct = 100;
     pop_pct = 100;
     drain_pct = 100;
@@ -1048,6 +1123,20 @@ module tb_noc_mesh
     inject_error = 1'b1;
     run_tile(1'b0, 1'b0, 1'b1, 1'b1);
     check(!inject_error, "psum error injection never reached a read");
+
+    // ABORT WITH GRANTS HELD
+    for (int i = 0; i < 3; i++) begin
+      gnt_pct = $urandom_range(60, 100);
+      pop_pct = $urandom_range(20, 100);
+      random_config(250, 1'b1);
+      for (int p = 0; p < NOC_PLANES; p++) begin
+        desc[DW_SRC+SRC_WORDS*p][15] = 1'b1;
+        desc[DW_SRC+SRC_WORDS*p+1]   = {8'd149, 8'd0, 8'd0, 8'd0};
+      end
+      load_config();
+      run_abort_held_grant($urandom_range(10, 60));
+      run_tile(1'b1, 1'b1, 1'b1, 1'b0);
+    end
 
     finished = 1'b1;
   end
