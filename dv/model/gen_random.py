@@ -17,6 +17,7 @@ MAX_CYCLES = 4000                   # mapper's ideal cycles, so that a case runs
 MAX_TILES = 16
 PREEMPT_MIN_TILES = 5
 PREEMPT_MAX_TILES = 24
+PREEMPT_HEIGHTS = (10, 41)          # input rows of a pooled layer to be preempted, for enough row tiles
 
 
 # SHAPES
@@ -39,13 +40,19 @@ def draw_format(rng):
 
 
 def draw_fp8_quant(rng, kind):
-    """Pad value, clamp and a small share of special operands for an FP8 layer."""
+    """Pad value, clamp and a small share of special operands, NaN among them, for an FP8 layer."""
     quant = {"pad_value": int(rng.choice([0x00, 0x80, 0x38, 0xB4]))}
     if rng.random() < 0.4:
         quant["relu"] = True
     if rng.random() < 0.3:
         quant["specials"] = ["negative_zero", "subnormal"] + (["infinity"] if kind == "e5m2" else [])
         quant["share"] = 0.002
+        if rng.random() < 0.5:
+            # NaN is one byte among the specials, so the input share is raised to give most such layers a NaN
+            # input byte. The weights keep the usual share, because a NaN weight spoils its whole channel.
+            quant["specials"].append("nan")
+            quant["share"] = 0.006
+            quant["weight_share"] = 0.002
     return quant
 
 
@@ -208,13 +215,13 @@ def pooled(layer, pool):
     return layer
 
 
-def pooling_drawer(pool_kind):
+def pooling_drawer(pool_kind, heights=(2, 13)):
     """A convolution with aligned 2 x 2 windows, pooled by pool_kind."""
     def draw(rng, number_format):
         nodes = int(rng.integers(1, 5))
         window = draw_window(rng)
         layer = conv_layer(rng, number_format, window, 16 * int(rng.integers(1, 3)), lanes_of(number_format) * nodes,
-                           {"nodes": nodes}, rows=(2,))
+                           {"nodes": nodes}, h=int(rng.integers(*heights)), rows=(2,))
         if layer is None:
             return None
         p_out, q_out = conv_output(layer["shape"]["H"], layer["shape"]["W"], window)
@@ -223,15 +230,19 @@ def pooling_drawer(pool_kind):
     return draw
 
 
-def draw_pool_across_tiles(rng, number_format):
-    nodes = int(rng.integers(1, 5))
-    window = draw_window(rng)
-    m = lanes_of(number_format) * nodes
-    layer = conv_layer(rng, number_format, window, 16, m, {"nodes": nodes}, h=int(rng.integers(6, 13)))
-    if layer is None:
-        return None
-    p_out, q_out = conv_output(layer["shape"]["H"], layer["shape"]["W"], window)
-    return pooled(layer, draw_pool(rng, 3, int(rng.choice([1, 2])), [1, 1], p_out, q_out))
+def pool_across_drawer(heights=(6, 13), rows=(1, 2)):
+    """A convolution pooled by 3 x 3 windows that cross row tiles."""
+    def draw(rng, number_format):
+        nodes = int(rng.integers(1, 5))
+        window = draw_window(rng)
+        m = lanes_of(number_format) * nodes
+        layer = conv_layer(rng, number_format, window, 16, m, {"nodes": nodes}, h=int(rng.integers(*heights)),
+                           rows=rows)
+        if layer is None:
+            return None
+        p_out, q_out = conv_output(layer["shape"]["H"], layer["shape"]["W"], window)
+        return pooled(layer, draw_pool(rng, 3, int(rng.choice([1, 2])), [1, 1], p_out, q_out))
+    return draw
 
 
 def draw_row_split_padded(rng, number_format):
@@ -391,7 +402,7 @@ MAPPING_KINDS = [
     MappingKind("fc K tiles", draw_fc_k_tiles, EVERY_FORMAT),
     MappingKind("fc batch tiles", draw_fc_batch_tiles, EVERY_FORMAT),
     MappingKind("grouped conv small groups", draw_grouped_small, ("int8",)),
-    MappingKind("conv pooling across tiles", draw_pool_across_tiles, EVERY_FORMAT),
+    MappingKind("conv pooling across tiles", pool_across_drawer(), EVERY_FORMAT),
     MappingKind("conv row split with padding", draw_row_split_padded, INT_AND_FP8),
     MappingKind("row stationary dilation", draw_row_stationary_dilated, INT_AND_FP8),
 ]
@@ -470,18 +481,29 @@ def draw_layer(rng):
     return kind.name, layer
 
 
+# Kinds of the preempted layer, none with psums. A fully connected layer reaches five tiles only
+# with batch tiles. The pooled convolutions are taller than in the layer cases, so that they have
+# enough row tiles, and windows across row tiles need two rows a tile.
+PREEMPTED_KINDS = [
+    MappingKind("conv weight stationary", draw_conv, EVERY_FORMAT),
+    MappingKind("fc batch tiles", draw_fc_batch_tiles, EVERY_FORMAT),
+    MappingKind("conv max pooling", pooling_drawer("max", PREEMPT_HEIGHTS), EVERY_FORMAT),
+    MappingKind("conv average pooling", pooling_drawer("avg", PREEMPT_HEIGHTS), EVERY_FORMAT),
+    MappingKind("conv pooling across tiles", pool_across_drawer(PREEMPT_HEIGHTS, rows=(2,)), EVERY_FORMAT),
+]
+
+
 def draw_preempted(rng):
-    """A conv without psums or a fully connected layer with enough tiles to be preempted a few times."""
+    """A layer of a preempted kind, drawn with equal chance, with enough tiles to be preempted a few times."""
+    kind = PREEMPTED_KINDS[int(rng.integers(len(PREEMPTED_KINDS)))]
     for _ in range(DRAW_ATTEMPTS):
-        kind = str(rng.choice(["conv", "fc"]))
-        number_format = str(rng.choice(EVERY_FORMAT))
-        layer = draw_conv(rng, number_format) if kind == "conv" else draw_fc(rng, number_format)
+        layer = kind.draw(rng, str(rng.choice(kind.formats)))
         if layer is None:
             continue
         mapping = trial_mapping(layer, np.random.default_rng(int(rng.integers(1 << 31))))
         if mapping is not None and PREEMPT_MIN_TILES <= mapping.tiles <= PREEMPT_MAX_TILES:
-            return "conv weight stationary" if kind == "conv" else "fc", layer, mapping
-    raise RuntimeError(f"no preemptible layer in {DRAW_ATTEMPTS} draws")
+            return kind.name, layer, mapping
+    raise RuntimeError(f"no preemptible layer of {kind.name} in {DRAW_ATTEMPTS} draws")
 
 
 # CASES
