@@ -44,10 +44,12 @@ def draw_fp8_quant(rng, kind):
     quant = {"pad_value": int(rng.choice([0x00, 0x80, 0x38, 0xB4]))}
     if rng.random() < 0.4:
         quant["relu"] = True
-    if rng.random() < 0.3:
+    # One draw decides the specials and NaN among them, so that the layers of a seed keep their shapes.
+    specials = rng.random()
+    if specials < 0.3:
         quant["specials"] = ["negative_zero", "subnormal"] + (["infinity"] if kind == "e5m2" else [])
         quant["share"] = 0.002
-        if rng.random() < 0.5:
+        if specials < 0.15:
             # NaN is one byte among the specials, so the input share is raised to give most such layers a NaN
             # input byte. The weights keep the usual share, because a NaN weight spoils its whole channel.
             quant["specials"].append("nan")
