@@ -928,6 +928,12 @@ module tb_noc_mesh
       waited++;
     end
     check(waited < 200, "abort did not finish");
+    drop_expected();
+    check_quiet("abort");
+    expect_silence = 1'b0;
+  endtask
+
+  task automatic drop_expected();
     for (int n = 0; n < NODES; n++) begin
       for (int p = 0; p < PLANES; p++) begin
         exp_word[n][p].delete();
@@ -935,8 +941,6 @@ module tb_noc_mesh
       exp_write[n].delete();
       exp_psum_in[n].delete();
     end
-    check_quiet("abort");
-    expect_silence = 1'b0;
   endtask
 
   // Abort while the GLB grants nothing, and hold the grants past the flush
@@ -980,13 +984,7 @@ module tb_noc_mesh
       waited++;
     end
     check(waited < 200, "held grants: abort did not finish");
-    for (int n = 0; n < NODES; n++) begin
-      for (int p = 0; p < PLANES; p++) begin
-        exp_word[n][p].delete();
-      end
-      exp_write[n].delete();
-      exp_psum_in[n].delete();
-    end
+    drop_expected();
     check_quiet("abort with held grants");
     check_done_idle = 1'b0;
     expect_silence = 1'b0;
