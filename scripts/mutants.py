@@ -735,17 +735,20 @@ def prove(args):
 def check(args):
     """Every row's recorded line holds its text, so a moved line fails here and not after the builds."""
     failures = 0
-    for row in read_table():
-        with open(row["file"]) as handle:
-            lines = handle.readlines()
-        index, reason = locate(lines, row)
+    rows = read_table()
+    sources = {}
+    for row in rows:
+        if row["file"] not in sources:
+            with open(row["file"]) as handle:
+                sources[row["file"]] = handle.readlines()
+        index, reason = locate(sources[row["file"]], row)
         if index is None:
             print(f"FAIL mutant {row['id']}: {reason} in {row['file']}: {row['old']}")
             failures += 1
         elif index + 1 != int(row["line"]):
             print(f"FAIL mutant {row['id']}: recorded at {row['file']}:{row['line']}, found at line {index + 1}")
             failures += 1
-    print(f"mutant table: {len(read_table()) - failures} rows at their lines, {failures} moved or gone")
+    print(f"mutant table: {len(rows) - failures} rows at their lines, {failures} moved or gone")
     return 1 if failures else 0
 
 
