@@ -1034,6 +1034,20 @@ module tb_csr;
     value = {high, low};
   endtask
 
+  // ring 0 commits, its first GLB write follows, and PERF_FIRST_WRITE_MAX is read
+  task automatic first_write_after_commit(output logic [63:0] value);
+    ctl.commit = 1'b1;
+    ctl.commit_ring = 2'd0;
+    @(negedge clk);
+    ctl.commit = 1'b0;
+    perf.glb_write = 1'b1;
+    @(negedge clk);
+    perf.glb_write = 1'b0;
+    ctl.ring_state = '{default: RING_IDLE};
+    repeat (3) @(negedge clk);
+    read_perf(23, value);
+  endtask
+
   int   tb_first;
   int   tb_first_max;
   logic tb_first_armed;
@@ -1232,16 +1246,7 @@ module tb_csr;
     repeat (5) @(negedge clk);
     ctl.ring_state = '{RING_IDLE, RING_RUNNING, RING_IDLE, RING_IDLE};
     repeat (5) @(negedge clk);
-    ctl.commit = 1'b1;
-    ctl.commit_ring = 2'd0;
-    @(negedge clk);
-    ctl.commit = 1'b0;
-    perf.glb_write = 1'b1;
-    @(negedge clk);
-    perf.glb_write = 1'b0;
-    ctl.ring_state = '{default: RING_IDLE};
-    repeat (3) @(negedge clk);
-    read_perf(23, value);
+    first_write_after_commit(value);
     check(value == 64'(tb_first_max) && value < 110, $sformatf("PERF_FIRST_WRITE_MAX kept %0d after a resume", value));
 
     // first-write latency saturation
@@ -1255,16 +1260,7 @@ module tb_csr;
     @(negedge clk);
     release u_dut.u_perf.first_latency;
     repeat (40) @(negedge clk);
-    ctl.commit = 1'b1;
-    ctl.commit_ring = 2'd0;
-    @(negedge clk);
-    ctl.commit = 1'b0;
-    perf.glb_write = 1'b1;
-    @(negedge clk);
-    perf.glb_write = 1'b0;
-    ctl.ring_state = '{default: RING_IDLE};
-    repeat (3) @(negedge clk);
-    read_perf(23, value);
+    first_write_after_commit(value);
     check(value == 64'hFFFF_FFFF, $sformatf("PERF_FIRST_WRITE_MAX %0h holds at the top of the latency", value));
     tb_first_armed = 1'b0;
     write(reg_at("RING0_HEAD"), 32'h0);

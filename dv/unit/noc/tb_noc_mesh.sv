@@ -933,6 +933,18 @@ module tb_noc_mesh
     expect_silence = 1'b0;
   endtask
 
+  // long walks on every plane, so that an abort lands mid-stream
+  task automatic load_abort_config();
+    gnt_pct = $urandom_range(60, 100);
+    pop_pct = $urandom_range(20, 100);
+    random_config(250, 1'b1);
+    for (int p = 0; p < NOC_PLANES; p++) begin
+      desc[DW_SRC+SRC_WORDS*p][15] = 1'b1;
+      desc[DW_SRC+SRC_WORDS*p+1]   = {8'd149, 8'd0, 8'd0, 8'd0};
+    end
+    load_config();
+  endtask
+
   task automatic drop_expected();
     for (int n = 0; n < NODES; n++) begin
       for (int p = 0; p < PLANES; p++) begin
@@ -1085,14 +1097,7 @@ module tb_noc_mesh
 
     // ABORT IN MID-STREAM
     for (int i = 0; i < 3; i++) begin
-      gnt_pct = $urandom_range(60, 100);
-      pop_pct = $urandom_range(20, 100);
-      random_config(250, 1'b1);
-      for (int p = 0; p < NOC_PLANES; p++) begin
-        desc[DW_SRC+SRC_WORDS*p][15] = 1'b1;
-        desc[DW_SRC+SRC_WORDS*p+1]   = {8'd149, 8'd0, 8'd0, 8'd0};
-      end
-      load_config();
+      load_abort_config();
       run_abort($urandom_range(20, 120));
       run_tile(1'b1, 1'b1, 1'b1, 1'b0);
     end
@@ -1124,14 +1129,7 @@ module tb_noc_mesh
 
     // ABORT WITH GRANTS HELD
     for (int i = 0; i < 3; i++) begin
-      gnt_pct = $urandom_range(60, 100);
-      pop_pct = $urandom_range(20, 100);
-      random_config(250, 1'b1);
-      for (int p = 0; p < NOC_PLANES; p++) begin
-        desc[DW_SRC+SRC_WORDS*p][15] = 1'b1;
-        desc[DW_SRC+SRC_WORDS*p+1]   = {8'd149, 8'd0, 8'd0, 8'd0};
-      end
-      load_config();
+      load_abort_config();
       run_abort_held_grant($urandom_range(10, 60));
       run_tile(1'b1, 1'b1, 1'b1, 1'b0);
     end
