@@ -120,7 +120,8 @@ exist yet, the row says so.
      - serious
      - RF depths and PEs per cluster are parameters; the layout build runs
        at reduced sizes.
-     - ``make pnr`` (not run in this release, see the README).
+     - ``make pnr`` (not run in this release, see Cenote-NPU
+       implementation, section Layout).
    * - R9
      - Scrub writes back stale corrected data over a newer write.
      - serious

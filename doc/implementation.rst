@@ -1,0 +1,356 @@
+Cenote-NPU implementation
+=========================
+
+We implement Cenote-NPU with the OpenROAD reference flow on ASAP7 at
+2.08 ns, from one configuration (``syn/config.mk``) and one SDC
+(``syn/constraint.sdc``). Every input and output has 20% of the period as
+its maximum delay and 5% as its minimum, and there are no timing
+exceptions. The RAM wrappers, the macros and the cells of a PE and a node
+are described in the Cenote-NPU architecture, section Implementation, and
+the reduced sizes of the layout build in its section Reduced sizes.
+
+Synthesis
+---------
+
+The instance is too large to synthesize flat, so ``make synth`` synthesizes
+its repeated parts once. ``cn_pe`` goes first and leaves a slow-corner
+timing model of its ports. Mesh node 0 (``cn_node``) is then synthesized
+with its 16 PEs linked in as that model, and the units outside the mesh
+(``cn_dma``, ``cn_glb_fabric``, ``cn_cmd`` and ``cn_csr``) as their own
+tops. Each run is timed on its own at the slow corner before placement,
+against the port delays of the SDC:
+
+* the register-to-register paths inside a PE are timed in the PE run, and
+  every path through a PE port in the node run;
+* paths from ``rst_n`` are left out of the worst slack, because the reset
+  net is buffered only in placement, and their slack is reported on a line
+  of its own;
+* paths between units are covered by the port delays only;
+* node 0 stands for all eight nodes, which differ only in constants that
+  depend on NODE (configuration addresses and route matches).
+
+The instance figures are the runs times their instance counts, and a node
+counts its 16 PEs with their own netlist. The area counts the macros (64
+GLB banks and the PE register files). ``make synth`` fails when a report is
+missing or the worst slack is negative.
+
+We ran the steps of ``make synth`` on this release's RTL as targets of
+their own (``make synth-cn_pe``, ``synth-cn_node`` and so on), two at a
+time on a shared 8-core machine. The node run is of the RTL as released.
+The other units were synthesized before the last changes to the cluster
+drain, which none of them contains, and to ``cn_fifo``, whose new ``BANKS``
+parameter they leave at its default of one array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - instances
+     - cells each
+     - area each (um2)
+     - worst setup slack (ps, WC)
+   * - ``make synth-cn_pe`` (register files as macros)
+     - 128
+     - 56,609
+     - 8,016.8
+     - +383.1
+   * - ``make synth-cn_node`` (the 16 PEs as the PE model)
+     - 8
+     - 1,860,643
+     - 277,050.6
+     - +62.2
+   * - ``make synth-cn_dma``
+     - 1
+     - 365,646
+     - 60,812.2
+     - +36.3
+   * - ``make synth-cn_glb_fabric``
+     - 1
+     - 135,392
+     - 18,714.2
+     - +1,064.4
+   * - ``make synth-cn_cmd``
+     - 1
+     - 47,973
+     - 6,208.0
+     - +271.7
+   * - ``make synth-cn_csr``
+     - 1
+     - 25,044
+     - 3,465.0
+     - +328.9
+   * - instance
+     -
+     - 15,459,199 in all
+     - 2,305,604.2 in all
+     - +36.3
+
+Node timing
+~~~~~~~~~~~
+
+The node missed timing in three earlier runs of this release, each on a
+path into the cluster drain:
+
+* -125.4 ps (1,898,809 cells). The FP8 mode bit of the active
+  configuration selected the word of every multiplexer of the drain tree,
+  and synthesis buffered that net as a chain of 22 buffers. The drain now
+  works from registered copies of the bit (Cenote-NPU architecture, section
+  PE cluster and MAC datapath).
+* -292.8 ps (1,864,886 cells) with the copies. The path ran from the
+  ``tile.abort`` input through the psum network's flush, the drain's ready
+  chain and the pop of its 16 PE queues, and the pop net drove 114 loads
+  from one gate (475 ps).
+* -15.4 ps (1,865,972 cells) with a skid register at the drain output,
+  which stopped the ready of the psum network there. The same pop net was
+  then reached from the valid of the GLB psum reader. The skid register
+  also shifted the cycles of chained drains, so that one source of
+  ``conv3x3_chain8_credit_out`` no longer ran out of credits and the case
+  failed, and it was taken out again.
+
+The 16 PE queues of the drain are pushed and popped together, so they are
+now one queue under one set of pointers, with its storage kept as 16 arrays
+of 256-bit words (the ``BANKS`` parameter of ``cn_fifo``), and the pop
+drives a few flops. The node then met timing with +62.2 ps. Its worst path
+runs from the PE enable bits of the configuration into the align stage of
+a level-1 binary32 drain adder (41 cells), the path that the flat cluster
+run also reports, and the ``tile.abort`` path into the drain now has
++362.6 ps.
+
+Other units
+~~~~~~~~~~~
+
+These units were synthesized as their own tops and are not part of ``make
+synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - area (um2)
+     - worst setup slack (ps, WC)
+   * - ``make synth-cn_ppu``
+     - 265,512
+     - 33,176.9
+     - +436.3
+   * - ``make synth-cn_glb`` (RAM macros included in the area)
+     - 9,875
+     - 28,345.8
+     - +737.9
+   * - ``make synth-cn_pnoc``
+     - 29,488
+     - 3,834.7
+     - +1,096.9
+   * - ``make synth-cn_noc_router``
+     - 6,458
+     - 844
+     - +1,339.7
+   * - ``make synth-cn_cluster-flat`` (the PEs as netlists)
+     - 1,502,293
+     - 204,051.2
+     - +191.1
+
+The post-processor, GLB and psum network runs are of this release's RTL
+before its last merges, and the router run is of the previous release. The
+worst path of the post-processor is the value decode of the pool lane from
+the GLB read data (28 cells). ``cn_cluster`` and ``cn_pnoc`` synthesized as
+their own tops take the default 144-bit width for the psum port interface.
+The node run and the 1 x 2 build are not affected.
+
+The PE model gives its setup times as single values, independent of the
+input transition, so a slow transition at a PE input is not charged inside
+the PE. ``make synth-cn_cluster-flat`` therefore synthesizes the cluster the
+same way and times it with the PE netlists linked in. On the released drain
+it meets timing with +191.1 ps, at the PE enable fan-out into the align
+stage of a level-1 drain adder (39 cells), the same path as in the node
+run. On the drain before this release's changes it had +93.8 ps on that
+path. The worst path through a PE port had +332.6 ps on that earlier RTL,
+from the sequencer's iact release into a PE with a 461 ps input transition
+and back out to the drain stall counter. That figure comes from an OpenSTA
+query on the same netlists rather than a make target. The query was not
+repeated on the released drain, where the report of the flat run puts the
+endpoint of that path, the drain stall counter, at +330.8 ps.
+
+Area
+~~~~
+
+The DMA is 359,800 cells (``make synth-cn_dma``). It was 346,728 before the
+slice stores and read limits and 336,133 before slice mode and the context
+hold. In the 346,728-cell run the parts were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of cn_dma
+     - cells
+   * - reorder buffer
+     - 83,031
+   * - stream set-up (three)
+     - 21,589 each
+   * - W FIFO
+     - 19,147
+   * - configuration shadow
+     - 17,845
+   * - acknowledge FIFO
+     - 13,136
+   * - walker (three)
+     - about 12,900 each
+
+It was not made smaller. Two reductions were tried and withdrawn:
+
+* one shared multiplier for the set-up products stretched a set-up from 13
+  to 37 cycles and put ``perf_fc_bandwidth`` at 90.0%, below its target;
+* removing the per-bank skid buffers of the reorder buffer, or cutting them
+  to two entries, lowered its R rate to 0.899 (0.865) beats a cycle.
+
+The post-processor grew from 222,625 to 270,097 cells with the pooling
+lanes and the subnormal path of its bias add, and the cluster carries about
+150 binary32 adders for the FP8 drain.
+
+Layout
+------
+
+``make pnr`` first takes the 1 x 2 build (``rtl/cn_top_1x2.f`` with
+``SYN_LAYOUT_SIZES`` in ``syn/flow.mk``: two clusters of 4 PEs, register
+files 8, 8 and 4 deep, drain queues of 2, one word of post-processor lanes,
+8 reorder-buffer slots and DMA queues of 8) and then the units of
+``PNR_UNITS`` one by one. ``cn_noc_router``, ``cn_csr`` and ``cn_glb`` keep
+their shipped sizes. ``cn_pe`` and ``cn_cmd`` take the 1 x 2 values of their
+own parameters (register files 8, 8 and 4 deep, and a 1 x 2 mesh of two
+nodes) and are synthesized as ``cn_pe_1x2`` and ``cn_cmd_1x2``. Each build
+reports setup and hold slack at both corners, unrouted nets and routing DRC
+violations.
+
+Detailed routing of 60,000 ASAP7 cells takes 18 GB of the 24 GB of a build
+machine, so a netlist of more than 60,000 cells stops after global routing
+and is signed off on its global routes: cells, utilization, the global
+router's usage and overflow, and setup and hold slack at both corners with
+global-route parasitics. Such a build passes with no overflow and no
+negative slack, and it is not detail-routed. Every unit is placed at 40%
+core utilization except the router, which has 1,468 ports for about 6,500
+cells and is placed at 10% so that its die edge has room for the pins.
+
+1 x 2 build
+~~~~~~~~~~~
+
+The 1 x 2 build is far above the 60,000-cell limit, so ``make pnr-layout``
+takes it through global route only. It was 1,240,257 cells (``make
+synth-layout``) before the post-processor, drain-queue and DMA sizes were
+reduced. ``make synth-layout`` at the reduced sizes ran for 3 h on this
+release's RTL, at a load average of 9 to 50 on 8 cores, and was still in
+the technology mapping of the PEs in Yosys when it was stopped. The build
+therefore has no cell count at its reduced sizes, and ``make pnr-layout``
+has not reached its floorplan.
+
+The parts that have no size left to cut are larger than the limit on their
+own: ten routers, eight PEs of the reduced depths (39,276 cells each, below),
+the command processor (45,467, below), the registers and the GLB fabric.
+The PE and the command processor are therefore routed as units at the same
+sizes. ``cn_ppu`` and ``cn_dma`` are above the limit even at their reduced
+sizes.
+
+Unit layouts
+~~~~~~~~~~~~
+
+The synthesis of the two reduced units, on this release's RTL, gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - area (um2)
+     - worst setup slack (ps, WC)
+   * - synthesis of ``make pnr-cn_pe`` (``cn_pe_1x2``)
+     - 39,276
+     - 5,029.4
+     - +378.9
+   * - synthesis of ``make pnr-cn_cmd`` (``cn_cmd_1x2``)
+     - 45,467
+     - 5,810.1
+     - +408.2
+
+The ``cn_pe_1x2`` row comes from the synthesis and timing steps of ``make
+pnr-cn_pe``, run without the layout steps, and the ``cn_cmd_1x2`` row from
+the synthesis step of the ``make pnr-cn_cmd`` run below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - route DRC
+   * - ``make pnr-cn_noc_router``, global route, 40% utilization
+     - 7,304
+     - +844.2 / +1,202.1
+     - +46.4 / +52.5
+     - not detail-routed
+   * - ``make pnr-cn_noc_router``, 10% utilization
+     - 7,518
+     - +969.4 / +1,317.4
+     - +44.0 / +51.6
+     - 0, no unrouted net
+   * - ``make pnr-cn_csr``, 40% utilization
+     - 25,672
+     - +296.6 / +809.8
+     - +43.7 / +39.9
+     - 0, no unrouted net
+   * - ``make pnr-cn_glb``, 40% utilization, global route
+     - 18,283
+     - -25.8 / +634.5
+     - +19.2 / -20.1
+     - not detail-routed
+   * - ``make pnr-cn_pe`` (``cn_pe_1x2``), 40% utilization, global route
+     - 39,536
+     - +240.8 / not reported
+     - no violation at WC / not reported
+     - detailed route not finished
+   * - ``make pnr-cn_cmd PNR_STAGE=grt`` (``cn_cmd_1x2``), 40% utilization,
+       global route
+     - 48,290
+     - +38.8 / +666.7
+     - +63.4 / +42.3
+     - not detail-routed
+
+Only ``cn_noc_router`` and ``cn_csr`` have been routed and signed off, both
+on the RTL of an earlier release. The runs behind the table were:
+
+* ``cn_noc_router``. The first run, at 40% utilization, left 3,962
+  violations after the first pass of its detailed route, and the second
+  pass was half done when the build was stopped after two hours (3.0 GB
+  peak). Its figures come from the sign-off script on the global route with
+  global-route parasitics, as ``PNR_STAGE=grt`` reports them, and are not a
+  sign-off. A second run, at 10%, finished.
+* ``cn_csr``. A first run, on a build machine loaded several times over,
+  was stopped in its detailed route, as was the first router run. ``make
+  pnr-cn_csr`` then ran to the end on the RTL of the previous release
+  (before PERF_FIRST_WRITE_MAX) in 3 h 6 min at a load average of 3 to 28
+  on 8 cores, of which the detailed route took 2 h 40 min and 8.0 GB.
+* ``cn_glb``. ``make pnr-cn_glb`` ran on the RTL of the previous release
+  through global route, with 18,283 cells (buffers included) at 41.2%
+  utilization, 9.99% routing usage and no overflow. Its detailed route was
+  20% done after 36 minutes at 14 GB and was stopped to leave the machine
+  to the release checks, so the figures of its row come from the sign-off
+  script on the global route. They miss by 25.8 ps of setup at WC and
+  20.1 ps of hold at BC, which the repair of the detailed route may or may
+  not close.
+* ``cn_pe``. ``make pnr-cn_pe`` ran on this release's RTL through global
+  route: 39,536 cells after synthesis, 5,208 um2 of cells at 42%
+  utilization, 13.8% routing usage with no overflow, and a worst setup
+  slack of +240.8 ps with no hold violation at WC, with global-route
+  parasitics, as the global-route report of the flow gives them. Its
+  detailed route was stopped at 90%, after 72 min at 10.2 GB, with 5,877
+  violations still open in that pass, so the sign-off script did not run
+  and the row has no BC figures and no DRC count.
+* ``cn_cmd``. ``make pnr-cn_cmd PNR_STAGE=grt`` ran on this release's RTL
+  through global route in 1 h 2 min on one core: 48,290 cells with the
+  buffers of placement and clock tree, 42.9% utilization, 15.8% routing
+  usage with no overflow, and no negative setup or hold slack at either
+  corner with global-route parasitics. Its detailed route, continued on the
+  netlist and global route of that run with ``make pnr-cn_cmd``, ran
+  2 h 49 min with two threads pinned to one core beside other runs. The
+  first routing iteration took 1 h 42 min and left 11,433 violations at a
+  peak of 13 GB, and the run was stopped at 20% of the second, so
+  ``cn_cmd`` has no routed figures and no DRC count.

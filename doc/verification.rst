@@ -1,0 +1,556 @@
+Cenote-NPU verification results
+===============================
+
+Cenote-NPU is checked by ten unit testbenches, by the instance testbench on
+the full 2 x 4 instance against the layer model, by random layers and
+preemptions, by formal proofs of the three networks at 2 x 2 and by a table
+of planted faults. Line, branch and functional coverage measure how much of
+the design these checks reach. The testbenches, the case format and the
+cover points are described in Cenote-NPU verification, the proofs in
+Network delivery proofs and the planted faults in Mutant table. This note
+gives what was run and what it measured.
+
+Simulation models
+-----------------
+
+Every Verilator model is built the same way. Verilator writes the C++ in
+many small files and a second make compiles them, sharing the job slots of
+the calling make (``make -jN``) or taking ``-j$(JOBS)`` when that make runs
+serially. The evaluation code is compiled at ``-O1`` and the initialization
+code at ``-O0`` (``CXX_OPT``). When ccache is installed every object goes
+through it with paths taken relative to the checkout, so a fresh clone or a
+mutant copy reuses every object its change leaves alone.
+
+A unit testbench run with ``PLUSARGS=+stop_on_fail`` prints its result line
+at its first failing check and ends within that time step, so checks made
+in the same step can add to the count. ``make mutants`` runs every unit row
+that way. The instance testbench has a cycle limit and a progress watchdog
+that ends a hung case (Cenote-NPU verification, section Instance
+testbench). A mutant counts as killed only by a failing check or a watchdog
+of the testbench, never by a build error or a time-out.
+
+Tests
+-----
+
+``make test`` runs every unit testbench on seeds 1, 2 and 3 from one build
+and every case under ``dv/tests/cases`` on seed 1. It also runs:
+
+* the random layers and two random preemptions of ``make random`` (seed 1),
+  with one layer of each of the 22 mapping kinds the mapper takes, FP8
+  layers that may hold NaN among their special input bytes, and preempted
+  layers that may pool, within a row tile or across row tiles;
+* the self-check of the reference model, which runs the transaction-level
+  model against the layer model on every case it models;
+* the onnxruntime cross-check, with ConvInteger and MatMulInteger exact,
+  INT4 layers with the weights unpacked, QLinearConv within one LSB because
+  it rounds in float, and MaxPool exact.
+
+The transaction-level model has no semaphore entries, preemption, ECC
+injection or counters, so the 51 cases that carry a ``# not modelled:``
+line and the random preemptions are checked on the instance against the
+layer model only. It does model the resume of one layer. The self-check
+resumes every layer that pools across row tiles at its row tiles 0, 1, the
+middle one and the last one, with the global buffer overwritten in between,
+and compares it with an uninterrupted run. The onnxruntime checks that are
+not run are listed in Layer model and case generator, section
+Cross-checks.
+
+The ends of a held load other than the end of the old context (reset, a
+second preemption, a fault of the old context by a store error or
+TILE_ABORTED, and a read error on a held load) are checked by ``unit-cmd``
+and by the instance cases ``reset_mid_hold``, ``preempt_hold_second``,
+``preempt_hold_store_error``, ``preempt_hold_tile_aborted``,
+``preempt_hold_load_error`` and ``preempt_hold_save_error``. We ran the
+first five on seeds 1 to 5 and the last on seed 1.
+
+Performance cases
+-----------------
+
+The figures below come from simulation of the full 2 x 4 instance with
+DRAM latency random between 100 and 400 cycles and 10% random
+back-pressure on every AXI channel, seed 1, measured by ``make top``.
+Utilization and the measurement windows are defined in the Cenote-NPU
+architecture, section Performance targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - requirement
+     - measured
+   * - ``perf_conv3x3_56``, INT8 3x3 conv, C = M = 64, 56 x 56 output
+     - at least 85% utilization
+     - 90.1% (125,288 cycles)
+   * - ``perf_depthwise3x3_28``, 3x3 depthwise, 128 channels
+     - at least 60%
+     - 63.0% over the compute window (1,400 cycles of BUSY_CYCLES, two
+       tiles). BUSY_CYCLES counts only cycles in which a tile computes, so
+       the wait for the input of the second band between the tiles is left
+       out, as the input is taken as resident. End to end the layer runs at
+       6.4% (13,718 cycles, was 2.0% before slice-mode stores), against a
+       DRAM bound of 7,181 cycles for its 229,792 bytes at 32 bytes per
+       cycle, of which the run reaches 52.3%. Its input load now sets the
+       end-to-end figure
+   * - ``perf_fc_bandwidth``, batch-1 fully connected
+     - at least 90% of the read bound
+     - 90.7% (1,082,144 bytes in 37,275 cycles), with no stall injected on
+       R as the target specifies and 10% on the other channels. The case
+       then runs the layer again with 10% on R too and prints 82.6%
+       (40,956 cycles) beside it
+   * - ``preempt_latency_tile``, ``preempt_latency``,
+       ``preempt_latency_early``, ``preempt_latency_pool_rows``,
+       priority-0 preemption latency
+     - at most TILE_LIMIT + 2,048 cycles
+     - 1,397 cycles to the first weight read, the worst of 21 doorbells
+       near the start, the middle and the end of 3,746-cycle tiles of a
+       conv with no live psums. The first weight data of the new job came
+       at most 1,543 cycles after its doorbell, its first GLB write at most
+       4,917 cycles (PERF_FIRST_WRITE_MAX), and the old ring read PREEMPTED
+       at most 5,267 cycles after it. With a conv that carries psums across
+       tiles the worst of 20 doorbells (14 across a tile, 3 during a save,
+       3 during a restore) was 2,042 cycles, and PREEMPTED came at most
+       5,349 cycles after the doorbell. With no back-pressure on AW and W
+       the worst was 2,439 cycles, and a first weight read came before the
+       last AW of the old save at 15 of 17 doorbells (PERF_FIRST_WRITE_MAX
+       5,429, against TILE_LIMIT + 4,096). With a conv that pools across
+       row tiles (3 x 3 stride-2 max pool, 2,892-cycle tiles) the worst of
+       14 doorbells was 1,236 cycles, first weight data 1,415 cycles,
+       PREEMPTED 3,568 cycles and PERF_FIRST_WRITE_MAX 3,221
+   * - ``perf_conv3x3_56_int4``, the INT8 conv shape with INT4 weights
+     - at least 85% of 2,048 MACs per cycle
+     - 85.4% (66,100 cycles), as a row split into two bands on the mesh
+       rows with one block of 16 channels per column, the two iact planes
+       of a band on separate banks and the bands sent from nodes that send
+       no weights (was 82.8% with both planes on one bank, 75.8% as four
+       psum chains of two)
+   * - ``perf_conv3x3_56_e4m3``, the INT8 conv shape in E4M3
+     - at least 85% of 512 MACs per cycle
+     - 94.9% (237,856 cycles)
+   * - ``perf_fc_bandwidth_int4``, batch-1 fully connected with INT4
+       weights
+     - at least 90% of the read bound
+     - 91.3%
+   * - ``perf_conv3x3_56_maxpool``, the INT8 conv shape with a fused 3 x 3
+       stride-2 max pool (pad 1)
+     - at most 10% more cycles than the convolution alone (137,816)
+     - 132,490 cycles, 5.7% more than ``perf_conv3x3_56``
+   * - ``perf_grouped3x3_28``, 3x3 grouped conv, 28 x 28
+     - none
+     - 37.7% end to end (18,713 cycles), 68.4% over the compute window
+       (10,318 cycles), with the two iact planes on separate banks (was
+       36.9% and 61.2%)
+   * - ``perf_conv3x3_c512_chain``, 3x3 conv, C = 512, M = 8, 14 x 14, one
+       psum chain of eight
+     - none
+     - 39.7% end to end (17,764 cycles), 53.9% over the compute window
+       (13,090 cycles). The clusters wait on a psum entry for 32,200 of
+       their 64,512 MAC steps (PERF_STALL_DRAIN), because strips of two
+       pixels update one psum entry every second step
+   * - ``preempt_restore_eight``, psum save and restore of eight nodes
+       (32 KiB)
+     - none
+     - save at most 2,647 cycles (first AW to last B), restore at most
+       2,429 cycles (first AR to last R beat), over three preemptions
+
+The known issues of the release that concern performance show in the
+measured cases as follows:
+
+* The input load of ``perf_depthwise3x3_28`` passes the realigner at 16
+  bytes a cycle (about 0.46 R beats a cycle), so the layer takes 13,718
+  cycles end to end against the 7,181 cycles of its DRAM traffic. Its
+  stores gather the node slices into full bursts, but only stores of
+  16-byte slices with an even slice count are read as row pairs, and other
+  slice stores form full bursts at one GLB row a cycle.
+* In the depthwise compute window the iact reads of every strip, with their
+  halo of S - 1 pixels, and one write per output pixel come to about one
+  access per bank and cycle, and each tile starts by filling R - 1 rows
+  before its first output row.
+* The small chain cases run at about 5% to 33% end to end, because their
+  few short tiles are dominated by loads, fill and drain, although the iact
+  planes of chains and groups read separate banks. In
+  ``perf_conv3x3_c512_chain`` (14 x 14 output in strips of 2) a PE adds
+  into the same psum entry every second step, so the clusters wait for the
+  entry on about half of their MAC steps.
+* With an even stride, plane 1 of a chain or group reads a copy of its
+  kernel rows, so every tile loads ``(R - 1) * dilation + 1 - stride``
+  input rows more. A row split with an even stride, or with an odd ``band *
+  stride``, still reads both planes from one bank of each node, at half
+  rate. Where its planes do use separate banks, every node loads the
+  weights of its block with its parameters, so the prologue of a short row
+  split grows. The small row-split cases take up to 3% more cycles than
+  with both planes on one bank (``int4_conv3x3_padded_row_split``, 14,672
+  cycles against 14,322).
+* The pooling pass runs after the last output of a tile and before the
+  tile ends, on every node at once, so its cycles add to every tile. It
+  adds 7,202 cycles to the 28 tiles of ``perf_conv3x3_56_maxpool``. It
+  halves its work by pooling only the unit of a pixel that holds the eight
+  channels of the node.
+* A layer that pools across row tiles resumes by computing the row tile
+  before its recorded one again, which costs one tile (2,892 cycles in
+  ``preempt_latency_pool_rows``) at every resume at a row tile other
+  than 0.
+* With 4 or 8 channels per group a node reads 16 input channels for its 8
+  output channels, so half or more of its MACs meet zero weights
+  (``conv3x3_groups32`` at 3.0% and ``conv3x3_groups16`` at 6.0% end to
+  end).
+* Row stationary runs a kernel taller than 4 rows in passes of 4 with zero
+  weights in the rows past R, and a short last band (P not a multiple of 4)
+  computes all four rows and stores only its own, so its PEs spend the
+  cycles of the missing rows on padding. Resident weights are read from the
+  GLB for every tile, so only the DRAM reload is saved, and a folded layer
+  whose weights do not fit the GLB still reloads them for every strip and
+  band. The static load of resident weights holds back the first tile, so
+  the mapper keeps them resident only where per-tile reloads would show
+  (``conv5x5_row_stationary_folded`` forced resident takes 45,588 cycles
+  against 42,415 with reloads, ``make top``).
+
+Coverage
+--------
+
+``make coverage`` builds the unit testbenches and the instance testbench a
+second time with Verilator's line coverage (``--coverage-line``) under
+``build/cov``, runs every unit testbench and every instance case on seed 1,
+merges the data with ``verilator_coverage`` and counts the points in
+``rtl/`` only. Verilator places a line point on every statement of a
+procedural block, including each ``case`` item, and a branch point on both
+arms of every ``if`` and conditional operator. Continuous assignments carry
+no points. Branches are counted once per instance of a module, so a branch
+of a node counts eight times, and Verilator places a point on every line of
+its statement, so a three-line arm counts three times.
+
+Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``:
+
+* the bound checker modules;
+* the default arms of nine state machines that no reset or arm can enter;
+* the arms of ``cn_fp32_add`` that the ``SUBNORMALS`` parameter holds
+  constant;
+* three Verilator 5.052 artifacts that we checked on small modules.
+  Verilator never counts a case item or an ``if`` arm of a function that
+  ends in a return (the reciprocal table of the average pool lane, the
+  clamp comparison of the float lane and the FP8 subnormal decode), and it
+  repeats every point inside a generate loop on the line of the loop (the
+  bank and lane loops of ``cn_glb``), where the copy is excluded and the
+  point itself is still counted.
+
+A line exclusion cannot name an instance, so it also drops the points on
+that line that other instances or the other arm reach. The report prints
+the source of every excluded line, so that an exclusion moved by an RTL edit
+shows. The target fails below 90% of lines or of branches in any folder or
+in total, when a unit testbench or case left no coverage data, when a file
+of ``rtl/cn_top.f`` with procedural code has no coverage data, or when an
+exclusion matches nothing. Figures are rounded down. The points never
+reached are listed in ``build/cov/merged.info.missed``.
+
+The ``make coverage`` run on the RTL of commit 99432d5 built every model
+and ran the ten unit testbenches and all 226 instance cases, and every one
+of them passed. It counted 100% of lines (4,422) and 98.5% of branches
+(21,720 of 22,038).
+
+We then aimed tests at the 34 points that run missed in every instance and
+at the error logic of nodes 1, 2 and 4 to 7:
+
+* ``tb_ppu`` rounds a scaled significand up into the next binade and
+  average-pools float windows that hold one infinity;
+* ``tb_noc`` aborts a tile while the GLB holds its grants past the flush
+  window;
+* ``tb_cmd`` saturates the tile and wait counters, holds a shadow behind
+  the store group, runs a FENCE behind a layer that gives way, and checks
+  the node mask on a second command processor built for four nodes;
+* ``tb_csr`` saturates the first-write latency;
+* ``tb_dma`` takes a store job of a disabled stream;
+* the six cases from ``ecc_scrub_single_nodes`` to ``abort_flush_resume``
+  (Cenote-NPU verification, section System cases) put ECC errors, a scrub,
+  a cluster watchdog and a flush on the other nodes.
+
+The FENCE test failed on the RTL of the run, and the command processor was
+corrected (a FENCE fetched ahead of a yielding ring is now dropped,
+``cn_cmd_front.sv`` line 111, which kept its line). Four lines got
+exclusions with their reasons: the two arms of ``cn_pe_rf`` taken with
+``issue`` low (``cn_cluster`` ties it high), the route-walk arm of
+``cn_cmd_front`` line 449 and the done-with-error arms of ``cn_cmd_tiles``
+lines 463 and 464.
+
+The figures below were measured on the instance data of that run, with the
+six new cases run on its instance coverage model (``scripts/run_cases.sh``
+with ``COVERAGE=1``), the unit data of every changed testbench replaced by
+``make cov-unit-cmd cov-unit-csr cov-unit-dma cov-unit-ppu cov-unit-noc
+cov-unit-cluster`` on the corrected RTL, and ``make cov-report`` over the
+242 data files. The instance data is therefore of the RTL before the
+correction of ``cn_cmd_front.sv``, and the six ``sem_pulse_fence`` cases
+that check it, which came later, were not run on a coverage model. Every
+folder passes the 90% target for lines and branches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``rtl/`` folder
+     - lines
+     - branches
+   * - ``cluster``
+     - 100% (303 of 303)
+     - 99.7% (1,518 of 1,522)
+   * - ``cmd``
+     - 100% (918 of 918)
+     - 91.9% (2,892 of 3,145)
+   * - ``common``
+     - 100% (128 of 128)
+     - 99.7% (2,083 of 2,089)
+   * - ``csr``
+     - 100% (441 of 441)
+     - 99.2% (1,082 of 1,090)
+   * - ``dma``
+     - 100% (1,069 of 1,069)
+     - 98.7% (2,641 of 2,674)
+   * - ``glb``
+     - 100% (317 of 317)
+     - 97.4% (3,525 of 3,617)
+   * - ``mac``
+     - 100% (106 of 106)
+     - 100% (429 of 429)
+   * - ``noc``
+     - 100% (288 of 288)
+     - 99.3% (4,297 of 4,327)
+   * - ``ppu``
+     - 100% (783 of 783)
+     - 99.7% (3,750 of 3,760)
+   * - top (``cn_top``, ``cn_node``)
+     - 100% (64 of 64)
+     - 100% (278 of 278)
+   * - total
+     - 100% (4,417 of 4,417)
+     - 98.0% (22,495 of 22,931)
+
+The four-node command processor of ``tb_cmd`` adds 901 branch points of
+its own, of which it reaches only those of the node-mask test, so the
+``cmd`` folder falls from 98.3% to 91.9%. Without it, 186 points would
+remain, against 318 after the tests of the previous run.
+
+The report still misses 436 branch points that have neither a test nor an
+exclusion. 433 of them are reached in another instance of the same module
+and missed in the others: 250 in the four-node command processor of ``tb_cmd``, 92 in
+the GLBs and the rest mostly on nodes 1 to 7 of the instance testbench. One
+arm is missed in all three instances of its module, ``cn_cmd_layer`` line
+513, a FENCE that waits for earlier writes of its ring. Only the FENCE test
+of ``tb_cmd`` reached it, on the RTL before the command processor dropped
+an entry fetched ahead of a yielding ring. A layer completes only after its
+B responses, so we believe a FENCE can no longer meet unacknowledged writes
+of its own ring and the arm is dead, but we have not proved it.
+
+Functional cover points
+-----------------------
+
+The instance testbench counts the functional cover points of the test plan
+(Cenote-NPU verification, section Functional coverage) from what it sees at
+the ports and loads. Every case log carries them, so the normal instance
+model of ``make top`` counts them as well as the coverage model, and ``make
+coverage`` prints each with its count. It fails on a point that was never
+hit unless ``dv/coverage/holes.txt`` lists it with its reason.
+
+Over the 232 case logs of the coverage report above,
+``scripts/functional_coverage.py`` counted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - points
+     - hit
+     - listed holes
+     - missed
+   * - 210
+     - 120
+     - 90
+     - 0
+
+The 210 points are the 208 of the crosses in the test plan and the two
+``idle`` contexts of the ECC injections (``error.ecc_single.idle`` and
+``error.ecc_double.idle``), which the testbench adds when they are first
+hit. Every hole is listed in ``dv/coverage/holes.txt`` with the reason no
+case can reach it. Most are combinations of layer kind, format and network
+mode that the reference mapper never produces, and the file says so where
+the limit is the mapper's rather than the specification's. The preemption
+instant ``drain`` cannot be told from ``compute`` at the ports and stays a
+listed hole.
+
+An earlier count, over the logs of the release's ``.ci/run`` (every case of
+``make top``, 222 cases on seed 1 on the normal instance model, and the ten
+random layers and preemptions of ``make random``), gave the same figures
+with::
+
+   python3 scripts/functional_coverage.py --holes dv/coverage/holes.txt build/tb/logs/*.log
+
+In that run ``preempt_pool_across_tiles`` still read CTX_TILE of ring 0 in
+place of ring 3 and failed that one check. The case was corrected and
+passed on its own afterwards. The count is the same without its log and
+with the log of the corrected case in its place.
+
+Formal proofs
+-------------
+
+``make formal`` proves at 2 x 2 clusters, by bounded model check, that a
+tracked word reaches every destination its routing table names exactly
+once, in order and intact, and nowhere else, with credits in range. A
+second psum proof configures the GLB psum reader and writer. It shows that
+a node the psum table names as a source never uses a GLB port or offers a
+psum-in word, and that the writer stores the tracked word at most once, in
+order and intact. The chain proof takes every legal psum table without a
+cycle and shows that the sum a chain end hands on holds the contribution
+of every member exactly once. The abort proof (``abc pdr``, unbounded)
+shows that no credit of an aborted word is still on its way when the
+network stops end their hold of full credit counters. A proof that fails,
+times out (one hour) or ends undecided fails the target.
+
+Each depth covers the longest path of a tracked word plus the return of its
+credit, which Network delivery proofs, section Results, derives for every
+proof. We ran the six proofs on the released RTL three at a time (``make
+-j3 formal-cn_wnoc ... formal-cn_flush``), on the shared 8-core machine
+beside other builds, so the wall times are upper bounds. Every proof
+passed, and the six took 6 min 48 s together (35 min 7 s on the previous
+RTL at a load average of 8 to 28). ``make formal`` as a whole was not timed
+from start to end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - engine
+     - depth (cycles)
+     - result
+     - wall time
+   * - ``make formal-cn_wnoc``
+     - smtbmc bitwuzla
+     - 24
+     - PASS
+     - 3 min 22 s
+   * - ``make formal-cn_inoc``
+     - smtbmc bitwuzla
+     - 24
+     - PASS
+     - 3 min 32 s
+   * - ``make formal-cn_pnoc`` (reader and writer disabled)
+     - smtbmc bitwuzla
+     - 13
+     - PASS
+     - 4 min 31 s
+   * - ``make formal-cn_pnoc_glb`` (reader and writer enabled)
+     - smtbmc bitwuzla
+     - 14
+     - PASS
+     - 2 min 35 s
+   * - ``make formal-cn_chain``
+     - abc bmc3
+     - 20
+     - PASS
+     - 3 min 14 s
+   * - ``make formal-cn_flush``
+     - abc pdr
+     - unbounded
+     - PASS
+     - 1 min 46 s
+
+The bounded properties also run as SVA in a Verilator simulation (``make
+formal-sim``), which passed in the release's ``.ci/run`` with 1,294,289
+checks passed and 0 failed on seed 1, 48,627 of them chain checks.
+
+Mutant table
+------------
+
+``make mutants`` runs every row of the mutant table (``dv/mutants``), the
+93 unit rows beside the six instance rows of ``cn_node`` and ``cn_top``,
+and proves again the rows accepted as equivalent. Each row is a deliberate
+test bug applied to a copy of the tree. The table has 99 rows: the first
+30 and two drawn in place of rows whose lines went away, 63 drawn with seed
+4 over every unit by fault kind, two drawn with seed 5 for the pooling pass
+after its rewrite removed the lines of rows 80 and 82, and six (rows 98 to
+100 and 102 to 104) in the logic that pools across row tiles, with row 104
+in place of row 101. Each of the five rows that left had been killed before
+its line went away, so none came back.
+
+On the current RTL 95 rows are killed, rows 27, 73 and 84 are proved
+equivalent, and row 45 is the one waiver, because its equivalence holds
+only in simulation, where an out-of-range select reads X. No row is open.
+The stage passed with these results in the release's ``.ci/run``. The
+proofs, the waiver, the results per unit and the times of each run are in
+Mutant table, sections Proofs and waivers and Results.
+
+Limits of the checks
+--------------------
+
+The checks above leave these gaps:
+
+* ``unit-dma`` clears word 1 bit 23 in the words it drives for other units,
+  because its reference does not model the store trim of pooling across row
+  tiles. The trim is checked only by the instance cases.
+* A load stream reads no 32-byte block that lies wholly at or above its
+  read limit, but the block that holds the last byte of the tensor is read
+  whole, so the readable regions of the testbench cannot see an over-read
+  inside that block.
+* Every slice-mode load that the mapper emits has slices of a multiple of
+  16 bytes, where the slice walk writes the same GLB rows as the ordinary
+  walk, so the instance cases cannot tell the two apart. Other slice sizes
+  are checked by ``unit-dma`` only.
+* The own-ring half of ``sem_signal_ring_order`` and
+  ``sem_fence_ring_order`` always holds, because a layer completes only
+  after its B responses, so only the other-ring half tells per-ring counts
+  from global ones.
+* A finite FP8 product cannot overflow a binary32 sum, so the overflow case
+  gets its infinities from E5M2 infinite inputs.
+* The direct-rate check of ``unit-dma`` (at least 0.95 R beats a cycle)
+  depends on the random draws of the test. With one more draw earlier in
+  the test it measured 0.939 at seed 1, and seeds 2 to 5 give 0.961 to
+  0.967.
+* Of the reduced sizes of the layout build, only the single post-processor
+  lane word runs in a testbench (``unit-ppu``). The drain queues of 2 and
+  the 8 reorder-buffer slots and 8-deep queues of the DMA are covered by
+  lint and elaboration only. Network buffers of depth 4 or 8
+  (``CN_NOC_BUF_DEPTH``) pass ``unit-cluster`` and the functional checks of
+  ``unit-noc`` but miss its full-rate checks (0.58 to 0.89 words a cycle
+  against 0.95), so the layout build keeps depth 16.
+* The network proofs were cut from depth 28 to 24 (weight and iact) and
+  from 14 and 15 to 13 and 14 (psum) so that they decide in time. The
+  depths still cover the longest path of a word and the return of its
+  credit, but the first word of a second tile arrives in cycle 26, so tile
+  boundaries are checked only in ``formal-sim``. The chain proof runs with
+  network buffers of two words, carries lane 0 only and leaves out the GLB
+  psum reader, so the GLB add of the chain end is not in it. No proof
+  covers progress.
+* After an abort the network stops hold their credit counters full for the
+  buffer depth plus 8 cycles. ``make formal-cn_flush`` proves that no
+  credit of an aborted word is still on its way when the hold ends, with 6
+  cycles to spare, but its cluster tile state is a copy of the logic of the
+  cluster rather than the module, and routes longer than one hop are
+  argued, not modelled.
+* Verilator 5.052 can drop a second non-blocking write to one signal made
+  in the same time step across a task's clock wait. Every testbench was
+  audited for it. Most drive their inputs with blocking writes on the
+  falling edge. ``tb_ppu`` and ``tb_noc_mesh`` drive from tasks with
+  non-blocking writes, and there no signal is written twice in one time
+  step, so neither was changed. Small tests of back-to-back pulse tasks did
+  not show the drop, so the exact trigger is not known.
+* Hierarchical Verilation of ``cn_pe``, which would compile the PE once
+  instead of 128 times, does not run on the instance testbench with
+  Verilator 5.052. The PE build sees the delays of the testbench package
+  and stops (``--lib-create`` with ``--timing`` and delays is unsupported),
+  and ``--top`` is passed on to it as well.
+
+Run times
+---------
+
+The last ``.ci/run`` and ``make coverage`` runs are given with the targets
+in the Cenote-NPU README. CI on two cores misses its aims of ten minutes
+for lint, test and elaboration and half an hour with coverage, formal and
+mutants, and it does not fit the 120-minute limit:
+
+* We ran ``.ci/run`` with ``JOBS=2`` on two pinned cores (``taskset -c
+  6,7``) from a clean clone of the RTL before the last merges of the
+  release, with an empty ``HOME`` and a cold ccache, while other builds ran
+  on the other six cores. After 2 h 41 min it was still in its first stage,
+  with 164 of the 204 instance cases run, and it was stopped. The instance
+  cases alone took about 126 min of CPU in the last full ``make top``.
+* The last two-core run that ended, of an earlier release, took
+  143 min 48 s, and the mutant stage has since grown by six instance
+  builds.
+* The mutant stage builds an instance model for each of the six instance
+  rows. On two cores shared with other runs ``make mutants`` was stopped
+  after 101 min with 53 of the 99 rows run, and the other rows were run
+  apart. Mutant table, section Results, gives the build and run time of
+  each instance row.
