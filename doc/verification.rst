@@ -535,8 +535,8 @@ The checks above leave these gaps:
 Run times
 ---------
 
-The last ``.ci/run`` and ``make coverage`` runs are given with the targets
-in the Cenote-NPU README. CI on two cores misses its aims of ten minutes
+The times of the last ``.ci/run`` and ``make coverage`` runs are given in
+the Cenote-NPU README. CI on two cores misses its aims of ten minutes
 for lint, test and elaboration and half an hour with coverage, formal and
 mutants, and it does not fit the 120-minute limit:
 
