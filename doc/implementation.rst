@@ -201,7 +201,7 @@ It was not made smaller. Two reductions were tried and withdrawn:
 * one shared multiplier for the set-up products stretched a set-up from 13
   to 37 cycles and put ``perf_fc_bandwidth`` at 90.0%, below its target;
 * removing the per-bank skid buffers of the reorder buffer, or cutting them
-  to two entries, lowered its R rate to 0.899 (0.865) beats a cycle.
+  to two entries, lowered its R rate to 0.899 (0.865) a cycle.
 
 The post-processor grew from 222,625 to 270,097 cells with the pooling
 lanes and the subnormal path of its bias add, and the cluster carries about
@@ -210,12 +210,11 @@ lanes and the subnormal path of its bias add, and the cluster carries about
 Layout
 ------
 
-``make pnr`` first takes the 1 x 2 build (``rtl/cn_top_1x2.f`` with
-``SYN_LAYOUT_SIZES`` in ``syn/flow.mk``: two clusters of 4 PEs, register
-files 8, 8 and 4 deep, drain queues of 2, one word of post-processor lanes,
-8 reorder-buffer slots and DMA queues of 8) and then the units of
-``PNR_UNITS`` one by one. ``cn_noc_router``, ``cn_csr`` and ``cn_glb`` keep
-their shipped sizes. ``cn_pe`` and ``cn_cmd`` take the 1 x 2 values of their
+``make pnr`` first takes the 1 x 2 build (``SYN_LAYOUT_SIZES`` in
+``syn/flow.mk``: two clusters of 4 PEs, register files 8, 8 and 4 deep,
+drain queues of 2, one word of post-processor lanes, 8 reorder-buffer slots
+and DMA queues of 8) and then the units of ``PNR_UNITS`` one by one.
+``cn_noc_router``, ``cn_csr`` and ``cn_glb`` keep their shipped sizes. ``cn_pe`` and ``cn_cmd`` take the 1 x 2 values of their
 own parameters (register files 8, 8 and 4 deep, and a 1 x 2 mesh of two
 nodes) and are synthesized as ``cn_pe_1x2`` and ``cn_cmd_1x2``. Each build
 reports setup and hold slack at both corners, unrouted nets and routing DRC
