@@ -204,6 +204,155 @@ measured cases as follows:
   (``conv5x5_row_stationary_folded`` forced resident takes 45,588 cycles
   against 42,415 with reloads, ``make top``).
 
+Network modes
+-------------
+
+The network mode of each plane in the layer cases is read from the routing
+tables of the descriptors each case runs, by the mode table of the Networks
+section of the specification. ``make modes-check`` reads the table below
+and fails when a case named in a row has no counted layer with the modes of
+that row, and when a counted layer shows a combination of modes that no row
+lists. It also fails when one of the four modes has no checked layer, when
+the weight or the iact planes do not use all four, or when a plane uses
+only one mode. Only layers of two or more nodes whose outputs the case
+checks, and whose case is not a known issue, are counted, because the
+single table entry of a one-node layer is high bandwidth whatever the
+mapping. Where the two weight or iact planes are both used they have the
+same mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - layer
+     - weight
+     - iact
+     - psum
+   * - ``conv3x3_eight_clusters``, ``conv3x3_m256_tiled``, ``perf_conv3x3_56``
+     - conv, 8 nodes
+     - high bandwidth
+     - broadcast
+     - own
+   * - ``fc_batch16``, ``fc_batch16_k37``, ``fc_batch1_k200``
+     - fully connected, 2 or 3 nodes
+     - high bandwidth
+     - broadcast (plane 0)
+     - own
+   * - ``fc_batch5_n200``
+     - fully connected, 4 nodes, N not a multiple of 16
+     - high bandwidth
+     - broadcast (plane 0)
+     - own
+   * - ``conv3x3_groups2``
+     - grouped conv, 2 groups of 4 nodes
+     - high bandwidth
+     - grouped multicast
+     - own
+   * - ``conv3x3_groups4``, ``conv3x3_groups8``, ``conv3x3_groups16``,
+       ``conv3x3_groups32``, ``conv3x3_groups16_stride2``,
+       ``int4_conv3x3_groups32``, ``fp8_e4m3_conv3x3_groups16``
+     - grouped conv, one node per group or several groups per node
+     - high bandwidth
+     - high bandwidth
+     - own
+   * - ``conv3x3_groups4_m48``
+     - grouped conv run dense, 6 nodes
+     - high bandwidth
+     - broadcast
+     - own
+   * - ``depthwise3x3_small``, ``int4_depthwise``, ``depthwise3x3_stride2``,
+       ``depthwise3x3_stride2_odd_pad``
+     - depthwise, 2 and 4 nodes
+     - high bandwidth
+     - high bandwidth
+     - own
+   * - ``conv1x1_m4_row_split``, ``conv3x3_valid_row_split``
+     - conv, row split over 8 and 4 nodes
+     - broadcast
+     - high bandwidth
+     - own
+   * - ``conv3x3_row_split_m16``
+     - conv, row split over 8 nodes, one block of 8 channels per mesh row
+     - grouped multicast
+     - grouped multicast
+     - own
+   * - ``conv3x3_row_split_weight_interleaved``,
+       ``conv1x1_row_split_weight_interleaved``
+     - conv, row split over 8 nodes, the two blocks of 8 channels on
+       alternate nodes
+     - interleaved multicast
+     - grouped multicast
+     - own
+   * - ``conv3x3_padded_row_split``, ``conv1x1_row_split_m24``,
+       ``int4_conv3x3_padded_row_split_broadcast``
+     - conv, row split over 8 nodes, with top and bottom padding (INT8 and
+       INT4), and with three output-channel tiles
+     - broadcast
+     - high bandwidth
+     - own
+   * - ``conv3x3_padded_row_split_m16``, ``int4_conv3x3_padded_row_split``
+     - conv, padded row split into 4 bands, one block per mesh row (INT8,
+       and INT4 with two output-channel tiles)
+     - grouped multicast
+     - grouped multicast
+     - own
+   * - ``conv3x3_stride2_padded_row_split_weight_interleaved``,
+       ``int4_conv3x3_row_split_weight_interleaved``
+     - conv, stride 2, padded row split into 4 bands, blocks on alternate
+       nodes (INT8, and INT4 with blocks of 16 channels)
+     - interleaved multicast
+     - grouped multicast
+     - own
+   * - ``conv3x3_padded_row_split_m32``, ``conv3x3_padded_row_split_m64``,
+       ``int4_conv3x3_padded_row_split_columns``, ``perf_conv3x3_56_int4``
+     - conv, padded row split into 2 bands on the mesh rows, one block per
+       column (M = 64 in two output-channel tiles), the bands sent from
+       nodes 4 and 7 of row 1
+     - grouped multicast
+     - interleaved multicast
+     - own
+   * - ``conv3x3_row_stationary_m32``, ``conv4x4_row_stationary``,
+       ``conv3x3_row_stationary_strips``, ``conv3x3_row_stationary_c_split``,
+       ``conv5x5_row_stationary``, ``conv5x5_row_stationary_folded``,
+       ``conv7x7_stride2_row_stationary``,
+       ``conv1x1_row_stationary_blocks4``,
+       ``conv2x2_row_stationary_replicated_folded``,
+       ``conv3x3_row_stationary_dilation2``, ``conv3x3_row_stationary_30rows``,
+       ``conv5x5_row_stationary_resident``, ``conv5x5_row_stationary_reloaded``
+     - conv, row stationary, 2 and 4 nodes
+     - high bandwidth
+     - broadcast
+     - own
+   * - ``conv3x3_chain2``, ``conv3x3_chain8``
+     - conv, one chain of 2 and of 8
+     - high bandwidth
+     - high bandwidth
+     - one chain
+   * - ``conv3x3_chain2_grouped``, ``conv3x3_chain2_backpressure``
+     - conv, four chains of 2
+     - high bandwidth
+     - grouped multicast
+     - four chains
+   * - ``conv3x3_chain4_grouped``, ``conv3x3_chain2_c_split_psum``,
+       ``conv3x3_groups2_chain2_dense``
+     - conv, two chains of 4 and of 2 (the last a grouped conv run dense)
+     - high bandwidth
+     - grouped multicast
+     - two chains
+   * - ``conv3x3_chain2_interleaved``
+     - conv, four chains of 2
+     - high bandwidth
+     - interleaved multicast
+     - four chains
+
+Every one of the four modes is used by a real layer on the weight planes
+and on the iact planes. The psum plane has the two modes of the Psum chains
+section of the specification, no table (``own``, the psum network carries
+nothing) and chains, and uses both. ``conv3x3_chain2_credit_out`` (four
+chains of 2) fails unless every psum source of its chains ran out of
+credits at least once (``expect_psum_credit_out`` with the mask of the
+source nodes, 0x0F).
+
 Coverage
 --------
 

@@ -43,8 +43,8 @@ def list_tables(text):
     return tables
 
 
-def readme_modes(path):
-    """(case names, weight, iact, psum) of every row of the README table of network modes."""
+def table_modes(path):
+    """(case names, weight, iact, psum) of every row of the documented table of network modes."""
     for rows in list_tables(path.read_text()):
         if rows and rows[0] == TABLE_HEADER:
             entries = []
@@ -86,7 +86,7 @@ def main():
     parser.add_argument("--cases", required=True, type=Path)
     parser.add_argument("--source", type=Path, default=REPO_DIR / "dv" / "tests" / "cases")
     parser.add_argument("--known", type=Path, default=REPO_DIR / "dv" / "tests" / "known_issues.txt")
-    parser.add_argument("--readme", type=Path, default=REPO_DIR / "README.rst")
+    parser.add_argument("--table", type=Path, default=REPO_DIR / "doc" / "verification.rst")
     args = parser.parse_args()
     known = known_issues(args.known)
     used = {"weight": {}, "iact": {}, "psum": {}}
@@ -139,16 +139,16 @@ def main():
         passed, failed = passed + ok, failed + (not ok)
         print(f"{'PASS' if ok else 'FAIL'} {plane} planes use more than one mode: {', '.join(sorted(used[plane]))}")
 
-    # README TABLE
+    # DOCUMENTED TABLE
     listed = set()
-    for names, weight, iact, psum in readme_modes(args.readme):
+    for names, weight, iact, psum in table_modes(args.table):
         key = ((weight,), (iact,), psum_class(psum))
         listed.add(key)
         for name in names:
             ok = key in counted_layers.get(name, set())
             passed, failed = passed + ok, failed + (not ok)
             if not ok:
-                print(f"FAIL README lists {name} with weight {weight}, iact {iact}, psum {psum}, "
+                print(f"FAIL the table lists {name} with weight {weight}, iact {iact}, psum {psum}, "
                       f"but no counted layer of the case has these modes")
     for name, keys in sorted(counted_layers.items()):
         for key in sorted(keys, key=str):
@@ -156,7 +156,7 @@ def main():
             passed, failed = passed + ok, failed + (not ok)
             if not ok:
                 psum = key[2] if key[2] == "own" else f"{key[2]} chains"
-                print(f"FAIL README has no row for {name} with weight {', '.join(key[0])}, "
+                print(f"FAIL the table has no row for {name} with weight {', '.join(key[0])}, "
                       f"iact {', '.join(key[1])}, psum {psum}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
