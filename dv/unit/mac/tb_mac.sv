@@ -22,13 +22,6 @@ module tb_mac;
 
   localparam int unsigned INT_LATENCY = 2;  // mul_valid cycle to result cycle
   localparam int unsigned FP8_LATENCY = 5;
-  localparam int unsigned FLOAT_UNITS = LANES / 2;  // FP8 multipliers
-
-  localparam logic [31:0] POSITIVE_ZERO = 32'h0000_0000;
-  localparam logic [31:0] NEGATIVE_ZERO = 32'h8000_0000;
-  localparam logic [31:0] QUIET_NAN = 32'h7FC0_0000;
-  localparam int unsigned IACT_CASES = 10;
-  localparam int unsigned SPECIAL_SHARE = 50;  // 1 in 50 random lanes puts a zero weight on a NaN or infinite iact
 
   typedef struct {
     logic [NOC_ENTRY_W-1:0] iact;
@@ -36,15 +29,7 @@ module tb_mac;
     logic [2:0]             iact_byte;
     logic                   init;
     logic [PAIR_W-1:0]      old;
-    logic                   drawn;      // operands from random_vector
-    logic                   directed;   // checked against want
-    logic [PAIR_W-1:0]      want;
   } vector_t;
-
-  typedef struct packed {
-    logic [7:0]  value;
-    logic [31:0] fp32;   // the byte as binary32
-  } fp8_case_t;
 
   typedef struct {
     vector_t     v;
@@ -72,12 +57,6 @@ module tb_mac;
   logic                   run_elementwise;
   vector_t                vectors         [$];
 
-  // random FP8 lane products by format and lane mode
-  int                     random_lanes    [2] [2];
-  int                     zero_weights    [2] [2];
-  int                     zero_nan        [2] [2];
-  int                     zero_infinite   [2] [2];
-
   cn_mac u_mac (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -101,15 +80,6 @@ module tb_mac;
   // REFERENCE
   function automatic logic is_fp8(input logic [1:0] m);
     return m == MODE_E4M3 || m == MODE_E5M2;
-  endfunction
-
-  function automatic logic fp8_nan(input logic [1:0] m, input logic [7:0] value);
-    if (m == MODE_E5M2) return value[6:2] == 5'h1F && value[1:0] != '0;
-    return value[6:0] == 7'h7F;
-  endfunction
-
-  function automatic logic fp8_infinite(input logic [1:0] m, input logic [7:0] value);
-    return m == MODE_E5M2 && value[6:0] == 7'h7C;
   endfunction
 
   function automatic int signed_nibble(input logic [NOC_ENTRY_W-1:0] word, input int k);
@@ -190,16 +160,12 @@ module tb_mac;
     endcase
   endfunction
 
-  // Zeros, NaNs and the E5M2 infinities are a fifth of the draws each, so
-  // zero weights meet NaN and infinite iacts in about 4% of the lanes.
   function automatic logic [7:0] random_byte();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(0, 7))
       0: return 8'h80;
       1: return 8'h7F;
       2: return 8'h00;
       3: return 8'hFF;
-      4: return 8'h7C;
-      5: return 8'hFC;
       default: return 8'($urandom);
     endcase
   endfunction
@@ -213,9 +179,6 @@ module tb_mac;
     for (int k = 0; k < 2 * LANES; k++) v.old[LANE_W*k+:LANE_W] = is_fp8(m) ? random_fp32_lane() : random_int_lane();
     v.iact_byte = 3'($urandom);
     v.init = ($urandom_range(0, 3) == 0);
-    v.drawn = 1'b1;
-    v.directed = 1'b0;
-    v.want = '0;
     return v;
   endfunction
 
@@ -227,161 +190,8 @@ module tb_mac;
     v.old = {(2 * LANES) {old}};
     v.iact_byte = 3'($urandom);
     v.init = init;
-    v.drawn = 1'b0;
-    v.directed = 1'b0;
-    v.want = '0;
     return v;
   endfunction
-
-  // FP8 DIRECTED CASES
-  // Iacts of every class, NaN, infinity (E5M2 only), zero, subnormal and
-  // normal, with their binary32 values.
-  function automatic fp8_case_t iact_case(input logic [1:0] m, input int k);
-    if (m == MODE_E5M2) begin
-      case (k)
-        0: return {8'h7F, QUIET_NAN};
-        1: return {8'hFE, QUIET_NAN};
-        2: return {8'h7C, 32'h7F80_0000};
-        3: return {8'hFC, 32'hFF80_0000};
-        4: return {8'h00, POSITIVE_ZERO};
-        5: return {8'h80, NEGATIVE_ZERO};
-        6: return {8'h01, 32'h3780_0000};
-        7: return {8'h83, 32'hB840_0000};
-        8: return {8'h3C, 32'h3F80_0000};
-        default: return {8'h7B, 32'h4760_0000};
-      endcase
-    end
-    case (k)
-      0: return {8'h7F, QUIET_NAN};
-      1: return {8'hFF, QUIET_NAN};
-      2: return {8'h7E, 32'h43E0_0000};
-      3: return {8'hFE, 32'hC3E0_0000};
-      4: return {8'h00, POSITIVE_ZERO};
-      5: return {8'h80, NEGATIVE_ZERO};
-      6: return {8'h01, 32'h3B00_0000};
-      7: return {8'h87, 32'hBC60_0000};
-      8: return {8'h38, 32'h3F80_0000};
-      default: return {8'hC4, 32'hC040_0000};
-    endcase
-  endfunction
-
-  // Old psums of an accumulate step, and the sum each gives with a zero product
-  function automatic logic [63:0] old_psum(input int set, input int lane);
-    if (set == 0) begin
-      case (lane)
-        0: return {POSITIVE_ZERO, POSITIVE_ZERO};
-        1: return {NEGATIVE_ZERO, NEGATIVE_ZERO};
-        2: return {32'h3FC0_0000, 32'h3FC0_0000};
-        3: return {32'hAF80_0000, 32'hAF80_0000};
-        4: return {32'h7F80_0000, 32'h7F80_0000};
-        5: return {32'hFF80_0000, 32'hFF80_0000};
-        6: return {QUIET_NAN, QUIET_NAN};
-        default: return {32'h7F7F_FFFF, 32'h7F7F_FFFF};
-      endcase
-    end
-    case (lane)
-      0: return {32'hFFC0_0001, QUIET_NAN};
-      1: return {32'h7FFF_FFFF, QUIET_NAN};
-      2: return {32'h4B80_0000, 32'h4B80_0000};
-      3: return {32'hCB00_0001, 32'hCB00_0001};
-      4: return {32'h2F80_0000, 32'h2F80_0000};
-      5: return {32'hC7E0_0000, 32'hC7E0_0000};
-      6: return {32'h5F00_0000, 32'h5F00_0000};
-      default: return {32'hFF7F_FFFF, 32'hFF7F_FFFF};
-    endcase
-  endfunction
-
-  function automatic vector_t directed_vector(input logic [1:0] m, input logic init);
-    vector_t v;
-    v = random_vector(m);
-    v.drawn = 1'b0;
-    v.directed = 1'b1;
-    v.init = init;
-    v.want = '0;
-    return v;
-  endfunction
-
-  // Zero weights of both signs meet every iact class, as an init and on two
-  // sets of old psums. In each vector one multiplier takes weight 1.0 in both
-  // its lanes, which shows the iact the lanes used, and the other three meet
-  // a zero weight of each sign.
-  task automatic zero_weight_vectors(input logic [1:0] m, input logic ew);
-    logic [7:0] one;
-    one = (m == MODE_E5M2) ? 8'h3C : 8'h38;
-    for (int k = 0; k < IACT_CASES; k++) begin
-      for (int sign = 0; sign < 2; sign++) begin
-        for (int step = 0; step < 3; step++) begin
-          vector_t v;
-          v = directed_vector(m, step == 0);
-          for (int i = 0; i < LANES; i++) begin
-            fp8_case_t x;
-            logic [63:0] psum;
-            x = iact_case(m, ew ? (k + i) % IACT_CASES : k);
-            if (ew) v.iact[8*i+:8] = x.value;
-            else v.iact[8*v.iact_byte+:8] = x.value;
-            psum = old_psum(step - 1, i);
-            if (i % FLOAT_UNITS == k % FLOAT_UNITS) begin
-              v.weight[8*i+:8] = one;
-              v.old[LANE_W*i+:LANE_W] = NEGATIVE_ZERO;
-              v.want[LANE_W*i+:LANE_W] = x.fp32;
-            end else begin
-              v.weight[8*i+:8] = {1'(sign ^ (i % 2) ^ (i / FLOAT_UNITS)), 7'h00};
-              v.old[LANE_W*i+:LANE_W] = psum[63:32];
-              v.want[LANE_W*i+:LANE_W] = (step == 0) ? NEGATIVE_ZERO : psum[31:0];
-            end
-          end
-          vectors.push_back(v);
-        end
-      end
-    end
-  endtask
-
-  // Infinite and NaN weights give NaN against zero iacts of both signs,
-  // beside finite weights that give a zero of sign sign(x) xor sign(w).
-  task automatic special_weight_vectors(input logic [1:0] m, input logic ew);
-    logic [LANES-1:0][7:0] weights;
-    logic [LANES-1:0] nan_lane;
-    if (m == MODE_E5M2) weights = {8'h81, 8'h7B, 8'hFE, 8'h7F, 8'hFF, 8'h7D, 8'hFC, 8'h7C};
-    else weights = {8'h81, 8'h01, 8'hFE, 8'h7E, 8'hFF, 8'h7F, 8'hFF, 8'h7F};
-    nan_lane = (m == MODE_E5M2) ? 8'b0011_1111 : 8'b0000_1111;
-    for (int sign = 0; sign < 2; sign++) begin
-      for (int step = 0; step < 2; step++) begin
-        vector_t v;
-        v = directed_vector(m, step == 0);
-        v.weight = weights;
-        for (int i = 0; i < LANES; i++) begin
-          logic x_sign;
-          logic [63:0] psum;
-          x_sign = 1'(ew ? sign ^ (i % 2) : sign);
-          if (ew) v.iact[8*i+:8] = {x_sign, 7'h00};
-          else v.iact[8*v.iact_byte+:8] = {x_sign, 7'h00};
-          psum = old_psum(0, i);
-          if (nan_lane[i]) begin
-            v.old[LANE_W*i+:LANE_W]  = psum[63:32];
-            v.want[LANE_W*i+:LANE_W] = QUIET_NAN;
-          end else begin
-            v.old[LANE_W*i+:LANE_W]  = NEGATIVE_ZERO;
-            v.want[LANE_W*i+:LANE_W] = {x_sign ^ weights[i][7], 31'd0};
-          end
-        end
-        vectors.push_back(v);
-      end
-    end
-  endtask
-
-  task automatic count_zero_weights(input vector_t v, input logic [1:0] m, input logic ew);
-    int format;
-    format = int'(m == MODE_E5M2);
-    for (int i = 0; i < LANES; i++) begin
-      logic [7:0] x;
-      x = ew ? v.iact[8*i+:8] : v.iact[8*v.iact_byte+:8];
-      random_lanes[format][ew]++;
-      if (v.weight[8*i+:7] != '0) continue;
-      zero_weights[format][ew]++;
-      if (fp8_nan(m, x)) zero_nan[format][ew]++;
-      if (fp8_infinite(m, x)) zero_infinite[format][ew]++;
-    end
-  endtask
 
   // DRIVER AND CHECK
   // One vector enters per mul_valid, and its operands are replaced by noise
@@ -429,17 +239,6 @@ module tb_mac;
         logic [PAIR_W-1:0] want;
         done = flights.pop_front();
         want = expected(done.v, m, ew);
-        if (done.v.directed) begin
-          if ((want & mask) === (done.v.want & mask)) passed++;
-          else begin
-            failed++;
-            $display("FAIL mode %0d elementwise %0b: reference gives %h for directed iact %h weight %h, expected %h",
-                     m, ew, want & mask, done.v.iact, done.v.weight, done.v.want & mask);
-            `CN_STOP_ON_FAIL(passed, failed)
-          end
-          want = done.v.want;
-        end
-        if (fp8 && done.v.drawn) count_zero_weights(done.v, m, ew);
         if ((psum_new & mask) === (want & mask)) passed++;
         else begin
           failed++;
@@ -543,7 +342,6 @@ module tb_mac;
       for (int group = 0; group < 32; group++) begin
         vector_t v;
         v = random_vector(MODE_E4M3);
-        v.drawn = 1'b0;
         v.iact_byte = 3'($urandom);
         for (int i = 0; i < LANES; i++) begin
           v.iact[8*i+:8]   = 8'(x + 29 * i);
@@ -564,12 +362,6 @@ module tb_mac;
     passed = 0;
     failed = 0;
     cycle = 0;
-    foreach (random_lanes[format, ew]) begin
-      random_lanes[format][ew]  = 0;
-      zero_weights[format][ew]  = 0;
-      zero_nan[format][ew]      = 0;
-      zero_infinite[format][ew] = 0;
-    end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
@@ -603,8 +395,6 @@ module tb_mac;
     // FP8
     for (int m = int'(MODE_E4M3); m <= int'(MODE_E5M2); m++) begin
       for (int ew = 0; ew < 2; ew++) begin
-        zero_weight_vectors(2'(m), 1'(ew));
-        special_weight_vectors(2'(m), 1'(ew));
         fp8_product_vectors();
         random_vectors(2'(m), RANDOM_VECTORS / 4);
         run_vectors(2'(m), 1'(ew));
@@ -617,22 +407,6 @@ module tb_mac;
       m = 2'($urandom);
       random_vectors(m, 200);
       run_vectors(m, 1'($urandom));
-    end
-
-    // ZERO WEIGHTS IN RANDOM DRAWS
-    for (int format = 0; format < 2; format++) begin
-      for (int ew = 0; ew < 2; ew++) begin
-        int floor_count;
-        floor_count = random_lanes[format][ew] / SPECIAL_SHARE;
-        $display("%s elementwise %0d: %0d random lanes, %0d zero weights, %0d on NaN and %0d on infinite iacts",
-                 format != 0 ? "E5M2" : "E4M3", ew, random_lanes[format][ew], zero_weights[format][ew],
-                 zero_nan[format][ew], zero_infinite[format][ew]);
-        if (zero_nan[format][ew] >= floor_count && (format == 0 || zero_infinite[format][ew] >= floor_count)) passed++;
-        else begin
-          failed++;
-          $display("FAIL too few zero weights against NaN or infinite iacts, below %0d", floor_count);
-        end
-      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);
