@@ -725,10 +725,7 @@ stream is 16 words:
      - enable, static, streaming, slice
    * - 0
      - [6:4], [7]
-     - store: short count2 (0 for none), short tile on level 3 (else 2)
-   * - 0
-     - [7:4]
-     - load: element pad bytes P, 0 to 15
+     - short count2 (store only, 0 for none), short tile on level 3 (else 2)
    * - 0
      - [15:8]
      - pad value, or the index of the short tile in a store
@@ -793,8 +790,7 @@ A load of a stream for tile indices (t0, t1, t2, t3) and half h walks:
                (extent2 != 0 and not 0 <= c2 < extent2)
          a = dram_base + i1*stride1 + i2*stride2 + i3*stride3
              + sum(t[l]*tile_stride[l])
-         element = E bytes of pad value if pad else
-                   DRAM[a .. a+E-P-1], then P bytes of pad value
+         element = E bytes of pad value if pad else DRAM[a .. a+E-1]
        run = the count1 elements in order, count1*E bytes
        GLB bytes from byte 0 of row onwards = run, then pad value up to the
        end of its last row; row + k is the row after row + k - 1 (15-bit)
@@ -841,13 +837,8 @@ where the run is read starting at byte 0 of ``row``. Elements of one store
 that overlap in DRAM are written in an unspecified order. A store with a
 non-zero short count walks count2 equal to the short count in every tile
 whose index on the short level equals its word 0 bits [15:8], so the last
-band of a tensor can end inside the band.
-
-The element pad bytes P of a load stream make the last P bytes of every
-element the pad value, in both walks, and those bytes are never read. We use
-them for input channels rounded up past C, so that an element of E bytes
-holds the C channels of one pixel followed by pad bytes, whatever lies
-after the pixel in DRAM. With P of E or more every element is all pad.
+band of a tensor can end inside the band. The load streams must keep bits
+[7:4] at zero.
 The loads of one tile (or of the layer prologue) write their GLB rows in no
 fixed order, and the next tile's loads write only after every row of the
 previous one is written. When two runs of one tile's loads write the same
@@ -891,8 +882,11 @@ block that holds byte L - 1 is still read whole. A limit of zero reads every
 element in full. The limits are taken with the load streams at the load
 commit, and the store stream ignores them.
 
-We set the limit to the first byte after the tensor that the stream reads,
-so that no load reads past the tensor, whatever its element layout.
+We set the limit to the first byte after the tensor that the stream reads.
+A layer whose elements are wider than the tensor's own (input channels
+rounded up to 16 on one node, or fully connected K padded to a multiple of
+8) then reads nothing past the tensor, and the bytes that would lie past it
+meet zero weights as before.
 
 Cluster
 ~~~~~~~
@@ -1549,14 +1543,9 @@ lanes 0 to 3 in the first cycle and lanes 4 to 7 in the second, so FP8
 issues at most one step every two cycles. Each product ``p = x * w`` is
 exact in IEEE 754 binary32: the product of two E4M3 values is a multiple of
 2^-18 below 2^18, and of two E5M2 values a multiple of 2^-32 below 2^32.
-A product whose weight is zero (0x00 or 0x80) is -0 whatever the iact,
-NaN and infinity included. Because ``x + (-0) = x`` for every binary32 x,
-+0 included, a zero weight never changes a sum, and zero weights that pad
-channels, lanes or groups leave an FP8 layer's results those of its real
-weights. The rule holds in broadcast and elementwise mode. Other special
-operands follow IEEE 754: a NaN operand, or an infinite weight times a zero
-iact, gives NaN; infinity times a non-zero value gives infinity; a zero
-product has the sign ``sign(x) xor sign(w)``.
+Special operands follow IEEE 754: a NaN operand, or infinity times zero,
+gives NaN; infinity times a non-zero value gives infinity; a zero product
+has the sign ``sign(x) xor sign(w)``.
 
 The lane then computes ``psum = p`` with *init*, otherwise
 ``psum = fl32(psum + p)``: one IEEE 754 binary32 addition with round to
