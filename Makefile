@@ -43,17 +43,23 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint mutant-table elab test unit cases model-check onnx-check modes-check top coverage cov-top cov-cases cov-report mutants \
-	mutants-top formal formal-sim clean FORCE
+.PHONY: all lint mutant-table ci-cases elab test unit cases model-check onnx-check modes-check top top-ci coverage cov-top cov-cases cov-report mutants \
+	mutants-ci mutants-top formal formal-sim clean FORCE
 
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS)) mutant-table
+lint: $(addprefix lint-,$(BUILDS)) mutant-table ci-cases
 
 # every row of the mutant table still names the line that holds its text
 mutant-table:
 	$(PYTHON) scripts/mutants.py check
+
+# every case is in the CI list or the make-top-only list, and the CI list
+# keeps the performance cases, the design-review rows and the instance
+# mutant rows
+ci-cases:
+	$(PYTHON) scripts/ci_cases.py check
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -73,10 +79,19 @@ elab-%:
 $(BUILD)/unit/%/Vtb: FORCE
 	$(call verilate,tb_$*,dv/unit/$*/files.f,$(@D))
 
-unit-%: $(BUILD)/unit/%/Vtb
+define unit_run
 	@cd $(BUILD)/unit/$* && ./Vtb +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(PLUSARGS) > run.log 2>&1; \
 		tail -3 run.log
 	@scripts/check_result.sh $(BUILD)/unit/$*/run.log
+endef
+
+unit-%: $(BUILD)/unit/%/Vtb
+	$(unit_run)
+
+# the model as it was last built, for the mutant copies
+unit-run-%:
+	@test -x $(BUILD)/unit/$*/Vtb || (echo "FAIL $(BUILD)/unit/$*/Vtb: not built"; exit 1)
+	$(unit_run)
 
 # make test runs every unit testbench on each seed of UNIT_SEEDS from one
 # build, keeping the log of each seed
@@ -126,7 +141,14 @@ $(TB): FORCE
 top: cases $(TB)
 	CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
 
-test: top random unit model-check onnx-check modes-check
+# make test runs the cases of dv/tests/ci_cases.txt, longest first. make top
+# runs them all before a release and after a change to the RTL that the
+# cases of dv/tests/top_only.txt reach.
+top-ci: cases $(TB)
+	@cases=$$($(PYTHON) scripts/ci_cases.py paths --build $(BUILD)) || exit 1; \
+		CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $$cases
+
+test: top-ci random unit model-check onnx-check modes-check
 
 # RANDOM LAYERS
 # fresh layers for each SEED, checked by the second model and then on the instance
@@ -232,6 +254,14 @@ mutants: cases
 	@mkdir -p $(BUILD)
 	set -o pipefail; $(PYTHON) scripts/mutants.py run --all --build $(BUILD) --jobs $(JOBS) | tee $(BUILD)/mutants.log
 	@scripts/check_result.sh $(BUILD)/mutants.log
+
+# CI runs the rows whose unit RTL or test changed since the last full run
+# named in dv/mutants/full_run.txt, and a fixed sample
+mutants-ci: cases
+	@mkdir -p $(BUILD)
+	set -o pipefail; $(PYTHON) scripts/mutants.py run --all --changed --build $(BUILD) --jobs $(JOBS) | \
+		tee $(BUILD)/mutants_ci.log
+	@scripts/check_result.sh $(BUILD)/mutants_ci.log
 
 mutants-top: cases
 	@mkdir -p $(BUILD)

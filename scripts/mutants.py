@@ -32,7 +32,7 @@ TIMEOUT = 900
 CASE_TIMEOUT = 3600
 PROOF_TIMEOUT = 1800
 ACCEPTED = ("killed", "proved", "waived", "open")  # row results that pass the run
-MUTANT_CXX_OPT = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+FULL_RUN = "dv/mutants/full_run.txt"
 
 # unit name -> (RTL folders, catching test)
 UNITS = {
@@ -488,8 +488,7 @@ def run_one(row, build, python, build_jobs=1):
     if row["test"].startswith("unit-"):
         unit = row["test"][5:]
         model, log = f"build/unit/{unit}/Vtb", os.path.join(work, "build", "unit", unit, "run.log")
-        command = ["make", "-s", row["test"], "PLUSARGS=+stop_on_fail", f"PYTHON={python}",
-                   f"CXX_OPT={MUTANT_CXX_OPT}"]
+        command = ["make", "-s", f"unit-run-{unit}", "PLUSARGS=+stop_on_fail", f"PYTHON={python}"]
     else:
         case = row["test"][4:]
         source = os.path.join("dv/tests/cases", case)
@@ -499,10 +498,11 @@ def run_one(row, build, python, build_jobs=1):
         model, log = "build/tb/Vtb", os.path.join(work, "build", "tb", f"{case}.log")
         command = ["bash", "-c", f"build/tb/Vtb +verilator+rand+reset+2 +verilator+seed+1 +seed=1 "
                                  f"+case={folder} > build/tb/{case}.log 2>&1"]
-    # Nearly every generated file changes with the mutated module, so the
-    # model is compiled at -O0, which halves the compile of each file.
+    # Verilator writes the same text for every generated file that does not
+    # hold the mutated line, so the copy is built with the options of the
+    # unmutated model and ccache supplies every object but those few.
     start = time.monotonic()
-    built = subprocess.run(["make", "-s", model, f"JOBS={build_jobs}", f"CXX_OPT={MUTANT_CXX_OPT}"], cwd=work,
+    built = subprocess.run(["make", "-s", model, f"JOBS={build_jobs}"], cwd=work,
                            capture_output=True, text=True, env=environment)
     built_at = time.monotonic()
     try:
@@ -595,6 +595,69 @@ def check_proofs(proofs, build, python):
     return results
 
 
+def reach(row):
+    """The folders and files whose change puts the row in the CI selection.
+
+    They are the RTL folder of the row's unit and its test: the unit's
+    testbench folder with the shared files of dv/unit, or the instance
+    testbench with the row's case."""
+    paths = list(UNITS[row["unit"]][0])
+    if row["test"].startswith("unit-"):
+        paths.append(f"dv/unit/{row['test'][5:]}")
+        paths += [path for path in glob.glob("dv/unit/*") if os.path.isfile(path)]
+    else:
+        case = row["test"][4:]
+        paths += ["dv/tb", f"dv/tests/cases/{case}", f"dv/tests/cases/{case}.json"]
+    return paths
+
+
+def changed_rows(rows):
+    """The CI selection: every row whose unit RTL or test changed since the last full run, and the sample.
+
+    The sample is the first row of every unit testbench and the first
+    instance row, so that each kind of model is built and run every time.
+    Returns None when the commit of the last full run cannot be read or
+    compared."""
+    try:
+        with open(FULL_RUN) as handle:
+            fields = handle.readline().split()
+    except OSError as error:
+        print(f"FAIL {FULL_RUN}: {error.strerror}")
+        return None
+    if not fields or not re.fullmatch(r"[0-9a-f]{7,40}", fields[0]):
+        print(f"FAIL {FULL_RUN}: the first line must start with the commit of the last full run")
+        return None
+    commit = fields[0]
+    result = subprocess.run(["git", "diff", "--name-only", commit, "--"], capture_output=True, text=True)
+    if result.returncode != 0:
+        print(f"FAIL git diff against {commit}: {result.stderr.strip()}")
+        return None
+    changed = result.stdout.split()
+    sample, seen = set(), set()
+    for row in read_table():
+        kind = row["test"] if row["test"].startswith("unit-") else "top"
+        if kind not in seen:
+            seen.add(kind)
+            sample.add(row["id"])
+    picked, reasons = [], {}
+    for row in rows:
+        touched = sorted({path for path in changed for prefix in reach(row)
+                          if path == prefix or path.startswith(prefix.rstrip("/") + "/")})
+        if touched:
+            reasons[row["id"]] = f"changed: {' '.join(touched[:3])}{' ...' if len(touched) > 3 else ''}"
+        elif row["id"] in sample:
+            reasons[row["id"]] = "sample"
+        else:
+            continue
+        picked.append(row)
+    left = sorted((row["id"] for row in rows if row["id"] not in reasons), key=int)
+    print(f"CI selection against the last full run at {commit}: {len(picked)} of {len(rows)} rows")
+    for row in picked:
+        print(f"  row {row['id']:>3} {row['test']:<28} {reasons[row['id']]}")
+    print(f"  not run here, only by make mutants: rows {', '.join(left) if left else 'none'}", flush=True)
+    return picked
+
+
 def worker_counts(jobs, instance_rows, unit_rows):
     """Concurrent instance rows, compile jobs of each, and concurrent unit rows.
 
@@ -617,6 +680,10 @@ def run(args):
     if args.ids:
         order = args.ids.split(",")
         rows = sorted((row for row in rows if row["id"] in order), key=lambda row: order.index(row["id"]))
+    if args.changed:
+        rows = changed_rows(rows)
+        if rows is None:
+            return 1
     if not rows:
         print("no mutant rows for the given units")
         return 1
@@ -765,6 +832,8 @@ def main():
     run_parser.add_argument("--instance", action="store_true", help="the rows caught by instance cases")
     run_parser.add_argument("--all", action="store_true", help="every row, instance and unit rows together")
     run_parser.add_argument("--ids", help="comma-separated row ids")
+    run_parser.add_argument("--changed", action="store_true",
+                            help="only the rows whose unit RTL or test changed since the last full run, and the sample")
     run_parser.add_argument("units", nargs="*")
     sub.add_parser("check", help="every row's recorded line holds its text")
     prove_parser = sub.add_parser("prove")

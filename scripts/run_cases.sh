@@ -5,6 +5,7 @@ tb=$1
 seed=$2
 known=$3
 shift 3
+(($# > 0)) || { echo "FAIL: no cases to run"; exit 1; }
 [[ -f $known ]] || { echo "FAIL $known: no such file"; exit 1; }
 logs=$(dirname "$tb")/logs
 mkdir -p "$logs"
