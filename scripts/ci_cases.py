@@ -169,8 +169,8 @@ def paths(args):
         for problem in problems:
             print(f"FAIL {problem}", file=sys.stderr)
         return 1
-    # longest first, so that no long case starts last, and a case without a time first of all
-    for name in sorted(ci, key=lambda name: (-(ci[name] if ci[name] is not None else float("inf")), name)):
+    # longest first, so that no long case starts last, then the cases without a time
+    for name in sorted(ci, key=lambda name: (ci[name] is None, -(ci[name] or 0), name)):
         folder = os.path.join(CASES, name)
         print(folder + "/" if os.path.isdir(folder) else os.path.join(args.build, "cases", name))
     return 0
