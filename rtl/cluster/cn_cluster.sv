@@ -298,8 +298,8 @@ module cn_cluster
   // PROCESSING ELEMENTS
   // ==========================================================================
   // The register files latch their read address every cycle and take the
-  // registered release of the step issued a cycle earlier, so their issue
-  // input is held high and the issue decision fans out only in the sequencer.
+  // registered release of the step issued a cycle earlier, so the issue
+  // decision fans out only in the sequencer.
   for (genvar p = 0; p < PES; p++) begin : g_pe
     cn_pe #(
         .IACT_DEPTH(IACT_DEPTH),
@@ -318,7 +318,6 @@ module cn_cluster
         .wgt_write   (wgt_write[p]),
         .wgt_entry   (wgt_entry[p]),
         .wgt_room    (wgt_room[p]),
-        .issue       (1'b1),
         .iact_offset (iact_offset),
         .wgt_offset  (wgt_offset),
         .iact_release(iact_release),

@@ -26,7 +26,6 @@ module cn_pe
     output logic [1:0]                  wgt_room,
 
     // ISSUE
-    input  logic                     issue,
     input  logic [IACT_OFFSET_W-1:0] iact_offset,
     input  logic [ WGT_OFFSET_W-1:0] wgt_offset,
     input  logic [    RELEASE_W-1:0] iact_release,
@@ -69,7 +68,6 @@ module cn_pe
       .write        (iact_write),
       .entry        (iact_entry),
       .room         (iact_room),
-      .issue        (issue),
       .offset       (iact_offset),
       .release_count(iact_release),
       .held         (iact_held),
@@ -87,7 +85,6 @@ module cn_pe
       .write        (wgt_write),
       .entry        (wgt_entry),
       .room         (wgt_room),
-      .issue        (issue),
       .offset       (wgt_offset),
       .release_count(wgt_release),
       .held         (wgt_held),

@@ -18,7 +18,6 @@ module cn_pe_rf
     output logic [1:0]                  room,   // room[n] is set when n + 1 entries fit
 
     // ISSUE
-    input  logic                 issue,
     input  logic [ OFFSET_W-1:0] offset,         // saturated at DEPTH
     input  logic [RELEASE_W-1:0] release_count,
     output logic                 held,
@@ -33,17 +32,15 @@ module cn_pe_rf
   localparam int unsigned BANKS = 2;
   localparam int unsigned ROW_W = ADDR_W - 1;
 
-  logic        [   ADDR_W-1:0] head;
-  logic        [   ADDR_W-1:0] tail;
+  logic        [ ADDR_W-1:0] head;
+  logic        [ ADDR_W-1:0] tail;
   // A release can pass entries that have not arrived yet, so the count is
   // signed and the late entries are skipped as they land behind the head.
-  logic signed [  COUNT_W-1:0] count;
-  logic        [   ADDR_W-1:0] read_addr;
-  logic        [          1:0] write_count;
-  logic        [RELEASE_W-1:0] released;
+  logic signed [COUNT_W-1:0] count;
+  logic        [ ADDR_W-1:0] read_addr;
+  logic        [        1:0] write_count;
 
   assign write_count = {1'b0, write[0]} + {1'b0, write[1]};
-  assign released    = issue ? release_count : '0;
 
   // OCCUPANCY
   assign room[0]     = count <= $signed(COUNT_W'(DEPTH - 1));
@@ -56,9 +53,9 @@ module cn_pe_rf
       tail  <= '0;
       count <= '0;
     end else begin
-      head  <= head + ADDR_W'(released);
+      head  <= head + ADDR_W'(release_count);
       tail  <= tail + ADDR_W'(write_count);
-      count <= count + COUNT_W'(write_count) - COUNT_W'(released);
+      count <= count + COUNT_W'(write_count) - COUNT_W'(release_count);
     end
   end
 
@@ -90,7 +87,7 @@ module cn_pe_rf
   logic [BANKS-1:0][NOC_ENTRY_W-1:0] bank_word;
 
   always_ff @(posedge clk) begin
-    if (issue) read_addr <= head + offset[ADDR_W-1:0];
+    read_addr <= head + offset[ADDR_W-1:0];
   end
 
   always_ff @(posedge clk) begin
