@@ -47,6 +47,7 @@ module cn_cluster_drain
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(DRAIN_DEPTH + 1);
   localparam int unsigned NET_COUNT_W = $clog2(NOC_BUF_DEPTH + 1);
+  localparam int unsigned MODE_COPIES = PES + 3;
   localparam logic [PSUM_WORD_W-1:0] FLOAT_IDENTITY = {LANES{32'h8000_0000}};  // -0 in every lane
 
   function automatic logic [PSUM_WORD_W-1:0] add_lanes(input logic [PSUM_WORD_W-1:0] a,
@@ -57,6 +58,7 @@ module cn_cluster_drain
   endfunction
 
   logic [PES-1:0][PSUM_WORD_W-1:0] queue_head;
+  logic [MODE_COPIES-1:0] float_copy;
   logic float_ctrl;
   logic [PES-1:0] float_sel;
   logic [1:0] float_out;
@@ -128,32 +130,22 @@ module cn_cluster_drain
   // of the output, several thousand loads. It changes only at a compute
   // commit, while the drain is idle (the cluster checker asserts this), so
   // the drain works from registered copies one cycle behind the bit: one for
-  // the handshake logic, so that no valid or ready waits behind the buffer
-  // tree of the word multiplexers, one for each word of the tree (index
-  // (PES >> k) + j for word j of level k, index 0 for the identity words of
-  // disabled PEs) and one for each output word. Every copy has a process of
-  // its own with keep, which stops synthesis from merging the copies.
-  (* keep *)
-  always_ff @(posedge clk) begin
-    if (!rst_n) float_ctrl <= 1'b0;
-    else float_ctrl <= float_mode;
-  end
-
-  for (genvar i = 0; i < PES; i++) begin : g_sel_copy
+  // each word of the tree (index (PES >> k) + j for word j of level k, index
+  // 0 for the identity words of disabled PEs), one for each output word, and
+  // one for the handshake logic, so that no valid or ready waits behind the
+  // buffer tree of the word multiplexers. Every copy has a process of its own
+  // with keep, which stops synthesis from merging the copies.
+  for (genvar i = 0; i < MODE_COPIES; i++) begin : g_mode_copy
     (* keep *)
     always_ff @(posedge clk) begin
-      if (!rst_n) float_sel[i] <= 1'b0;
-      else float_sel[i] <= float_mode;
+      if (!rst_n) float_copy[i] <= 1'b0;
+      else float_copy[i] <= float_mode;
     end
   end
 
-  for (genvar i = 0; i < 2; i++) begin : g_out_copy
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) float_out[i] <= 1'b0;
-      else float_out[i] <= float_mode;
-    end
-  end
+  assign float_sel  = float_copy[PES-1:0];
+  assign float_out  = float_copy[PES+1:PES];
+  assign float_ctrl = float_copy[PES+2];
 
   // PE DRAIN QUEUE
   // Every PE word is pushed at the same drain step and popped together, so
