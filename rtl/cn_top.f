@@ -26,8 +26,11 @@ rtl/common/cn_ram_sp.sv
 rtl/common/cn_secded_dec.sv
 rtl/common/cn_secded_enc.sv
 rtl/csr/cn_csr.sv
+rtl/csr/cn_csr_axil.sv
 rtl/csr/cn_csr_counters.sv
+rtl/csr/cn_csr_glb.sv
 rtl/csr/cn_csr_perf.sv
+rtl/csr/cn_csr_rings.sv
 rtl/csr/cn_csr_sem.sv
 rtl/cmd/cn_cmd.sv
 rtl/cmd/cn_cmd_early.sv

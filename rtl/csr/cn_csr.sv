@@ -71,12 +71,10 @@ module cn_csr
   localparam logic [2:0] RING_TAIL = 3'd4;
   localparam logic [2:0] RING_STATE = 3'd5;
   localparam logic [2:0] RING_SAVE_LO = 3'd6;
-  localparam logic [2:0] RING_SAVE_HI = 3'd7;
 
   localparam logic [31:0] ID_VALUE = 32'h434E_5055;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [31:0] WATCHDOG_RESET = 32'h0001_0000;
-  localparam logic [23:0] SCRUB_INTERVAL_RESET = 24'h00_0100;
 
   localparam int unsigned IRQ_BITS = 12;
   localparam int unsigned IRQ_RING_DONE = 0;
@@ -86,121 +84,44 @@ module cn_csr
   localparam int unsigned IRQ_SEM_FAULT = 10;
   localparam int unsigned IRQ_SCRUB = 11;
 
-  localparam int unsigned RING_CLEAR_BIT = 31;
-  localparam logic [3:0] RING_SIZE_MAX = 4'(RING_MAX_LOG2);
-
   // ==========================================================================
-  // AXI4-LITE WRITE CHANNEL
+  // AXI4-LITE CHANNELS
   // ==========================================================================
-  logic                         aw_held;
   reg_index_t                   aw_index;
   logic                         aw_aligned;
-  logic                         w_held;
   logic       [AXIL_DATA_W-1:0] w_data;
+  // Single-bit fields read the strobe of byte 0, and the mask carries the others.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [            3:0] w_strb;
-  logic                         b_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         write_fire;
   logic                         write_stall;
   logic                         write_mapped;
   logic       [AXIL_DATA_W-1:0] write_mask;
-
-  assign axil.aw_ready = rst_n && !aw_held;
-  assign axil.w_ready  = rst_n && !w_held;
-  assign write_fire    = aw_held && w_held && !b_pending && !write_stall;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw_held    <= 1'b0;
-      aw_index   <= '0;
-      aw_aligned <= 1'b0;
-      w_held     <= 1'b0;
-      w_data     <= '0;
-      w_strb     <= '0;
-    end else begin
-      if (axil.aw_valid && axil.aw_ready) begin
-        aw_held    <= 1'b1;
-        aw_index   <= axil.aw_addr[AXIL_ADDR_W-1:2];
-        aw_aligned <= axil.aw_addr[1:0] == 2'b00;
-      end else if (write_fire) begin
-        aw_held <= 1'b0;
-      end
-
-      if (axil.w_valid && axil.w_ready) begin
-        w_held <= 1'b1;
-        w_data <= axil.w_data;
-        w_strb <= axil.w_strb;
-      end else if (write_fire) begin
-        w_held <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < 4; b++) write_mask[8*b+:8] = {8{w_strb[b]}};
-  end
-
-  // write response
-  // Response valids are also gated with rst_n so that they drop in the first cycle of a reset.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_pending   <= 1'b0;
-      axil.b_resp <= AXI_RESP_OKAY;
-    end else if (write_fire) begin
-      b_pending   <= 1'b1;
-      axil.b_resp <= write_mapped ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
-    end else if (axil.b_ready) begin
-      b_pending <= 1'b0;
-    end
-  end
-
-  assign axil.b_valid = b_pending && rst_n;
-
-  // ==========================================================================
-  // AXI4-LITE READ CHANNEL
-  // ==========================================================================
-  logic                         ar_held;
   reg_index_t                   ar_index;
   logic                         ar_aligned;
-  logic                         r_pending;
   logic                         read_fire;
   logic                         read_mapped;
   logic       [AXIL_DATA_W-1:0] read_value;
 
-  assign axil.ar_ready = rst_n && !ar_held;
-
-  // A write that executes in this cycle holds the read back one cycle, so a
-  // read and a write accepted together are handled write first.
-  assign read_fire     = ar_held && !r_pending && !write_fire;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_held    <= 1'b0;
-      ar_index   <= '0;
-      ar_aligned <= 1'b0;
-    end else if (axil.ar_valid && axil.ar_ready) begin
-      ar_held    <= 1'b1;
-      ar_index   <= axil.ar_addr[AXIL_ADDR_W-1:2];
-      ar_aligned <= axil.ar_addr[1:0] == 2'b00;
-    end else if (read_fire) begin
-      ar_held <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_pending   <= 1'b0;
-      axil.r_data <= '0;
-      axil.r_resp <= AXI_RESP_OKAY;
-    end else if (read_fire) begin
-      r_pending   <= 1'b1;
-      axil.r_data <= read_mapped ? read_value : '0;
-      axil.r_resp <= read_mapped ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
-    end else if (axil.r_ready) begin
-      r_pending <= 1'b0;
-    end
-  end
-
-  assign axil.r_valid = r_pending && rst_n;
+  cn_csr_axil u_axil (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .axil        (axil),
+      .write_stall (write_stall),
+      .write_mapped(write_mapped),
+      .read_mapped (read_mapped),
+      .read_value  (read_value),
+      .write_fire  (write_fire),
+      .aw_index    (aw_index),
+      .aw_aligned  (aw_aligned),
+      .w_data      (w_data),
+      .w_strb      (w_strb),
+      .write_mask  (write_mask),
+      .read_fire   (read_fire),
+      .ar_index    (ar_index),
+      .ar_aligned  (ar_aligned)
+  );
 
   // ==========================================================================
   // WRITE DECODE
@@ -211,7 +132,10 @@ module cn_csr
   logic                   write_sem_signal;
   logic                   write_sem_clear;
   logic                   write_perf;
+  // Only the low half of a written value holds fields that are decoded here.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [AXIL_DATA_W-1:0] write_value;  // new bits where strobed, zero elsewhere
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                   sem_signal_remote;
   logic                   sem_tx_busy;
 
@@ -341,101 +265,45 @@ module cn_csr
   assign ctl.watchdog_limit = watchdog_active;
 
   // ==========================================================================
-  // ERROR INJECTION
+  // ERROR INJECTION AND SCRUB
   // ==========================================================================
-  localparam int unsigned CODE_BIT_W = 6;
-
-  logic                   inject_arm;
-  logic                   inject_double;
-  logic [            1:0] inject_lane;
-  logic [ CODE_BIT_W-1:0] inject_bit_a;
-  logic [ CODE_BIT_W-1:0] inject_bit_b;
   logic [ GLB_GROW_W-1:0] inject_row;
-  // Merged words are 32 bits wide and only the field bits are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [AXIL_DATA_W-1:0] inject_ctrl_word;
-  logic [AXIL_DATA_W-1:0] inject_row_word;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ ECC_CODE_W-1:0] inject_mask;
-
-  assign inject_ctrl_word = merge(
-      {10'b0, inject_bit_b, 2'b0, inject_bit_a, 4'b0, inject_lane, inject_double, inject_arm}, w_data, write_mask
-  );
-  assign inject_row_word = merge(32'(inject_row), w_data, write_mask);
-
-  // A write in the cycle the injection fires wins, so a new arming is kept.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      inject_arm    <= 1'b0;
-      inject_double <= 1'b0;
-      inject_lane   <= '0;
-      inject_bit_a  <= '0;
-      inject_bit_b  <= '0;
-      inject_row    <= '0;
-    end else begin
-      if (do_write && aw_index == REG_ECC_INJECT_CTRL) begin
-        inject_arm    <= inject_ctrl_word[0];
-        inject_double <= inject_ctrl_word[1];
-        inject_lane   <= inject_ctrl_word[3:2];
-        inject_bit_a  <= inject_ctrl_word[13:8];
-        inject_bit_b  <= inject_ctrl_word[21:16];
-      end else if (glb_status.inject_fired) begin
-        inject_arm <= 1'b0;
-      end
-      if (do_write && aw_index == REG_ECC_INJECT_ROW) inject_row <= inject_row_word[GLB_GROW_W-1:0];
-    end
-  end
-
-  // bit numbers past the code word select nothing
-  always_comb begin
-    inject_mask = '0;
-    for (int k = 0; k < ECC_CODE_W; k++) begin
-      inject_mask[k] = inject_bit_a == CODE_BIT_W'(k) || (inject_double && inject_bit_b == CODE_BIT_W'(k));
-    end
-  end
-
-  assign glb_status.inject_arm  = inject_arm;
-  assign glb_status.inject_row  = inject_row;
-  assign glb_status.inject_lane = inject_lane;
-  assign glb_status.inject_mask = inject_mask;
-
-  // ==========================================================================
-  // SCRUB
-  // ==========================================================================
+  logic [AXIL_DATA_W-1:0] inject_ctrl;
   logic                   scrub_enable;
   logic [           23:0] scrub_interval;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [AXIL_DATA_W-1:0] scrub_interval_word;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [           31:0] scrub_passes;
   logic [           31:0] scrub_corrected;
   logic [           31:0] scrub_uncorrectable;
   logic [ GLB_GROW_W-1:0] scrub_last_row;
-  logic [           32:0] scrub_corrected_sum;
-  logic [           32:0] scrub_uncorrectable_sum;
 
-  assign scrub_interval_word     = merge({8'b0, scrub_interval}, w_data, write_mask);
-  assign scrub_corrected_sum     = {1'b0, scrub_corrected} + 33'(glb_status.scrub_corrected);
-  assign scrub_uncorrectable_sum = {1'b0, scrub_uncorrectable} + 33'(glb_status.scrub_uncorrectable);
+  cn_csr_glb u_glb (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .write_inject_ctrl     (do_write && aw_index == REG_ECC_INJECT_CTRL),
+      .write_inject_row      (do_write && aw_index == REG_ECC_INJECT_ROW),
+      .write_scrub_ctrl      (do_write && aw_index == REG_SCRUB_CTRL && w_strb[0]),
+      .write_scrub_interval  (do_write && aw_index == REG_SCRUB_INTERVAL),
+      .write_data            (w_data),
+      .write_mask            (write_mask),
+      .inject_fired          (glb_status.inject_fired),
+      .scrub_pass            (glb_status.scrub_pass),
+      .scrub_corrected_in    (glb_status.scrub_corrected),
+      .scrub_uncorrectable_in(glb_status.scrub_uncorrectable),
+      .scrub_error_row       (glb_status.scrub_error_row),
+      .inject_arm            (glb_status.inject_arm),
+      .inject_row            (inject_row),
+      .inject_lane           (glb_status.inject_lane),
+      .inject_mask           (glb_status.inject_mask),
+      .inject_ctrl           (inject_ctrl),
+      .scrub_enable          (scrub_enable),
+      .scrub_interval        (scrub_interval),
+      .scrub_passes          (scrub_passes),
+      .scrub_corrected       (scrub_corrected),
+      .scrub_uncorrectable   (scrub_uncorrectable),
+      .scrub_last_row        (scrub_last_row)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_enable        <= 1'b0;
-      scrub_interval      <= SCRUB_INTERVAL_RESET;
-      scrub_passes        <= '0;
-      scrub_corrected     <= '0;
-      scrub_uncorrectable <= '0;
-      scrub_last_row      <= '0;
-    end else begin
-      if (do_write && aw_index == REG_SCRUB_CTRL && w_strb[0]) scrub_enable <= w_data[0];
-      if (do_write && aw_index == REG_SCRUB_INTERVAL) scrub_interval <= scrub_interval_word[23:0];
-      if (glb_status.scrub_pass) scrub_passes <= scrub_passes + 1'b1;
-      scrub_corrected <= scrub_corrected_sum[32] ? '1 : scrub_corrected_sum[31:0];
-      scrub_uncorrectable <= scrub_uncorrectable_sum[32] ? '1 : scrub_uncorrectable_sum[31:0];
-      if (glb_status.scrub_uncorrectable != '0) scrub_last_row <= glb_status.scrub_error_row;
-    end
-  end
-
+  assign glb_status.inject_row     = inject_row;
   assign glb_status.scrub_enable   = scrub_enable;
   assign glb_status.scrub_interval = scrub_interval;
 
@@ -473,67 +341,26 @@ module cn_csr
   logic [NUM_RINGS-1:0][           3:0] ring_size;
   logic [NUM_RINGS-1:0][RING_IDX_W-1:0] ring_head;
   logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_save;
-  logic [NUM_RINGS-1:0]                 doorbell;
-  logic [NUM_RINGS-1:0]                 ring_clear;
 
-  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
-    logic                  selected;
-    logic [AXI_ADDR_W-1:5] base_q;
-    logic [AXI_ADDR_W-1:5] save_q;
-    // Merged words are 32 bits wide and only the field bits are kept.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [          31:0] base_lo;
-    logic [          31:0] base_hi;
-    logic [          31:0] size_word;
-    logic [          31:0] head_word;
-    logic [          31:0] save_lo;
-    logic [          31:0] save_hi;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [RING_IDX_W-1:0] head_mask;
-
-    assign selected  = do_write && write_ring && write_ring_id == RING_ID_W'(r);
-    assign base_lo   = merge({base_q[31:5], 5'b0}, w_data, write_mask);
-    assign base_hi   = merge({24'b0, base_q[AXI_ADDR_W-1:32]}, w_data, write_mask);
-    assign size_word = merge({28'b0, ring_size[r]}, w_data, write_mask);
-    assign head_word = merge({20'b0, ring_head[r]}, w_data, write_mask);
-    assign save_lo   = merge({save_q[31:5], 5'b0}, w_data, write_mask);
-    assign save_hi   = merge({24'b0, save_q[AXI_ADDR_W-1:32]}, w_data, write_mask);
-    assign head_mask = RING_IDX_W'((1 << ring_size[r]) - 1);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        base_q        <= '0;
-        save_q        <= '0;
-        ring_size[r]  <= '0;
-        ring_head[r]  <= '0;
-        doorbell[r]   <= 1'b0;
-        ring_clear[r] <= 1'b0;
-      end else begin
-        doorbell[r]   <= selected && write_ring_word == RING_HEAD;
-        ring_clear[r] <= selected && write_ring_word == RING_STATE && write_value[RING_CLEAR_BIT];
-        if (selected) begin
-          unique case (write_ring_word)
-            RING_BASE_LO: base_q[31:5] <= base_lo[31:5];
-            RING_BASE_HI: base_q[AXI_ADDR_W-1:32] <= base_hi[AXI_ADDR_W-33:0];
-            RING_SIZE: ring_size[r] <= (size_word[3:0] > RING_SIZE_MAX) ? RING_SIZE_MAX : size_word[3:0];
-            RING_HEAD: ring_head[r] <= head_word[RING_IDX_W-1:0] & head_mask;
-            RING_SAVE_LO: save_q[31:5] <= save_lo[31:5];
-            RING_SAVE_HI: save_q[AXI_ADDR_W-1:32] <= save_hi[AXI_ADDR_W-33:0];
-            default: ;
-          endcase
-        end
-      end
-    end
-
-    assign ring_base[r] = {base_q, 5'b0};
-    assign ring_save[r] = {save_q, 5'b0};
-  end
+  cn_csr_rings u_rings (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write          (do_write && write_ring),
+      .write_ring_id  (write_ring_id),
+      .write_ring_word(write_ring_word),
+      .write_data     (w_data),
+      .write_mask     (write_mask),
+      .ring_base      (ring_base),
+      .ring_size      (ring_size),
+      .ring_head      (ring_head),
+      .ring_save      (ring_save),
+      .doorbell       (ctl.doorbell),
+      .ring_clear     (ctl.ring_clear)
+  );
 
   assign ctl.ring_base      = ring_base;
   assign ctl.ring_size_log2 = ring_size;
   assign ctl.ring_head      = ring_head;
-  assign ctl.doorbell       = doorbell;
-  assign ctl.ring_clear     = ring_clear;
   assign ctl.ring_save      = ring_save;
 
   // ==========================================================================
@@ -673,9 +500,7 @@ module cn_csr
       REG_TILES_DONE: read_value = tiles_done;
       REG_TILE_OVERRUNS: read_value = tile_overruns;
       REG_BUSY_CYCLES: read_value = busy_cycles;
-      REG_ECC_INJECT_CTRL: begin
-        read_value = {10'b0, inject_bit_b, 2'b0, inject_bit_a, 4'b0, inject_lane, inject_double, inject_arm};
-      end
+      REG_ECC_INJECT_CTRL: read_value = inject_ctrl;
       REG_ECC_INJECT_ROW: read_value = 32'(inject_row);
       REG_SCRUB_CTRL: read_value = {31'b0, scrub_enable};
       REG_SCRUB_INTERVAL: read_value = {8'b0, scrub_interval};

@@ -20,5 +20,13 @@ bind cn_csr cn_csr_checker u_checker (
     .sem_tx_dest (sem_tx.instance_id),
     .sem_tx_index(sem_tx.index),
     .sem_rx_ready(sem_rx.ready),
-    .irq         (irq)
+    .irq         (irq),
+    .write_fire  (write_fire),
+    .read_fire   (read_fire),
+    .ring_base   (ring_base),
+    .ring_size   (ring_size),
+    .ring_save   (ring_save),
+    .doorbell    (ctl.doorbell),
+    .ring_clear  (ctl.ring_clear),
+    .inject_mask (glb_status.inject_mask)
 );

@@ -8,6 +8,9 @@ rtl/common/cn_sem_if.sv
 rtl/csr/cn_csr_sem.sv
 rtl/csr/cn_csr_counters.sv
 rtl/csr/cn_csr_perf.sv
+rtl/csr/cn_csr_axil.sv
+rtl/csr/cn_csr_rings.sv
+rtl/csr/cn_csr_glb.sv
 rtl/csr/cn_csr.sv
 rtl/csr/cn_csr_checker.sv
 rtl/csr/cn_csr_bind.sv
