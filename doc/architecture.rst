@@ -79,7 +79,10 @@ Units
    * - control and status
      - ``cn_csr``
      - AXI4-Lite registers, shadow copies, interrupts, fault record,
-       counters, semaphores
+       counters, semaphores, with the AXI4-Lite channels
+       (``cn_csr_axil``), the ring registers (``cn_csr_rings``) and the GLB
+       injection and scrub registers (``cn_csr_glb``) in modules of their
+       own
 
 Shared code lives in ``rtl/common``: the package ``cn_pkg`` (widths,
 encodings and the descriptor decoders), one interface with modports per unit
@@ -361,10 +364,13 @@ descriptor. The command processor measures each tile against TILE_LIMIT.
 
 The layer sequencer (``cn_cmd_layer``) takes each entry, commits its
 configuration, gives way to a higher ring, keeps the context records and
-ends the entry. The load and compute pointers run in the tile loop
-(``cn_cmd_tiles``), which also flushes the nodes and detects the faults of
-the running layer. The store pointer and the write counts of each ring sit
-in ``cn_cmd_store``.
+ends the entry. Three parts of it are modules of their own: the group
+commits (``cn_cmd_commit``), the context records with the resume point of a
+taken entry (``cn_cmd_context``), and the semaphore requests and ends of
+SIGNAL, WAIT and FENCE entries (``cn_cmd_sync``). The load and compute
+pointers run in the tile loop (``cn_cmd_tiles``), which also flushes the
+nodes and detects the faults of the running layer. The store pointer and the
+write counts of each ring sit in ``cn_cmd_store``.
 
 Configuration travels on a pipelined bus into shadow registers in every
 unit and commits in three groups, load, compute and store, each when its

@@ -33,6 +33,8 @@ rtl/csr/cn_csr_perf.sv
 rtl/csr/cn_csr_rings.sv
 rtl/csr/cn_csr_sem.sv
 rtl/cmd/cn_cmd.sv
+rtl/cmd/cn_cmd_commit.sv
+rtl/cmd/cn_cmd_context.sv
 rtl/cmd/cn_cmd_early.sv
 rtl/cmd/cn_cmd_front.sv
 rtl/cmd/cn_cmd_layer.sv
@@ -40,6 +42,7 @@ rtl/cmd/cn_cmd_route.sv
 rtl/cmd/cn_cmd_save.sv
 rtl/cmd/cn_cmd_sched.sv
 rtl/cmd/cn_cmd_store.sv
+rtl/cmd/cn_cmd_sync.sv
 rtl/cmd/cn_cmd_tiles.sv
 rtl/dma/cn_dma.sv
 rtl/dma/cn_dma_cfg.sv

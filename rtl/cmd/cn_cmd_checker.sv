@@ -43,6 +43,16 @@ module cn_cmd_checker
     input logic                            restoring,
     input logic                            restore_taken,
     input logic                            restore_done,
+    // group commits, context records and semaphore requests of the layer sequencer
+    input logic                            take,
+    input logic                            commit_state,
+    input logic                            shadow_release,
+    input logic           [ RING_ID_W-1:0] entry_ring,
+    input logic                            resume_replay,
+    input logic           [ NUM_RINGS-1:0] ctx_valid,
+    input logic           [ NUM_RINGS-1:0] ctx_saved,
+    input logic                            sem_signal_valid,
+    input logic                            sem_take_valid,
     // status
     input cn_ring_state_e [ NUM_RINGS-1:0] ring_state,
     input logic                            fault_valid,
@@ -132,6 +142,29 @@ module cn_cmd_checker
   else $error("restore done outside a restore");
   assert property (@(posedge clk) disable iff (!rst_n) restoring |-> tile_start == '0)
   else $error("tile started before the restore was done");
+
+  // GROUP COMMITS
+  logic released;  // the shadow of the taken entry went back to the front end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || take) released <= 1'b0;
+    else if (shadow_release) released <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) commit_compute |-> $past(commit_state))
+  else $error("compute configuration committed outside the commit state");
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_release |-> !released)
+  else $error("shadow released twice for one entry");
+
+  // CONTEXT RECORDS
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_saved & ~ctx_valid) == '0)
+  else $error("psum save recorded without a valid context record");
+  assert property (@(posedge clk) disable iff (!rst_n) take && resume_replay |-> ctx_valid[entry_ring])
+  else $error("row tile replayed without a context record");
+
+  // SEMAPHORE REQUESTS
+  assert property (@(posedge clk) disable iff (!rst_n) !(sem_signal_valid && sem_take_valid))
+  else $error("SIGNAL and WAIT requests in one cycle");
 
   // RING STATES
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring

@@ -13,10 +13,7 @@ module cn_cmd_layer
     input logic entry_irq,
     input logic entry_layer,
     input cn_entry_type_e entry_type,
-    // bits [3:2] of entry word 3 are reserved
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [15:0] entry_sem,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic entry_fault,
     input cn_fault_e entry_fault_code,
     input logic [AXI_ADDR_W-1:0] entry_desc_addr,
@@ -139,12 +136,9 @@ module cn_cmd_layer
   logic                            irq_flag;
   logic                            is_layer;
   logic           [AXI_ADDR_W-1:0] desc_addr;
-  cn_entry_type_e                  kind;
-  logic           [           1:0] sem_dest;
-  logic           [           3:0] sem_index;
-  logic           [           7:0] sem_count;
-  logic                            sync_ready;  // earlier writes of the ring acknowledged
   logic                            parked;
+  logic                            sync_fault;
+  logic                            sync_done;
   logic           [RING_IDX_W-1:0] entry_position;  // ring entry index of the layer
   logic                            psum_writer;
   logic           [ GLB_ROW_W-1:0] psum_base;
@@ -153,7 +147,6 @@ module cn_cmd_layer
   logic                            save_skip;  // the save area already holds this context
   logic                            running;  // in B_RUN with no fault
   logic                            preempt_now;
-  logic           [ NUM_RINGS-1:0] ctx_half;
 
   cn_fault_e                       fault_code_q;
   logic           [AXI_ADDR_W-1:0] fault_addr_q;
@@ -161,14 +154,10 @@ module cn_cmd_layer
   logic                            committed_load;
   logic                            committed_compute;
   logic                            committed_store;
-  logic                            released;  // shadow handed back to the front end
   logic                            yielded;  // the layer gave way to a higher ring
   logic                            store_commit_open;
   logic                            nodes_empty;
   logic                            entry_resume;  // the entry matches the record of its ring
-  logic                            entry_replay;  // the resume starts one row tile early
-  logic [TILE_LEVELS-1:0][7:0]     replay_index;
-  logic [TILE_LEVELS-1:0][7:0]     record_index;
   logic                            early_start;
   logic                            early_discard;
   logic                            early_taken;
@@ -186,31 +175,12 @@ module cn_cmd_layer
   // ==========================================================================
   assign take = state == B_IDLE && entry_ready && !complete;
   assign load_begin = early_start || (entry_accept && !early_taken);
-  assign resume_tile = entry_replay ? replay_index : entry_resume ? ctx_tile[entry_ring] : '0;
-  assign resume_half = entry_resume && (ctx_half[entry_ring] ^ entry_replay);
-  assign resume_replay = entry_replay;
   assign idle_state = state == B_IDLE;
   assign commit_state = state == B_COMMIT;
   assign run_state = state == B_RUN;
   assign yield_state = state == B_YIELD;
   assign flush_state = state == B_FLUSH;
   assign running = state == B_RUN && !faulted && !new_fault;
-  assign entry_resume = ctx_valid[entry_ring] && ctx_index[entry_ring] == entry_index &&
-      ctx_desc[entry_ring] == entry_desc_addr;
-
-  // RECOMPUTED ROW TILE
-  // A layer that pools across row tiles resumes at row tile t > 0 by running
-  // tile t - 1 again without its store, which rebuilds the block that the
-  // pooling pass of tile t reads in the other half. The record keeps t.
-  assign entry_replay = entry_resume && entry_pool_rows && entry_layer && !entry_fault &&
-      ctx_tile[entry_ring][1] != '0;
-
-  always_comb begin
-    replay_index    = ctx_tile[entry_ring];
-    replay_index[1] = ctx_tile[entry_ring][1] - 1'b1;
-    record_index    = compute_index;
-    if (replay_pending) record_index[1] = compute_index[1] + 1'b1;
-  end
 
   // save and restore jobs
   logic                            move_start;
@@ -233,6 +203,29 @@ module cn_cmd_layer
   logic           [ RING_ID_W-1:0] late_ring;
   cn_fault_e                       late_code;
   logic           [AXI_ADDR_W-1:0] late_addr;
+
+  // ==========================================================================
+  // CONFIGURATION COMMIT
+  // ==========================================================================
+  cn_cmd_commit u_commit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .take             (take),
+      .early_taken      (early_taken),
+      .early_start      (early_start),
+      .commit_state     (commit_state),
+      .store_open       (store_commit_open),
+      .load_idle        (load_idle),
+      .nodes_empty      (nodes_empty),
+      .store_idle       (store.idle),
+      .commit_load      (commit_load),
+      .commit_compute   (commit_compute),
+      .commit_store     (commit_store),
+      .shadow_release   (shadow_release),
+      .committed_load   (committed_load),
+      .committed_compute(committed_compute),
+      .committed_store  (committed_store)
+  );
 
   // ==========================================================================
   // STORE POINTER
@@ -271,17 +264,67 @@ module cn_cmd_layer
   assign store_error      = store.ack_done && store.ack_error && ack_own;
 
   // ==========================================================================
+  // CONTEXT RECORDS
+  // ==========================================================================
+  cn_cmd_context u_context (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .entry_ring     (entry_ring),
+      .entry_layer    (entry_layer),
+      .entry_fault    (entry_fault),
+      .entry_desc_addr(entry_desc_addr),
+      .entry_index    (entry_index),
+      .entry_pool_rows(entry_pool_rows),
+      .entry_resume   (entry_resume),
+      .resume_tile    (resume_tile),
+      .resume_half    (resume_half),
+      .resume_replay  (resume_replay),
+      .ended          (state == B_END),
+      .gave_way       (yielded && !faulted),
+      .save_skip      (save_skip),
+      .ring           (ring),
+      .desc_addr      (desc_addr),
+      .position       (entry_position),
+      .psum_writer    (psum_writer),
+      .compute_index  (compute_index),
+      .compute_half   (compute_half),
+      .replay_pending (replay_pending),
+      .late_fault     (late_fault),
+      .late_ring      (late_ring),
+      .ctx_valid      (ctx_valid),
+      .ctx_saved      (ctx_saved),
+      .ctx_desc       (ctx_desc),
+      .ctx_tile       (ctx_tile),
+      .ctx_index      (ctx_index)
+  );
+
+  // ==========================================================================
   // SIGNAL, WAIT AND FENCE
   // ==========================================================================
-  assign sync_ready       = ring_acked && store_queue_empty;
-  assign sem_signal_valid = state == B_SYNC && kind == ENTRY_SIGNAL && sync_ready;
-  assign sem_signal_dest  = sem_dest;
-  assign sem_signal_index = sem_index;
-  assign sem_take_valid   = state == B_SYNC && kind == ENTRY_WAIT && !sem_faulted[sem_index];
-  assign sem_take_index   = sem_index;
-  assign sem_take_count   = sem_count;
-  assign wait_index       = sem_index;
-  assign wait_count       = sem_count;
+  cn_cmd_sync u_sync (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .take             (take),
+      .entry_type       (entry_type),
+      .entry_sem        (entry_sem),
+      .sync_state       (state == B_SYNC),
+      .ring_acked       (ring_acked),
+      .store_queue_empty(store_queue_empty),
+      .sem_faulted      (sem_faulted),
+      .sem_signal_valid (sem_signal_valid),
+      .sem_signal_dest  (sem_signal_dest),
+      .sem_signal_index (sem_signal_index),
+      .sem_signal_ready (sem_signal_ready),
+      .sem_take_valid   (sem_take_valid),
+      .sem_take_index   (sem_take_index),
+      .sem_take_count   (sem_take_count),
+      .sem_take_done    (sem_take_done),
+      .wait_index       (wait_index),
+      .wait_count       (wait_count),
+      .parked           (parked),
+      .fault            (sync_fault),
+      .done             (sync_done)
+  );
 
   // ==========================================================================
   // LAYER STATE MACHINE
@@ -354,40 +397,12 @@ module cn_cmd_layer
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctx_valid <= '0;
-      ctx_saved <= '0;
-      ctx_desc  <= '0;
-      ctx_tile  <= '0;
-      ctx_half  <= '0;
-      ctx_index <= '0;
-    end else if (state == B_END && !(yielded && !faulted && save_skip)) begin
-      ctx_valid[ring] <= yielded && !faulted;
-      ctx_saved[ring] <= yielded && !faulted && psum_writer;
-      if (yielded && !faulted) begin
-        ctx_desc[ring]  <= desc_addr;
-        ctx_tile[ring]  <= record_index;
-        ctx_half[ring]  <= compute_half ^ replay_pending;
-        ctx_index[ring] <= entry_position;
-      end
-    end else if (late_fault) begin
-      ctx_valid[late_ring] <= 1'b0;
-      ctx_saved[late_ring] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
       state             <= B_IDLE;
       ring              <= '0;
       irq_flag          <= 1'b0;
       is_layer          <= 1'b0;
       node_mask         <= '0;
       desc_addr         <= '0;
-      kind              <= ENTRY_NOP;
-      sem_dest          <= '0;
-      sem_index         <= '0;
-      sem_count         <= '0;
-      parked            <= 1'b0;
       entry_position    <= '0;
       psum_writer       <= 1'b0;
       psum_base         <= '0;
@@ -399,14 +414,6 @@ module cn_cmd_layer
       faulted           <= 1'b0;
       fault_code_q      <= FAULT_NONE;
       fault_addr_q      <= '0;
-      committed_load    <= 1'b0;
-      committed_compute <= 1'b0;
-      committed_store   <= 1'b0;
-      released          <= 1'b0;
-      commit_load       <= 1'b0;
-      commit_compute    <= 1'b0;
-      commit_store      <= 1'b0;
-      shadow_release    <= 1'b0;
       tile_abort        <= '0;
       load_discard      <= 1'b0;
       load_discard_ctx  <= '0;
@@ -422,10 +429,6 @@ module cn_cmd_layer
       ring_done         <= '0;
       layer_done        <= 1'b0;
     end else begin
-      commit_load      <= 1'b0;
-      commit_compute   <= 1'b0;
-      commit_store     <= 1'b0;
-      shadow_release   <= 1'b0;
       tile_abort       <= '0;
       load_discard     <= 1'b0;
       complete         <= 1'b0;
@@ -442,22 +445,10 @@ module cn_cmd_layer
         fault_addr_q <= new_fault_addr;
       end
 
-      // EARLY LOAD COMMIT
-      if (early_start) commit_load <= 1'b1;
+      // EARLY LOAD DISCARD
       if (early_discard) begin
         load_discard     <= 1'b1;
         load_discard_ctx <= early_ring;
-      end
-
-      // STORE GROUP COMMIT
-      // The shadow is released only once all three groups have taken it.
-      if (store_commit_open && !committed_store && store.idle) begin
-        commit_store    <= 1'b1;
-        committed_store <= 1'b1;
-      end
-      if (store_commit_open && committed_load && committed_compute && committed_store && !released) begin
-        shadow_release <= 1'b1;
-        released       <= 1'b1;
       end
 
       unique case (state)
@@ -469,11 +460,6 @@ module cn_cmd_layer
             is_layer          <= entry_layer && !entry_fault;
             node_mask         <= entry_node_mask & NODE_PRESENT;
             desc_addr         <= entry_desc_addr;
-            kind              <= entry_type;
-            sem_dest          <= entry_sem[1:0];
-            sem_index         <= entry_sem[7:4];
-            sem_count         <= entry_sem[15:8];
-            parked            <= 1'b0;
             entry_position    <= entry_index;
             psum_writer       <= entry_psum_writer;
             psum_base         <= entry_psum_base;
@@ -486,10 +472,6 @@ module cn_cmd_layer
             faulted           <= entry_fault;
             fault_code_q      <= entry_fault_code;
             fault_addr_q      <= entry_fault_addr;
-            committed_load    <= early_taken;
-            committed_compute <= 1'b0;
-            committed_store   <= 1'b0;
-            released          <= 1'b0;
             if (entry_fault) state <= B_END;
             else if (entry_layer) state <= B_COMMIT;
             else if (entry_type inside {ENTRY_SIGNAL, ENTRY_WAIT, ENTRY_FENCE}) state <= B_SYNC;
@@ -498,36 +480,15 @@ module cn_cmd_layer
         end
 
         B_SYNC: begin
-          unique case (kind)
-            ENTRY_SIGNAL: if (sem_signal_ready) state <= B_END;
-            ENTRY_WAIT: begin
-              if (sem_faulted[sem_index]) begin
-                faulted      <= 1'b1;
-                fault_code_q <= FAULT_SEMAPHORE;
-                fault_addr_q <= '0;
-              end else if (!sem_take_done) begin
-                parked <= 1'b1;
-              end
-              state <= B_END;
-            end
-            default:      if (sync_ready) state <= B_END;
-          endcase
+          if (sync_fault) begin
+            faulted      <= 1'b1;
+            fault_code_q <= FAULT_SEMAPHORE;
+            fault_addr_q <= '0;
+          end
+          if (sync_done) state <= B_END;
         end
 
-        // Each group commits once its own engine is quiet. The store group can
-        // follow in B_RUN, because writes of a context that gave way may still
-        // wait for their B responses.
-        B_COMMIT: begin
-          if (!committed_load && load_idle) begin
-            commit_load    <= 1'b1;
-            committed_load <= 1'b1;
-          end
-          if (!committed_compute && nodes_empty) begin
-            commit_compute    <= 1'b1;
-            committed_compute <= 1'b1;
-          end
-          if (committed_load && committed_compute) state <= B_RUN;
-        end
+        B_COMMIT: if (committed_load && committed_compute) state <= B_RUN;
 
         B_RUN: begin
           if (faulted || new_fault) state <= B_FLUSH;

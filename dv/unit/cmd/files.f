@@ -12,6 +12,9 @@ rtl/cmd/cn_cmd_route.sv
 rtl/cmd/cn_cmd_save.sv
 rtl/cmd/cn_cmd_early.sv
 rtl/cmd/cn_cmd_store.sv
+rtl/cmd/cn_cmd_commit.sv
+rtl/cmd/cn_cmd_context.sv
+rtl/cmd/cn_cmd_sync.sv
 rtl/cmd/cn_cmd_front.sv
 rtl/cmd/cn_cmd_layer.sv
 rtl/cmd/cn_cmd_tiles.sv
