@@ -383,6 +383,27 @@ parks its ring in WAITING; the scheduler keeps the semaphore index and count
 and offers the ring again once the count is reached or the semaphore
 faults, and the entry is read once more.
 
+A FENCE ends without waiting, because its ring can have no write without a
+B response by the time the FENCE is taken. The writes of a ring are the
+tile stores and psum saves of its own layers, and each way a layer ends
+leaves none of them open to a later entry of the ring:
+
+* a layer that completes does so only after the B responses of all its
+  stores;
+* a layer that gives way leaves its ring YIELDING until its last store or
+  save has its B response. The scheduler does not pick a YIELDING ring, and
+  the front end drops an entry of that ring fetched ahead, because TAIL
+  stays on the preempted layer;
+* a layer that faults ends only when the store engine is idle, so with no
+  write of any ring outstanding, and its ring stays FAULTED until software
+  clears it.
+
+The bound checker of ``cn_cmd`` asserts at every FENCE that the write count
+of its ring is zero and its store queue empty. A SIGNAL still tests the same
+condition before it sends its increment, as the interface specification
+requires (section Rings and entries), although the argument above applies
+to it as well.
+
 A ring above the running layer's ring with work asks the layer to give way.
 The layer sequencer stops issuing loads, discards those in flight, lets the
 running tile and its stores finish and then ends the entry as preempted:

@@ -44,6 +44,8 @@ bind cn_cmd cn_cmd_checker #(
     .ctx_saved        (csr.ctx_saved),
     .sem_signal_valid (csr.sem_signal_valid),
     .sem_take_valid   (csr.sem_take_valid),
+    .fence_sync       (u_layer.u_sync.sync_state && u_layer.u_sync.kind == cn_pkg::ENTRY_FENCE),
+    .ring_writes_done (u_layer.u_sync.ring_acked && u_layer.u_sync.store_queue_empty),
     .ring_state       (csr.ring_state),
     .fault_valid      (csr.fault_valid),
     .fault_code       (csr.fault_code)

@@ -53,6 +53,8 @@ module cn_cmd_checker
     input logic           [ NUM_RINGS-1:0] ctx_saved,
     input logic                            sem_signal_valid,
     input logic                            sem_take_valid,
+    input logic                            fence_sync,         // a FENCE in the sync state
+    input logic                            ring_writes_done,   // every write of its ring acknowledged
     // status
     input cn_ring_state_e [ NUM_RINGS-1:0] ring_state,
     input logic                            fault_valid,
@@ -165,6 +167,10 @@ module cn_cmd_checker
   // SEMAPHORE REQUESTS
   assert property (@(posedge clk) disable iff (!rst_n) !(sem_signal_valid && sem_take_valid))
   else $error("SIGNAL and WAIT requests in one cycle");
+  // The FENCE does not wait for the writes of its ring, because no entry of a
+  // ring is taken before they are acknowledged.
+  assert property (@(posedge clk) disable iff (!rst_n) fence_sync |-> ring_writes_done)
+  else $error("FENCE taken while a write of its ring lacks its B response");
 
   // RING STATES
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring

@@ -66,12 +66,8 @@ module cn_cmd_sync
   assign fault            = sync_state && kind == ENTRY_WAIT && sem_faulted[sem_index];
 
   // ENTRY END
-  always_comb begin
-    unique case (kind)
-      ENTRY_SIGNAL: done = sem_signal_ready;
-      ENTRY_WAIT:   done = 1'b1;
-      default:      done = sync_ready;
-    endcase
-  end
+  // A FENCE ends at once, because no entry of a ring is taken while a write
+  // of that ring still lacks its B response.
+  assign done             = kind != ENTRY_SIGNAL || sem_signal_ready;
 
 endmodule
