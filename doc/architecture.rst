@@ -79,7 +79,10 @@ Units
    * - control and status
      - ``cn_csr``
      - AXI4-Lite registers, shadow copies, interrupts, fault record,
-       counters, semaphores
+       counters, semaphores, with the AXI4-Lite channels
+       (``cn_csr_axil``), the ring registers (``cn_csr_rings``) and the GLB
+       injection and scrub registers (``cn_csr_glb``) in modules of their
+       own
 
 Shared code lives in ``rtl/common``: the package ``cn_pkg`` (widths,
 encodings and the descriptor decoders), one interface with modports per unit
@@ -361,10 +364,13 @@ descriptor. The command processor measures each tile against TILE_LIMIT.
 
 The layer sequencer (``cn_cmd_layer``) takes each entry, commits its
 configuration, gives way to a higher ring, keeps the context records and
-ends the entry. The load and compute pointers run in the tile loop
-(``cn_cmd_tiles``), which also flushes the nodes and detects the faults of
-the running layer. The store pointer and the write counts of each ring sit
-in ``cn_cmd_store``.
+ends the entry. Three parts of it are modules of their own: the group
+commits (``cn_cmd_commit``), the context records with the resume point of a
+taken entry (``cn_cmd_context``), and the semaphore requests and ends of
+SIGNAL, WAIT and FENCE entries (``cn_cmd_sync``). The load and compute
+pointers run in the tile loop (``cn_cmd_tiles``), which also flushes the
+nodes and detects the faults of the running layer. The store pointer and the
+write counts of each ring sit in ``cn_cmd_store``.
 
 Configuration travels on a pipelined bus into shadow registers in every
 unit and commits in three groups, load, compute and store, each when its
@@ -376,6 +382,27 @@ hands one increment to the semaphore unit. A WAIT that finds its count short
 parks its ring in WAITING; the scheduler keeps the semaphore index and count
 and offers the ring again once the count is reached or the semaphore
 faults, and the entry is read once more.
+
+A FENCE ends without waiting, because its ring can have no write without a
+B response by the time the FENCE is taken. The writes of a ring are the
+tile stores and psum saves of its own layers, and each way a layer ends
+leaves none of them open to a later entry of the ring:
+
+* a layer that completes does so only after the B responses of all its
+  stores;
+* a layer that gives way leaves its ring YIELDING until its last store or
+  save has its B response. The scheduler does not pick a YIELDING ring, and
+  the front end drops an entry of that ring fetched ahead, because TAIL
+  stays on the preempted layer;
+* a layer that faults ends only when the store engine is idle, so with no
+  write of any ring outstanding, and its ring stays FAULTED until software
+  clears it.
+
+The bound checker of ``cn_cmd`` asserts at every FENCE that the write count
+of its ring is zero and its store queue empty. A SIGNAL still tests the same
+condition before it sends its increment, as the interface specification
+requires (section Rings and entries), although the argument above applies
+to it as well.
 
 A ring above the running layer's ring with work asks the layer to give way.
 The layer sequencer stops issuing loads, discards those in flight, lets the

@@ -26,10 +26,15 @@ rtl/common/cn_ram_sp.sv
 rtl/common/cn_secded_dec.sv
 rtl/common/cn_secded_enc.sv
 rtl/csr/cn_csr.sv
+rtl/csr/cn_csr_axil.sv
 rtl/csr/cn_csr_counters.sv
+rtl/csr/cn_csr_glb.sv
 rtl/csr/cn_csr_perf.sv
+rtl/csr/cn_csr_rings.sv
 rtl/csr/cn_csr_sem.sv
 rtl/cmd/cn_cmd.sv
+rtl/cmd/cn_cmd_commit.sv
+rtl/cmd/cn_cmd_context.sv
 rtl/cmd/cn_cmd_early.sv
 rtl/cmd/cn_cmd_front.sv
 rtl/cmd/cn_cmd_layer.sv
@@ -37,6 +42,7 @@ rtl/cmd/cn_cmd_route.sv
 rtl/cmd/cn_cmd_save.sv
 rtl/cmd/cn_cmd_sched.sv
 rtl/cmd/cn_cmd_store.sv
+rtl/cmd/cn_cmd_sync.sv
 rtl/cmd/cn_cmd_tiles.sv
 rtl/dma/cn_dma.sv
 rtl/dma/cn_dma_cfg.sv
