@@ -415,7 +415,8 @@ The FENCE test failed on the RTL of the run, and the command processor was
 corrected (a FENCE fetched ahead of a yielding ring is now dropped,
 ``cn_cmd_front.sv`` line 111, which kept its line). Four lines got
 exclusions with their reasons: the two arms of ``cn_pe_rf`` taken with
-``issue`` low (``cn_cluster`` ties it high), the route-walk arm of
+``issue`` low (``cn_cluster`` tied it high, and the input has since been
+removed with its arms and exclusions), the route-walk arm of
 ``cn_cmd_front`` line 449 and the done-with-error arms of ``cn_cmd_tiles``
 lines 463 and 464.
 
@@ -478,12 +479,11 @@ The report still misses 436 branch points that have neither a test nor an
 exclusion. 433 of them are reached in another instance of the same module
 and missed in the others: 250 in the four-node command processor of ``tb_cmd``, 92 in
 the GLBs and the rest mostly on nodes 1 to 7 of the instance testbench. One
-arm is missed in all three instances of its module, ``cn_cmd_layer`` line
-513, a FENCE that waits for earlier writes of its ring. Only the FENCE test
-of ``tb_cmd`` reached it, on the RTL before the command processor dropped
-an entry fetched ahead of a yielding ring. A layer completes only after its
-B responses, so we believe a FENCE can no longer meet unacknowledged writes
-of its own ring and the arm is dead, but we have not proved it.
+arm was missed in all three instances of its module, ``cn_cmd_layer`` line
+513, a FENCE that waits for earlier writes of its ring. A FENCE now ends
+without waiting, and the bound checker of ``cn_cmd`` asserts that its ring
+has no write without a B response (Cenote-NPU architecture, section
+Command processor).
 
 Functional cover points
 -----------------------
