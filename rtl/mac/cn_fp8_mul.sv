@@ -1,8 +1,8 @@
-// Exact binary32 product of two E4M3 or two E5M2 operands.
+// Exact binary32 product of an E4M3 or E5M2 iact and weight.
 module cn_fp8_mul (
     input  logic        e5m2,
-    input  logic [ 7:0] x,
-    input  logic [ 7:0] w,
+    input  logic [ 7:0] x,        // iact
+    input  logic [ 7:0] w,        // weight
     output logic [31:0] product
 );
 
@@ -12,6 +12,7 @@ module cn_fp8_mul (
   localparam int unsigned FP32_BIAS = 127;
   localparam int unsigned SIG_FRACTION_W = 2 * (SIG_W - 1);
   localparam logic [31:0] QUIET_NAN = 32'h7FC0_0000;
+  localparam logic [31:0] NEGATIVE_ZERO = 32'h8000_0000;
 
   typedef struct packed {
     logic             zero;
@@ -63,11 +64,16 @@ module cn_fp8_mul (
     fraction = (PRODUCT_SIG_W - 1)'(sig << (3'(PRODUCT_SIG_W - 1) - top));
     exponent = 8'(a.exp + b.exp + EXP_W'(top) - EXP_W'(SIG_FRACTION_W) + EXP_W'(FP32_BIAS));
 
-    if (a.nan || b.nan || (a.infinite && b.zero) || (a.zero && b.infinite)) begin
+    // A zero weight of either sign gives -0 even against a NaN or infinite
+    // iact, because padded channels, lanes and groups carry zero weights and
+    // x + (-0) leaves every sum unchanged.
+    if (b.zero) begin
+      product = NEGATIVE_ZERO;
+    end else if (a.nan || b.nan || (a.zero && b.infinite)) begin
       product = QUIET_NAN;
     end else if (a.infinite || b.infinite) begin
       product = {sign, 8'hFF, 23'd0};
-    end else if (a.zero || b.zero) begin
+    end else if (a.zero) begin
       product = {sign, 31'd0};
     end else begin
       product = {sign, exponent, fraction, 16'd0};

@@ -14,6 +14,7 @@ module tb_mac;
   localparam int unsigned LANE_W = 32;
   localparam int unsigned PAIR_W = 2 * PSUM_WORD_W;
   localparam int unsigned RANDOM_VECTORS = 20000;
+  localparam int unsigned MIN_ZERO_WEIGHT_SPECIALS = 200;  // C-reference lanes per mode
 
   localparam logic [1:0] MODE_INT8 = 2'd0;
   localparam logic [1:0] MODE_INT4 = 2'd1;
@@ -29,6 +30,7 @@ module tb_mac;
     logic [2:0]             iact_byte;
     logic                   init;
     logic [PAIR_W-1:0]      old;
+    logic [LANES-1:0]       zero_lanes;  // FP8 lanes with a hand-written result
   } vector_t;
 
   typedef struct {
@@ -56,6 +58,8 @@ module tb_mac;
   logic [            1:0] run_mode;
   logic                   run_elementwise;
   vector_t                vectors         [$];
+  int unsigned            zero_weight_nan [4];
+  int unsigned            zero_weight_inf [4];
 
   cn_mac u_mac (
       .clk        (clk),
@@ -109,6 +113,10 @@ module tb_mac;
       logic [7:0] x;
       logic [31:0] product;
       x = ew ? v.iact[8*i+:8] : v.iact[8*v.iact_byte+:8];
+      if (is_fp8(m) && v.zero_lanes[i]) begin
+        result[LANE_W*i+:LANE_W] = v.init ? 32'h8000_0000 : v.old[LANE_W*i+:LANE_W];
+        continue;
+      end
       if (is_fp8(m)) begin
         result[LANE_W*i+:LANE_W] = 32'(tb_fp8_lane(int'(m == MODE_E5M2), int'(x), int'(v.weight[8*i+:8]),
                                                    int'(v.old[LANE_W*i+:LANE_W]), int'(v.init)));
@@ -119,6 +127,26 @@ module tb_mac;
       result[LANE_W*i+:LANE_W] = v.init ? product : v.old[LANE_W*i+:LANE_W] + product;
     end
     return result;
+  endfunction
+
+  function automatic logic fp8_nan(input logic [7:0] value, input logic [1:0] m);
+    if (m == MODE_E5M2) return value[6:2] == 5'h1F && value[1:0] != '0;
+    return value[6:0] == 7'h7F;
+  endfunction
+
+  function automatic logic fp8_infinite(input logic [7:0] value, input logic [1:0] m);
+    return m == MODE_E5M2 && value[6:0] == 7'h7C;
+  endfunction
+
+  // C-reference lanes where a zero weight met a NaN or infinite iact
+  function automatic void count_zero_weight_specials(input vector_t v, input logic [1:0] m, input logic ew);
+    for (int i = 0; i < LANES; i++) begin
+      logic [7:0] x;
+      x = ew ? v.iact[8*i+:8] : v.iact[8*v.iact_byte+:8];
+      if (v.zero_lanes[i] || v.weight[8*i+:7] != '0) continue;
+      if (fp8_nan(x, m)) zero_weight_nan[m]++;
+      if (fp8_infinite(x, m)) zero_weight_inf[m]++;
+    end
   endfunction
 
   // STIMULUS
@@ -161,11 +189,13 @@ module tb_mac;
   endfunction
 
   function automatic logic [7:0] random_byte();
-    case ($urandom_range(0, 7))
+    case ($urandom_range(0, 9))
       0: return 8'h80;
       1: return 8'h7F;
       2: return 8'h00;
       3: return 8'hFF;
+      4: return 8'h7C;
+      5: return 8'hFC;
       default: return 8'($urandom);
     endcase
   endfunction
@@ -179,6 +209,7 @@ module tb_mac;
     for (int k = 0; k < 2 * LANES; k++) v.old[LANE_W*k+:LANE_W] = is_fp8(m) ? random_fp32_lane() : random_int_lane();
     v.iact_byte = 3'($urandom);
     v.init = ($urandom_range(0, 3) == 0);
+    v.zero_lanes = '0;
     return v;
   endfunction
 
@@ -190,6 +221,7 @@ module tb_mac;
     v.old = {(2 * LANES) {old}};
     v.iact_byte = 3'($urandom);
     v.init = init;
+    v.zero_lanes = '0;
     return v;
   endfunction
 
@@ -239,6 +271,7 @@ module tb_mac;
         logic [PAIR_W-1:0] want;
         done = flights.pop_front();
         want = expected(done.v, m, ew);
+        if (fp8) count_zero_weight_specials(done.v, m, ew);
         if ((psum_new & mask) === (want & mask)) passed++;
         else begin
           failed++;
@@ -354,6 +387,50 @@ module tb_mac;
     end
   endtask
 
+  // Zero weights of both signs against every class of iact byte. Zero-weight
+  // lanes expect -0 on init and the old psum otherwise, written here rather
+  // than taken from the C reference. The odd lanes of the mixed vectors carry
+  // a normal weight and use the C reference.
+  task automatic fp8_zero_weight_vectors(input logic [1:0] m);
+    logic [7:0] iacts[$];
+    logic [31:0] olds[8];
+    logic [7:0] normal_weight;
+
+    if (m == MODE_E5M2) begin
+      iacts = '{8'h7F, 8'hFF, 8'h7D, 8'hFE, 8'h7C, 8'hFC, 8'h00, 8'h80, 8'h01, 8'h83, 8'h3C, 8'hFB, 8'h04};
+      normal_weight = 8'hBC;
+    end else begin
+      iacts = '{8'h7F, 8'hFF, 8'h00, 8'h80, 8'h01, 8'h87, 8'h38, 8'hFE, 8'h08, 8'h7E};
+      normal_weight = 8'hB8;
+    end
+    olds = '{32'h0000_0000, 32'h8000_0000, 32'h3FC0_0000, 32'hD000_1234, 32'h7F80_0000, 32'hFF80_0000,
+             32'h7FC0_0000, 32'h0080_0000};
+
+    for (int start = 0; start < iacts.size(); start++) begin
+      for (int pattern = 0; pattern < 3; pattern++) begin
+        for (int init = 0; init < 2; init++) begin
+          for (int half = 0; half < 2; half++) begin
+            vector_t v;
+            v = random_vector(m);
+            for (int i = 0; i < LANES; i++) begin
+              v.iact[8*i+:8] = iacts[(start+i)%iacts.size()];
+              v.weight[8*i+:8] = (pattern == 2 ? i % 2 == 1 : pattern == 1) ? 8'h80 : 8'h00;
+              v.old[LANE_W*i+:LANE_W] = olds[(start+i)%8];
+            end
+            v.iact_byte = 3'(start);
+            v.init = 1'(init);
+            v.zero_lanes = '1;
+            if (half == 1) begin
+              v.zero_lanes = 8'h55;
+              for (int i = 1; i < LANES; i += 2) v.weight[8*i+:8] = normal_weight;
+            end
+            vectors.push_back(v);
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic random_vectors(input logic [1:0] m, input int count);
     for (int n = 0; n < count; n++) vectors.push_back(random_vector(m));
   endtask
@@ -362,6 +439,8 @@ module tb_mac;
     passed = 0;
     failed = 0;
     cycle = 0;
+    zero_weight_nan = '{default: 0};
+    zero_weight_inf = '{default: 0};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
@@ -395,9 +474,27 @@ module tb_mac;
     // FP8
     for (int m = int'(MODE_E4M3); m <= int'(MODE_E5M2); m++) begin
       for (int ew = 0; ew < 2; ew++) begin
+        fp8_zero_weight_vectors(2'(m));
         fp8_product_vectors();
         random_vectors(2'(m), RANDOM_VECTORS / 4);
         run_vectors(2'(m), 1'(ew));
+      end
+    end
+
+    // ZERO WEIGHT REACH
+    for (int m = int'(MODE_E4M3); m <= int'(MODE_E5M2); m++) begin
+      $display("mode %0d: %0d C-reference lanes of a zero weight and a NaN iact, %0d of an infinite iact", m,
+               zero_weight_nan[m], zero_weight_inf[m]);
+      if (zero_weight_nan[m] >= MIN_ZERO_WEIGHT_SPECIALS) passed++;
+      else begin
+        failed++;
+        $display("FAIL mode %0d: %0d C-reference lanes with a zero weight and a NaN iact", m, zero_weight_nan[m]);
+      end
+      if (m == int'(MODE_E4M3)) continue;
+      if (zero_weight_inf[m] >= MIN_ZERO_WEIGHT_SPECIALS) passed++;
+      else begin
+        failed++;
+        $display("FAIL mode %0d: %0d C-reference lanes with a zero weight and an infinite iact", m, zero_weight_inf[m]);
       end
     end
 

@@ -34,12 +34,15 @@ static unsigned float_bits(float value) {
   return bits;
 }
 
-/* One FP8 lane: the exact product, written on init or added to the old psum in binary32. */
+/* One FP8 lane: the exact product, written on init or added to the old psum in binary32.
+   A zero weight of either sign gives -0 whatever the iact. */
 int tb_fp8_lane(int e5m2, int x, int w, int old, int init) {
-  float product = fp8_value((unsigned)x & 0xFFu, e5m2) * fp8_value((unsigned)w & 0xFFu, e5m2);
+  float product = -0.0f;
   float previous;
   unsigned old_bits = (unsigned)old;
 
+  if ((w & 0x7F) != 0)
+    product = fp8_value((unsigned)x & 0xFFu, e5m2) * fp8_value((unsigned)w & 0xFFu, e5m2);
   if (init) return (int)float_bits(product);
   memcpy(&previous, &old_bits, sizeof previous);
   return (int)float_bits(previous + product);
