@@ -12,7 +12,6 @@ module cn_fp8_mul (
   localparam int unsigned FP32_BIAS = 127;
   localparam int unsigned SIG_FRACTION_W = 2 * (SIG_W - 1);
   localparam logic [31:0] QUIET_NAN = 32'h7FC0_0000;
-  localparam logic [31:0] NEGATIVE_ZERO = 32'h8000_0000;
 
   typedef struct packed {
     logic             zero;
@@ -50,12 +49,21 @@ module cn_fp8_mul (
   logic     [              2:0] top;  // position of the leading one
   logic     [PRODUCT_SIG_W-2:0] fraction;  // below the leading one
   logic     [              7:0] exponent;
+  logic                         nan;
+  logic                         infinite;
 
   always_comb begin
     a = decode(x[6:0], e5m2);
     b = decode(w[6:0], e5m2);
-    sign = x[7] ^ w[7];
     sig = a.sig * b.sig;
+
+    // A zero weight of either sign gives -0 even against a NaN or infinite
+    // iact, so that zero weights never change a sum. The weight test only
+    // gates the early flags and the sign, which keeps it off the multiplier
+    // path.
+    sign = (x[7] ^ w[7]) || b.zero;
+    nan = (a.nan && !b.zero) || b.nan || (a.zero && b.infinite);
+    infinite = (a.infinite && !b.zero) || b.infinite;
 
     top = '0;
     for (int k = 0; k < PRODUCT_SIG_W; k++) begin
@@ -64,16 +72,11 @@ module cn_fp8_mul (
     fraction = (PRODUCT_SIG_W - 1)'(sig << (3'(PRODUCT_SIG_W - 1) - top));
     exponent = 8'(a.exp + b.exp + EXP_W'(top) - EXP_W'(SIG_FRACTION_W) + EXP_W'(FP32_BIAS));
 
-    // A zero weight of either sign gives -0 even against a NaN or infinite
-    // iact, because padded channels, lanes and groups carry zero weights and
-    // x + (-0) leaves every sum unchanged.
-    if (b.zero) begin
-      product = NEGATIVE_ZERO;
-    end else if (a.nan || b.nan || (a.zero && b.infinite)) begin
+    if (nan) begin
       product = QUIET_NAN;
-    end else if (a.infinite || b.infinite) begin
+    end else if (infinite) begin
       product = {sign, 8'hFF, 23'd0};
-    end else if (a.zero) begin
+    end else if (a.zero || b.zero) begin
       product = {sign, 31'd0};
     end else begin
       product = {sign, exponent, fraction, 16'd0};
