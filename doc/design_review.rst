@@ -195,6 +195,27 @@ exist yet, the row says so.
        case's TILE_LIMIT. ``conv3x3_c_split_psum`` runs the split mapping,
        and it and the four ``preempt_latency*`` cases run with TILE_LIMIT
        4,096 and expect TILE_OVERRUNS to read 0 at the end.
+   * - R22
+     - An FP8 zero weight meets a NaN or infinite iact. IEEE 754 gives NaN
+       (0 x NaN), so the byte that a padded channel, lane or group reads
+       decides the sum, and a sparse PE that never forms the product would
+       give a finite value for the same layer.
+     - serious
+     - In the FP8 modes a product with a zero weight of either sign is -0
+       whatever the iact. A zero weight then never changes a sum, and FP8
+       takes any channel count and group count.
+     - ``unit-mac`` puts zero weights of both signs against NaN, infinite,
+       zero, subnormal and normal iacts in E4M3 and E5M2 and checks
+       hand-written results. Instance case ``fp8_e5m2_conv3x3_c5_inf_nan``
+       (C = 5, M = 5) runs in CI, and ``fp8_e4m3_conv3x3_c5_nan``,
+       ``fp8_e4m3_conv3x3_c24_nan``, ``fp8_e5m2_conv3x3_c24_inf_nan``,
+       ``fp8_e5m2_conv3x3_groups32``, ``fp8_e4m3_conv3x3_groups4_c80``,
+       ``fp8_e5m2_conv3x3_groups2_dense``, ``fp8_e5m2_conv3x3_chain2_c40``,
+       ``fp8_e4m3_conv5x5_row_stationary_c12`` and
+       ``fp8_e5m2_fc_k20_batch3`` in make top. ``make model-check`` fails
+       each of them unless a zero weight meets a NaN or infinite byte in
+       it. Sparse layers are not built yet, so their half of the row has
+       no test.
    * - S1
      - With 256 KiB of live psums, a priority-0 job meets the first-read
        target but cannot write the GLB for over 12,000 cycles, and a

@@ -1155,9 +1155,6 @@ depths, the sequencer fields and the load walk.
        which must be readable memory. A chain of K clusters without channel
        tiles takes any count, as slices of ``ceil(C / K)`` channels each
        rounded up to 16, and reads up to 15 + K bytes past the input
-   * - convolution, FP8
-     - C a multiple of 16, because channels that are rounded up meet input
-       bytes that may be NaN or infinite
    * - convolution
      - output channels at most 8, or a multiple of 8 times the number of
        chains, tiled over output-channel tiles of at most 256
@@ -1191,7 +1188,7 @@ depths, the sequencer fields and the load walk.
      - any group count that divides C and M, in one of the forms of the
        Grouped mapping section
    * - convolution, row stationary
-     - INT8, or FP8 with R at most 4 and C a multiple of 16, without
+     - INT8 or FP8, without
        groups or pooling, dilation at most 7, a strip of at most 16 output
        pixels and ``(strip - 1) * stride + (S - 1) * dilation + 1`` at most
        16 input pixels, ``3 * stride + (G - 1) * dilation + 1`` at most 15
@@ -1389,9 +1386,7 @@ weights), the mapper takes the first of these forms that applies:
 * Dense. Any other layer runs as an ordinary convolution whose weights are
   zero outside each group's channels, under the limits of that convolution.
 
-The first two forms run without chains, channel tiles or a row split. An
-FP8 layer is refused where a zero weight would meet an input channel, for
-the reason given for rounded-up channels.
+The first two forms run without chains, channel tiles or a row split.
 
 Depthwise mapping
 ~~~~~~~~~~~~~~~~~
@@ -1543,9 +1538,20 @@ lanes 0 to 3 in the first cycle and lanes 4 to 7 in the second, so FP8
 issues at most one step every two cycles. Each product ``p = x * w`` is
 exact in IEEE 754 binary32: the product of two E4M3 values is a multiple of
 2^-18 below 2^18, and of two E5M2 values a multiple of 2^-32 below 2^32.
-Special operands follow IEEE 754: a NaN operand, or infinity times zero,
-gives NaN; infinity times a non-zero value gives infinity; a zero product
-has the sign ``sign(x) xor sign(w)``.
+Special operands are handled as follows:
+
+* a zero weight (0x00 or 0x80) gives -0 whatever the iact, NaN and
+  infinity included
+* otherwise a NaN operand, or a zero iact times an infinite weight, gives
+  NaN
+* infinity times a non-zero value gives infinity
+* any other zero product has the sign ``sign(x) xor sign(w)``
+
+The first rule departs from IEEE 754 on purpose. Because x + (-0) = x for
+every binary32 x, a zero weight never changes a sum. The zero weights that
+pad channels, output lanes and groups therefore leave FP8 results exact
+whatever bytes they meet, and a layer's own zero weights follow the same
+rule.
 
 The lane then computes ``psum = p`` with *init*, otherwise
 ``psum = fl32(psum + p)``: one IEEE 754 binary32 addition with round to

@@ -349,6 +349,8 @@ def source_words(src, node, half, glb, rank=0):
 class Cluster:
     """Per-layer cluster configuration: PE binding, entry selection and the sequencer schedule."""
 
+    zero_weight_specials = 0      # FP8 products of a zero weight and a NaN or infinite iact, over every run
+
     def __init__(self, d):
         self.d = d
         self.enabled = [pe for pe in range(PES) if d.pe_mask >> pe & 1]
@@ -562,8 +564,11 @@ class Cluster:
         steps = self.steps
         x = np.stack([np.broadcast_to(table[operands[pe][0]], (steps, 8)) for pe in pes])
         w = np.stack([table[operands[pe][1]] for pe in pes])
+        # a zero weight of either sign gives -0 whatever the iact
+        zero_weight = np.stack([(operands[pe][1] & 0x7F) == 0 for pe in pes])
+        Cluster.zero_weight_specials += int((zero_weight & ~np.isfinite(x)).sum())
         with np.errstate(invalid="ignore", over="ignore"):
-            products = x * w
+            products = np.where(zero_weight, np.float32(-0.0), x * w).astype(np.float32)
             files = np.zeros((PSUM_DEPTH, len(pes), 8), dtype=np.float32)
             out = np.zeros((len(pes), steps, 8), dtype=np.uint32)
             for t in range(steps):

@@ -560,7 +560,6 @@ def map_conv(name, shape, mapping, tensors, dram):
             raise MappingError("the groups must divide C and M")
         group_c, group_m = c // conv_groups, m_total // conv_groups
         alone = chain == 1 and split == 1 and row_split == 1
-        zero_weights = False
         if alone and group_m % lanes == 0 and group_c % 16 == 0 and m_total == lanes * nodes:
             # Every node computes one block of a single group, so the blocks of a
             # group sit on neighbouring nodes and share that group's input slice.
@@ -569,15 +568,10 @@ def map_conv(name, shape, mapping, tensors, dram):
             # Block b holds whole groups and reads its own window of input
             # channels from b * group_window on, with zero weights outside each group.
             group_window = lanes // group_m * group_c
-            zero_weights = -(-group_window // 16) * 16 != group_window or group_m != lanes
         else:
             # Any other count runs as a dense convolution with zero weights outside each group.
-            zero_weights = True
             weights = dense_group_weights(np.asarray(weights), conv_groups, c)
             conv_groups = 1
-        if zero_weights and layer_format(tensors) in FP8_FORMATS:
-            raise MappingError("FP8 groups must fill whole blocks, because zero weights meet input bytes "
-                               "that may be NaN")
     # A channel count below a multiple of 16 is rounded up on one node: each
     # pixel element then also reads the first channels of the next pixel,
     # which meet zero weights. The read limit pads the bytes past the tensor.
@@ -592,8 +586,6 @@ def map_conv(name, shape, mapping, tensors, dram):
         c_pad = c // conv_groups if group_window is None else -(-group_window // 16) * 16
     if c_pad % (16 * split * chain):
         raise MappingError("input channels of each node and tile must be a multiple of 16")
-    if layer_format(tensors) in FP8_FORMATS and (c % 16 or slice_channels):
-        raise MappingError("FP8 needs C a multiple of 16, because rounded-up channels meet input bytes that may be NaN")
     ct = c_pad // (split * chain)
     if conv_groups > 1:
         ct = c_pad
@@ -1024,9 +1016,6 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     fp8 = layer_format(tensors) in FP8_FORMATS
     if layer_format(tensors) != "int8" and not fp8:
         raise MappingError("the row-stationary mapping runs INT8 and FP8 only")
-    if fp8 and (r > RS_ROWS or c % 16):
-        raise MappingError("FP8 runs row stationary in one pass of kernel rows and with C a multiple of 16, "
-                           "because zero weights meet input bytes that may be NaN")
     if shape.get("groups", 1) != 1 or mapping.get("pool"):
         raise MappingError("the row-stationary mapping runs without groups or pooling")
     if not 1 <= dilation <= 7:
@@ -1267,9 +1256,6 @@ def map_fc(name, shape, mapping, tensors, dram):
     per_tile = nodes * pes * lanes
     if int4 and (batch_in > cn_hw.PSUM_DEPTH // 2 or pes > 4):
         raise MappingError("INT4 holds at most eight batch entries and four PEs of 16 channels per node")
-    if layer_format(tensors) in ("e4m3", "e5m2") and (k_true % 16 or (batch_in > 1 and batch_in % 2)):
-        # padded terms would meet input bytes that may be NaN, and zero terms change the sign of a zero sum
-        raise MappingError("FP8 needs K a multiple of 16 and batch 1 or even")
     # An odd batch gets one padded row and K is rounded up to 16 with zero
     # weights. Padded batch rows and K bytes come from the load's padding test,
     # except the last K element of a row when K is not a multiple of 8, which
@@ -1692,18 +1678,41 @@ def reduction_plan(layer):
         k_split = mapping.get("k_split", 1)
         k_tile = shape["K"] // k_split
         return [[[range(t * k_tile, (t + 1) * k_tile)]] for t in range(k_split)]
-    if layer["kind"] != "conv" or shape.get("groups", 1) > 1:
+    if layer["kind"] != "conv":
         return None
-    c, r = shape["C"], shape["R"]
+    c, r, m = shape["C"], shape["R"], shape["M"]
     split = mapping.get("c_split", 1)
     if mapping.get("dataflow") == "row stationary":
+        # passes of kernel rows outside channel tiles, and the rows past R of the last pass give -0
         ct = c // split
-        return [[[(range(t * ct, (t + 1) * ct), range(row, row + 1)) for row in range(r)]] for t in range(split)]
+        passes = -(-r // RS_ROWS)
+        pass_rows = r if passes == 1 else RS_ROWS
+        return [[[(range(t * ct, (t + 1) * ct), range(row, row + 1))
+                  for row in range(k * pass_rows, (k + 1) * pass_rows)]]
+                for k in range(passes) for t in range(split)]
     chain = mapping.get("chain", 1)
+    groups = shape.get("groups", 1)
+    lanes = 16 if layer.get("format") == "int4" else 8
+    nodes = mapping.get("nodes", 1)
+    if groups > 1 and chain == 1 and split == 1 and mapping.get("row_split", 1) == 1:
+        # the grouped forms of map_conv, and the dense form below
+        group_c, group_m = c // groups, m // groups
+        if group_m % lanes == 0 and group_c % 16 == 0 and m == lanes * nodes:
+            return None
+        if lanes % group_m == 0 and m % (lanes * nodes) == 0:
+            # block b reads its own window of channels, and its channel blocks start at the window
+            per_block = lanes // group_m
+            window = per_block * group_c
+            return {"groups": [[[[(range(g // per_block * window, (g // per_block + 1) * window), range(r))]]]
+                               for g in range(groups)]}
     order = [0]
     if chain > 1:
-        order = chain_slices(place_conv(mapping.get("nodes", 1) // chain, chain, mapping.get("iact_mode")))
-    ct = c // (split * chain)
+        order = chain_slices(place_conv(nodes // chain, chain, mapping.get("iact_mode")))
+    if split == 1 and chain > 1 and c % (16 * chain):
+        # slices of ceil(C / chain) channels, each loaded from its own first channel
+        width = -(-c // chain)
+        return [[[(range(min(k * width, c), min((k + 1) * width, c)), range(r))] for k in order]]
+    ct = -(-c // 16) * 16 if split == 1 and chain == 1 else c // (split * chain)
     return [[[(range((t * chain + k) * ct, (t * chain + k + 1) * ct), range(r))] for k in order]
             for t in range(split)]
 

@@ -131,6 +131,13 @@ def fp32_mul(a, b):
         return canonical_nan(np.multiply(a, b, dtype=np.float32))
 
 
+def fp8_product(x, w):
+    """Exact FP32 products of FP8 iact and weight values. A zero weight of either sign gives -0 whatever the iact."""
+    with np.errstate(invalid="ignore"):
+        product = np.multiply(x, w, dtype=np.float32)
+    return np.where(w == 0, np.float32(-0.0), product).astype(np.float32)
+
+
 def flush_subnormal(values):
     values = np.asarray(values, dtype=np.float32)
     tiny = np.abs(values) < np.finfo(np.float32).tiny
@@ -164,13 +171,16 @@ def fp32_tree(terms):
     return canonical_nan(terms[0])
 
 
-def reduction_order(c, r, s, channel_block):
-    """Filter taps in the order of the convolution loop nest: r, channel block, s, channel in the block."""
+def reduction_order(channels, r, s, channel_block):
+    """Filter taps in the order of the convolution loop nest: r, channel block, s, channel in the block.
+
+    The blocks start at the first of the channels, a range.
+    """
     order = []
     for ri in range(r):
-        for block in range(0, c, channel_block):
+        for block in range(channels.start, channels.stop, channel_block):
             for si in range(s):
-                for ci in range(block, min(block + channel_block, c)):
+                for ci in range(block, min(block + channel_block, channels.stop)):
                     order.append((ci, ri, si))
     return order
 
@@ -181,7 +191,12 @@ def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), 
 
     Padded taps multiply the pad value as any other byte, so a NaN weight
     meeting a padded zero still gives NaN. plan splits the sum as the mapping
-    does (reduction_plan), by default one PE over every channel and row.
+    does (reduction_plan), by default one PE over every channel and row of a
+    group. Its channel ranges count input channels of the layer, and a PE adds
+    the channels of its range that belong to the group, with channel blocks
+    counted from the start of the range. A dict plan holds one plan per group
+    under "groups". A PE whose range holds none of the group's channels adds
+    only zero weights, so its sum is -0.
     """
     n, h, width, c = x.shape
     m, cg, r, s = w.shape
@@ -192,21 +207,25 @@ def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), 
     p = conv_output_size(h, r, stride[0], dilation[0], pads[0], pads[1])
     q = conv_output_size(width, s, stride[1], dilation[1], pads[2], pads[3])
     mg = m // groups
-    if plan is None:
-        plan = [[[(range(cg), range(r))]]]
     out = np.zeros((n, p, q, m), dtype=np.float32)
     for g in range(groups):
+        group_channels = range(g * cg, (g + 1) * cg)
+        group_plan = plan["groups"][g] if isinstance(plan, dict) else plan
+        if group_plan is None:
+            group_plan = [[[(group_channels, range(r))]]]
+
         def pe_sum(channels, rows):
             def products():
-                for ci, ri, si in reduction_order(cg, r, s, channel_block):
-                    if ci not in channels or ri not in rows:
+                for ci, ri, si in reduction_order(channels, r, s, channel_block):
+                    if ci not in group_channels or ri not in rows:
                         continue
                     y0, x0 = ri * dilation[0], si * dilation[1]
                     window = xp[:, y0:y0 + stride[0] * (p - 1) + 1:stride[0],
-                                x0:x0 + stride[1] * (q - 1) + 1:stride[1], g * cg + ci]
-                    yield window[..., None] * wf[g * mg:(g + 1) * mg, ci, ri, si]
-            return fp32_accumulate(products())
-        out[..., g * mg:(g + 1) * mg] = planned_sum(plan, pe_sum)
+                                x0:x0 + stride[1] * (q - 1) + 1:stride[1], ci]
+                    yield fp8_product(window[..., None], wf[g * mg:(g + 1) * mg, ci - g * cg, ri, si])
+            total = fp32_accumulate(products())
+            return np.full((n, p, q, mg), -0.0, np.float32) if total is None else total
+        out[..., g * mg:(g + 1) * mg] = planned_sum(group_plan, pe_sum)
     return out
 
 
@@ -219,7 +238,7 @@ def fp8_matmul_acc(x, w, kind, plan=None):
     wf = fp8_to_float(w, kind)
     if plan is None:
         plan = [[[range(xf.shape[1])]]]
-    return planned_sum(plan, lambda ks: fp32_accumulate(xf[:, k, None] * wf[None, :, k] for k in ks))
+    return planned_sum(plan, lambda ks: fp32_accumulate(fp8_product(xf[:, k, None], wf[None, :, k]) for k in ks))
 
 
 def planned_sum(plan, pe_sum):
@@ -391,9 +410,9 @@ def pool_layer(y, pool, zero_point, kind="int8"):
 # from the generator's own chooser, passed in as choose_scale.
 
 def special_bytes(kind, names):
-    """FP8 bytes of the named kinds: negative_zero, subnormal and infinity (both signs) and nan."""
+    """FP8 bytes of the named kinds: zero, negative_zero, subnormal and infinity (both signs) and nan."""
     fraction_bits = 3 if kind == "e4m3" else 2
-    table = {"negative_zero": [0x80], "nan": [0x7F], "infinity": [0x7C, 0xFC] if kind == "e5m2" else [],
+    table = {"zero": [0x00], "negative_zero": [0x80], "nan": [0x7F], "infinity": [0x7C, 0xFC] if kind == "e5m2" else [],
              "subnormal": [sign | m for sign in (0x00, 0x80) for m in range(1, 1 << fraction_bits)]}
     return [b for name in names for b in table[name]]
 
@@ -484,8 +503,11 @@ def make_format_tensors(layer, rng, choose_scale, x=None, plan=None):
         if drawn:
             x = random_fp8(rng, x_shape, kind, quant.get("spread", 2.0), specials, share)
         x = np.asarray(x, np.uint8).reshape(x_shape)
-        w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), specials, quant.get("weight_share", share))
+        w = random_fp8(rng, w_shape, kind, quant.get("spread", 2.0), quant.get("weight_specials", specials),
+                       quant.get("weight_share", share))
         if quant.get("cancel") and plan and drawn:
+            if isinstance(plan, dict):
+                raise ValueError("cancel takes one plan for every group")
             cancel_partials(x, w, plan, kind, layer["kind"] == "fc")
         acc = format_accumulators(layer, x, w, t["pad_value"], plan)
         sigma = max(float(np.where(np.isfinite(acc), acc, 0).std()), 1e-3)

@@ -40,7 +40,10 @@ def draw_format(rng):
 
 
 def draw_fp8_quant(rng, kind):
-    """Pad value, clamp and a small share of special operands, NaN among them, for an FP8 layer."""
+    """Pad value, clamp and a small share of special operands, NaN among them, for an FP8 layer.
+
+    Some layers put NaN and infinite input bytes against a share of zero weights, which give -0 products.
+    """
     quant = {"pad_value": int(rng.choice([0x00, 0x80, 0x38, 0xB4]))}
     if rng.random() < 0.4:
         quant["relu"] = True
@@ -55,6 +58,11 @@ def draw_fp8_quant(rng, kind):
             quant["specials"].append("nan")
             quant["share"] = 0.006
             quant["weight_share"] = 0.002
+        elif specials < 0.22:
+            quant["specials"] = ["nan"] + (["infinity"] if kind == "e5m2" else [])
+            quant["share"] = 0.004
+            quant["weight_specials"] = ["zero", "negative_zero"]
+            quant["weight_share"] = 0.05
     return quant
 
 
@@ -126,7 +134,7 @@ def conv_layer(rng, number_format, window, c, m, mapping, h=None, w=None, rows=(
 
 def draw_conv(rng, number_format):
     lanes = lanes_of(number_format)
-    c = 16 * int(rng.integers(1, 3)) if number_format != "int8" else int(rng.integers(1, 41))
+    c = 16 * int(rng.integers(1, 3)) if number_format == "int4" else int(rng.integers(1, 41))
     if rng.random() < 0.3:
         m, nodes = int(rng.integers(1, lanes)), 1
     else:
@@ -149,7 +157,7 @@ def chain_drawer(chain, most_chains):
         chains = int(rng.integers(1, most_chains + 1))
         split = int(rng.choice([1, 1, 2]))
         c = 16 * split * chain * int(rng.integers(1, 3))
-        if number_format == "int8" and split == 1 and rng.random() < 0.3:
+        if number_format != "int4" and split == 1 and rng.random() < 0.3:
             c = int(rng.integers(chain, 16 * chain + 1))
         mapping = {"nodes": chain * chains, "chain": chain}
         if split > 1:
@@ -256,7 +264,7 @@ def draw_row_split_padded(rng, number_format):
 
 
 def draw_row_stationary(rng, number_format, dilations=(1,)):
-    r = int(rng.choice([1, 2, 3, 4] if number_format != "int8" else [1, 2, 3, 4, 5, 7]))
+    r = int(rng.choice([1, 2, 3, 4, 5, 7]))
     s = r if rng.random() < 0.7 else int(rng.choice([1, 2, 3]))
     stride = int(rng.choice([1, 1, 2, 3]))
     dilation = int(rng.choice(dilations))
@@ -265,7 +273,7 @@ def draw_row_stationary(rng, number_format, dilations=(1,)):
     if 3 * stride + group > 15:
         return None
     split = int(rng.choice([1, 1, 2]))
-    c = 16 * split * int(rng.integers(1, 3)) if split > 1 or number_format != "int8" else int(rng.integers(1, 49))
+    c = 16 * split * int(rng.integers(1, 3)) if split > 1 else int(rng.integers(1, 49))
     if rng.random() < 0.25:
         nodes, blocks, m = 1, 1, int(rng.integers(1, 9))
     else:
@@ -346,7 +354,7 @@ def fc_layer(rng, number_format, k_split=1, batch_split=1):
     nodes = int(rng.integers(1, 9))
     pes = int(rng.choice([2, 4] if number_format == "int4" else [2, 4, 6, 8]))
     k = 16 * k_split * int(rng.integers(1, 9))
-    if number_format == "int8" and k_split == 1 and rng.random() < 0.3:
+    if number_format != "int4" and k_split == 1 and rng.random() < 0.3:
         k = int(rng.integers(1, 129))
     n = nodes * pes * lanes * int(rng.integers(1, 4))
     if rng.random() < 0.3:
@@ -403,7 +411,7 @@ MAPPING_KINDS = [
     MappingKind("fc", draw_fc, EVERY_FORMAT),
     MappingKind("fc K tiles", draw_fc_k_tiles, EVERY_FORMAT),
     MappingKind("fc batch tiles", draw_fc_batch_tiles, EVERY_FORMAT),
-    MappingKind("grouped conv small groups", draw_grouped_small, ("int8",)),
+    MappingKind("grouped conv small groups", draw_grouped_small, INT_AND_FP8),
     MappingKind("conv pooling across tiles", pool_across_drawer(), EVERY_FORMAT),
     MappingKind("conv row split with padding", draw_row_split_padded, INT_AND_FP8),
     MappingKind("row stationary dilation", draw_row_stationary_dilated, INT_AND_FP8),

@@ -548,6 +548,8 @@ def exact_fp8_sum(x_bits, w_bits, kind):
         product = exact_decode(int(a), kind) * exact_decode(int(b), kind)
         sign = (int(a) ^ int(b)) >> 7
         term = float(product) if product else (-0.0 if sign else 0.0)
+        if int(b) & 0x7F == 0:
+            term = -0.0
         total = term if total is None else fp32_exact_add(total, term)
     return total
 
@@ -582,14 +584,55 @@ def check_fp8_accumulation():
     nan_w = np.zeros((1, 1, 1, 1), np.uint8)
     nan_w[:] = 0x7F
     nan = cn_model.fp8_conv_acc(np.zeros((1, 1, 1, 1), np.uint8), nan_w, "e4m3")
-    inf_zero = cn_model.fp8_matmul_acc(np.array([[0x7C, 0x00]], np.uint8), np.array([[0x00, 0x3C]], np.uint8),
-                                       "e5m2")
+    zero_inf = cn_model.fp8_matmul_acc(np.array([[0x00]], np.uint8), np.array([[0x7C]], np.uint8), "e5m2")
     checks.append(("NaN weight gives psum 0x7FC00000", int(cn_model.fp32_bits(nan)[0, 0, 0, 0]) == 0x7FC00000))
-    checks.append(("E5M2 infinity times zero gives NaN", int(cn_model.fp32_bits(inf_zero)[0, 0]) == 0x7FC00000))
+    checks.append(("E5M2 zero iact times infinite weight gives NaN",
+                   int(cn_model.fp32_bits(zero_inf)[0, 0]) == 0x7FC00000))
+    checks += check_fp8_zero_weights()
     negative_zero = cn_model.fp8_matmul_acc(np.array([[0x80, 0x80]], np.uint8), np.array([[0x38, 0x38]], np.uint8),
                                             "e4m3")
     checks.append(("first product written, so -0 + -0 stays -0",
                    int(cn_model.fp32_bits(negative_zero)[0, 0]) == 0x80000000))
+    return checks
+
+
+def check_fp8_zero_weights():
+    """Zero weights of either sign give -0 against every iact byte, so they leave every sum unchanged."""
+    checks = []
+    for kind in ("e4m3", "e5m2"):
+        values = cn_hw.fp8_values(kind)
+        iacts = np.arange(256, dtype=np.uint8)
+        products = [cn_model.fp8_product(cn_model.fp8_to_float(iacts, kind), np.float32(zero)) for zero in (0.0, -0.0)]
+        checks.append((f"{kind} zero weights of both signs give -0 against all 256 iact bytes",
+                       all((cn_model.fp32_bits(p) == 0x80000000).all() for p in products)))
+        rng = np.random.default_rng(29)
+        finite = np.array([b for b in range(256) if np.isfinite(values[b])], np.uint8)
+        special = np.array([b for b in range(256) if not np.isfinite(values[b])], np.uint8)
+        x = rng.choice(finite, (4, 40))
+        w = rng.choice(finite[finite & 0x7F != 0], (3, 40))
+        mixed_x, mixed_w = x.copy(), w.copy()
+        zeros = rng.random((3, 40)) < 0.3
+        mixed_w[zeros] = rng.choice(np.array([0x00, 0x80], np.uint8), zeros.sum())
+        mixed_x[:, ::3] = rng.choice(special, mixed_x[:, ::3].shape)
+        mixed_w[:, ::3] = 0x80
+        mixed_w[:, 0] = 0x00
+        want = np.zeros((4, 3), np.uint32)
+        for b in range(4):
+            for n in range(3):
+                live = [k for k in range(40) if mixed_w[n, k] & 0x7F]
+                want[b, n] = int(cn_model.fp32_bits(np.float32(exact_fp8_sum(mixed_x[b, live], mixed_w[n, live], kind))))
+        got = cn_model.fp32_bits(cn_model.fp8_matmul_acc(mixed_x, mixed_w, kind))
+        hw = np.zeros((4, 3), np.uint32)
+        for b in range(4):
+            for n in range(3):
+                total = None
+                for k in range(40):
+                    term = np.float32(-0.0) if mixed_w[n, k] & 0x7F == 0 else values[mixed_x[b, k]] * values[mixed_w[n, k]]
+                    term = np.asarray(term, np.float32).view(np.uint32)
+                    total = term if total is None else cn_hw.fp32_add_bits(total, term)[0]
+                hw[b, n] = int(total)
+        checks.append((f"{kind} zero weights against NaN and infinite iacts leave the sums of the other terms",
+                       (got == want).all() and (hw == want).all()))
     return checks
 
 
@@ -713,6 +756,16 @@ def order_checks(case_dir):
     return checks
 
 
+def zero_weight_checks(case_dir, count):
+    """A case whose layers set "zero_weight_specials" must make zero weights meet NaN or infinite iacts in cn_hw."""
+    data = np.load(case_dir / "tensors.npz")
+    wanted = any(json.loads(str(data[key])).get("quant", {}).get("zero_weight_specials")
+                 for key in data.files if key.endswith(".layer"))
+    if not wanted:
+        return []
+    return [(f"{case_dir.name}: {count} products of a zero weight and a NaN or infinite iact", count > 0)]
+
+
 def case_descriptors(case_dir, dram):
     """The descriptor words of every layer of a case, from its layer_kind lines."""
     words = []
@@ -773,10 +826,15 @@ def main():
             not_modelled += 1
             print(f"NOT MODELLED {case_dir.name}: {reason}")
             continue
+        cn_hw.Cluster.zero_weight_specials = 0
         try:
             errors = Host(case_dir).run()
         except (cn_hw.ModelError, ValueError) as error:
             errors = [f"model error: {error}"]
+        for label, ok in zero_weight_checks(case_dir, cn_hw.Cluster.zero_weight_specials):
+            print(f"{'PASS' if ok else 'FAIL'} {label}")
+            passed += ok
+            failed += not ok
         if errors:
             failed += 1
             print(f"FAIL {case_dir.name}: " + "; ".join(errors))
