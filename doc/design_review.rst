@@ -213,9 +213,9 @@ exist yet, the row says so.
        ``fp8_e5m2_conv3x3_groups2_dense``, ``fp8_e5m2_conv3x3_chain2_c40``,
        ``fp8_e4m3_conv5x5_row_stationary_c12`` and
        ``fp8_e5m2_fc_k20_batch3`` in make top. ``make model-check`` fails
-       each of them unless a zero weight meets a NaN or infinite byte in
-       it. Sparse layers are not built yet, so their half of the row has
-       no test.
+       each of them unless its output changes when the zero-weight
+       products are formed as IEEE 754 does. Sparse layers are not built
+       yet, so their half of the row has no test.
    * - S1
      - With 256 KiB of live psums, a priority-0 job meets the first-read
        target but cannot write the GLB for over 12,000 cycles, and a

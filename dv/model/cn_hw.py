@@ -350,6 +350,7 @@ class Cluster:
     """Per-layer cluster configuration: PE binding, entry selection and the sequencer schedule."""
 
     zero_weight_specials = 0      # FP8 products of a zero weight and a NaN or infinite iact, over every run
+    ieee_zero_products = False    # IEEE 754 products for zero weights, to show that a case depends on the rule
 
     def __init__(self, d):
         self.d = d
@@ -567,6 +568,8 @@ class Cluster:
         # a zero weight of either sign gives -0 whatever the iact
         zero_weight = np.stack([(operands[pe][1] & 0x7F) == 0 for pe in pes])
         Cluster.zero_weight_specials += int((zero_weight & ~np.isfinite(x)).sum())
+        if Cluster.ieee_zero_products:
+            zero_weight[:] = False
         with np.errstate(invalid="ignore", over="ignore"):
             products = np.where(zero_weight, np.float32(-0.0), x * w).astype(np.float32)
             files = np.zeros((PSUM_DEPTH, len(pes), 8), dtype=np.float32)

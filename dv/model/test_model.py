@@ -757,13 +757,26 @@ def order_checks(case_dir):
 
 
 def zero_weight_checks(case_dir, count):
-    """A case whose layers set "zero_weight_specials" must make zero weights meet NaN or infinite iacts in cn_hw."""
+    """A case whose layers set "zero_weight_specials" must make zero weights meet NaN or infinite iacts in cn_hw.
+
+    Its output must also change when cn_hw forms those products as IEEE 754 does, so the case sees the rule.
+    """
     data = np.load(case_dir / "tensors.npz")
     wanted = any(json.loads(str(data[key])).get("quant", {}).get("zero_weight_specials")
                  for key in data.files if key.endswith(".layer"))
     if not wanted:
         return []
-    return [(f"{case_dir.name}: {count} products of a zero weight and a NaN or infinite iact", count > 0)]
+    cn_hw.Cluster.ieee_zero_products = True
+    try:
+        errors = Host(case_dir).run()
+    except (cn_hw.ModelError, ValueError) as error:
+        errors = [f"model error: {error}"]
+    finally:
+        cn_hw.Cluster.ieee_zero_products = False
+    mismatches = [error for error in errors if "DRAM bytes differ" in error]
+    return [(f"{case_dir.name}: {count} products of a zero weight and a NaN or infinite iact", count > 0),
+            (f"{case_dir.name}: IEEE 754 zero-weight products change the output "
+             f"({mismatches[0].split(',')[0] if mismatches else 'no change'})", bool(mismatches))]
 
 
 def case_descriptors(case_dir, dram):
