@@ -37,8 +37,9 @@ and every case under ``dv/tests/cases`` on seed 1. It also runs:
 
 * the random layers and two random preemptions of ``make random`` (seed 1),
   with one layer of each of the 22 mapping kinds the mapper takes, FP8
-  layers that may hold NaN among their special input bytes, and preempted
-  layers that may pool, within a row tile or across row tiles;
+  layers that may hold NaN among their special input bytes or put NaN and
+  infinite inputs against zero weights, and preempted layers that may
+  pool, within a row tile or across row tiles;
 * the self-check of the reference model, which runs the transaction-level
   model against the layer model on every case it models;
 * the onnxruntime cross-check, with ConvInteger and MatMulInteger exact,
