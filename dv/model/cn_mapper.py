@@ -1248,6 +1248,189 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
 
 # FULLY CONNECTED
 
+FC_MAX_K = 16384
+FC_MAX_N = 8192
+FC_MAX_BATCH = 16
+FC_MAX_K_TILE = 2048              # 256 sequencer steps of eight k
+FC_MAX_TILES = 256                # tile count of one tile level
+
+
+@dataclass
+class FcPlan:
+    """Tiling of a fully connected layer.
+
+    Node j of N tile t holds outputs t * n_step + j * node_step onwards, share
+    of them on its PE lanes and zero weights on the rest. Where N does not
+    split evenly the blocks overlap, and the overlapping outputs are computed
+    and stored twice with the same values. Batch tiles overlap the same way.
+    """
+    nodes: int
+    pes: int
+    lanes: int                    # outputs per PE
+    share: int
+    node_step: int
+    n_tiles: int
+    n_step: int
+    k_split: int
+    k_tile: int
+    batch_split: int
+    batch_tile: int               # batch rows stored by a tile
+    batch_step: int
+    cost: int = 0                 # estimated cycles
+
+    @property
+    def block(self):
+        return self.pes * self.lanes
+
+    @property
+    def batch(self):
+        return self.batch_tile + 1 if self.batch_tile > 1 and self.batch_tile % 2 else self.batch_tile
+
+    @property
+    def per_tile_iacts(self):
+        return self.k_split > 1 or self.batch_split > 1
+
+    def output_index(self):
+        """Output of every (N tile, node, lane) as one array, -1 on a zero-weight lane."""
+        lane = np.arange(self.block)
+        index = (np.arange(self.n_tiles)[:, None, None] * self.n_step
+                 + np.arange(self.nodes)[None, :, None] * self.node_step + lane)
+        return np.where(lane < self.share, index, -1).reshape(-1)
+
+    def k_ranges(self, k_true):
+        return [range(t * self.k_tile, min((t + 1) * self.k_tile, k_true)) for t in range(self.k_split)]
+
+
+def covering_tiles(total, count, most):
+    """Size and step of count tiles of at most most rows that cover total rows, overlapping if they must."""
+    if count == 1:
+        return total, total
+    if total % count == 0 and total // count <= most:
+        return total // count, total // count
+    for size in range(-(-total // count), most + 1):
+        if (total - size) % (count - 1) == 0:
+            return size, (total - size) // (count - 1)
+    raise MappingError(f"a batch of {total} does not fit {count} batch tiles of at most {most}")
+
+
+def output_tiles(n_out, nodes, block):
+    """Fewest N tiles as (tiles, share, node step, tile step), an even split before an overlapping one."""
+    for tiles in range(-(-n_out // (nodes * block)), FC_MAX_TILES + 1):
+        if n_out % (tiles * nodes) == 0 and n_out // (tiles * nodes) <= block:
+            share = n_out // (tiles * nodes)
+            return tiles, share, share, nodes * share
+        for share in range(min(block, n_out), 0, -1):
+            if tiles * nodes * share < n_out:
+                break
+            for step in range(share, 0, -1) if nodes > 1 else [share]:
+                rest = n_out - share - (nodes - 1) * step
+                if rest < 0:
+                    continue
+                if tiles == 1:
+                    if rest == 0:
+                        return tiles, share, step, 0
+                    continue
+                tile_step, left = divmod(rest, tiles - 1)
+                if left == 0 and 0 < tile_step <= (nodes - 1) * step + share:
+                    return tiles, share, step, tile_step
+    return None
+
+
+def fc_glb(plan, int4):
+    """GLB regions of one node, in allocation order."""
+    glb = GlbAllocator()
+    base = {"weights": glb.take("weights", plan.pes * plan.k_tile // 2, True)}
+    iact_rows = plan.k_tile // 16 if plan.batch == 1 else plan.k_tile // 8 * plan.batch // 2
+    base["iacts"] = glb.take("iacts", iact_rows, plan.per_tile_iacts)
+    base["params"] = glb.take("params", plan.block // 2, True)
+    base["output"] = glb.take("output", (plan.batch * plan.block // 8 + 1) // 2, True)
+    if plan.k_split > 1:
+        base["psums"] = glb.take("psums", plan.batch * plan.pes * (2 if int4 else 1), True)
+    return glb, base
+
+
+def fc_cost(plan, number_format):
+    """Cycles of the layer, each tile taking the longer of its loads and its compute."""
+    int4 = number_format == "int4"
+    loaded = plan.nodes * plan.block * plan.k_tile // (2 if int4 else 1) + plan.nodes * plan.block * 8
+    if plan.per_tile_iacts:
+        loaded += plan.batch_tile * plan.k_tile
+    steps = plan.k_tile * plan.batch * (2 if number_format in FP8_FORMATS else 1)
+    compute = steps + plan.batch * plan.pes * (2 if int4 else 1) // 2 + cn_hw.TILE_OVERHEAD
+    return plan.n_tiles * plan.k_split * plan.batch_split * max(loaded // BEAT_BYTES, compute)
+
+
+def fc_k_splits(k_true, mapping):
+    if "k_split" in mapping:
+        return [mapping["k_split"]]
+    return range(-(-k_true // FC_MAX_K_TILE), FC_MAX_TILES + 1)
+
+
+def fc_plan(shape, mapping, number_format):
+    """Nodes, PEs and N, K and batch tiles of the cheapest mapping; fields the mapping states are kept."""
+    batch_total, k_true, n_out = shape["B"], shape["K"], shape["N"]
+    if not 1 <= k_true <= FC_MAX_K:
+        raise MappingError(f"K must be 1 to {FC_MAX_K}")
+    if not 1 <= n_out <= FC_MAX_N:
+        raise MappingError(f"N must be 1 to {FC_MAX_N}")
+    if not 1 <= batch_total <= FC_MAX_BATCH:
+        raise MappingError(f"batch must be 1 to {FC_MAX_BATCH}")
+    int4 = number_format == "int4"
+    lanes = 16 if int4 else 8
+    most_batch = cn_hw.PSUM_DEPTH // 2 if int4 else cn_hw.PSUM_DEPTH
+    batch_split = mapping.get("batch_split", -(-batch_total // most_batch))
+    if batch_split > FC_MAX_TILES:
+        raise MappingError("more than 256 tiles")
+    batch_tile, batch_step = covering_tiles(batch_total, batch_split, most_batch)
+    node_counts = [mapping["nodes"]] if "nodes" in mapping else range(8, 0, -1)
+    pe_counts = [mapping["pes"]] if "pes" in mapping else range(4 if int4 else 8, 0, -2)
+
+    best, reason = None, "no mapping found"
+    for nodes in node_counts:
+        for pes in pe_counts:
+            if pes > 8 or pes % 2 or pes < 2:
+                raise MappingError("the PE count must be even and at most 8")
+            if int4 and pes > 4:
+                raise MappingError("INT4 holds at most four PEs of 16 channels per node")
+            split = output_tiles(n_out, nodes, pes * lanes)
+            if split is None:
+                reason = f"N = {n_out} needs more than {FC_MAX_TILES} tiles or has fewer outputs than nodes"
+                continue
+            found = None
+            for k_split in fc_k_splits(k_true, mapping):
+                k_tile = -(-(-(-k_true // k_split)) // 16) * 16
+                if found and k_split > 2 * found:
+                    break
+                if k_split > FC_MAX_TILES:
+                    reason = "more than 256 tiles"
+                    break
+                if (k_split - 1) * k_tile >= k_true:
+                    reason = f"{k_split} K tiles leave the last one empty"
+                    continue
+                if k_tile > FC_MAX_K_TILE:
+                    reason = f"K must be at most {FC_MAX_K_TILE} per K tile"
+                    continue
+                padded = k_split * k_tile != k_true
+                if k_split > 1 and batch_tile > 1 and padded and k_tile // 8 > 127:
+                    reason = "a padded K tile of more than 1,016 with batch above 1"
+                    continue
+                plan = FcPlan(nodes, pes, lanes, split[1], split[2], split[0], split[3], k_split, k_tile,
+                              batch_split, batch_tile, batch_step)
+                try:
+                    fc_glb(plan, int4)
+                except MappingError as error:
+                    reason = str(error)
+                    continue
+                found = found or k_split
+                plan.cost = fc_cost(plan, number_format)
+                key = (plan.cost, -nodes, plan.share != plan.node_step, pes)
+                if best is None or key < best[0]:
+                    best = (key, plan)
+    if best is None:
+        raise MappingError(reason)
+    return best[1]
+
+
 def map_fc(name, shape, mapping, tensors, dram):
     """Fully connected layer: one block of eight outputs per PE, weights streamed to each PE by tag.
 
@@ -1255,61 +1438,33 @@ def map_fc(name, shape, mapping, tensors, dram):
     weights of one tile load while the previous tile computes.
     """
     batch_total, k_true, n_out = shape["B"], shape["K"], shape["N"]
-    nodes = mapping.get("nodes", 1)
-    pes = mapping.get("pes", 8)
-    k_split = mapping.get("k_split", 1)
-    batch_split = mapping.get("batch_split", 1)
-    if batch_total % batch_split:
-        raise MappingError("batch tiles must be equal")
-    batch_in = batch_total // batch_split           # batch rows of a tile
     int4 = layer_format(tensors) == "int4"
-    lanes = 16 if int4 else 8                     # outputs per PE
-    per_tile = nodes * pes * lanes
-    if int4 and (batch_in > cn_hw.PSUM_DEPTH // 2 or pes > 4):
-        raise MappingError("INT4 holds at most eight batch entries and four PEs of 16 channels per node")
-    if layer_format(tensors) in ("e4m3", "e5m2") and (k_true % 16 or (batch_in > 1 and batch_in % 2)):
-        # padded terms would meet input bytes that may be NaN, and zero terms change the sign of a zero sum
-        raise MappingError("FP8 needs K a multiple of 16 and batch 1 or even")
-    # An odd batch gets one padded row and K is rounded up to 16 with zero
-    # weights. Padded batch rows and K bytes come from the load's padding test,
-    # except the last K element of a row when K is not a multiple of 8, which
-    # reads the next bytes of the input, or padding past the read limit, and
-    # meets zero weights.
-    batch = batch_in + 1 if batch_in > 1 and batch_in % 2 else batch_in
-    k_in = -(-k_true // 16) * 16
-    if batch > 16:
-        raise MappingError("batch must be at most 16")
-    # K tiles add their psums in the GLB psum region, so each must be whole entry pairs
-    if k_split > 1 and k_true % (16 * k_split):
-        raise MappingError("K tiles need K a multiple of 16 times the tile count")
-    k_tile = k_in // k_split
-    if k_tile // 2 > 256 or k_tile // 8 > 256:
-        raise MappingError("K must be at most 512 per K tile")
-    if pes > 8 or pes % 2:
-        raise MappingError("the PE count must be even and at most 8")
-    # Each node of a tile gives the next node_outputs of N. Short of the
-    # node's PE outputs the rest are zero weights, and the store skips them.
-    tiles = next((t for t in range(-(-n_out // per_tile), n_out + 1)
-                  if n_out % (t * nodes) == 0 and n_out // (t * nodes) <= pes * lanes), None)
-    if tiles is None:
-        raise MappingError("N does not split evenly over the nodes of any tile count")
-    node_outputs = n_out // (tiles * nodes)
-    if tiles > 256 or k_split > 256 or batch_split > 256:
-        raise MappingError("more than 256 tiles")
-    n_pad = tiles * per_tile
-    padded_index = np.array([(n // node_outputs) * pes * lanes + n % node_outputs for n in range(n_out)])
+    plan = fc_plan(shape, mapping, layer_format(tensors))
+    nodes, pes, lanes, block = plan.nodes, plan.pes, plan.lanes, plan.block
+    k_split, k_tile, tiles, batch_split = plan.k_split, plan.k_tile, plan.n_tiles, plan.batch_split
+    batch_in, batch = plan.batch_tile, plan.batch
+    # An odd batch tile gets one padded row and K is rounded up to 16 with
+    # zero weights. Padded batch rows and K bytes come from the load's padding
+    # test, except the last K element of a row when K is not a multiple of 8,
+    # which reads the next bytes of the input, or padding past the read limit,
+    # and meets zero weights.
+    k_padded = k_split * k_tile
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(batch_total * k_true)
-    w_padded = np.zeros((n_pad, k_in), dtype=np.asarray(tensors["w"]).dtype)
-    w_padded[padded_index, :k_true] = tensors["w"]
+    index = plan.output_index()
+    held = index >= 0
+    w = np.asarray(tensors["w"])
+    w_padded = np.zeros((len(index), k_padded), dtype=w.dtype)
+    w_padded[held, :k_true] = w[index[held]]
     pack = pack_int4_fc_weights if int4 else pack_fc_weights
+    per_tile = nodes * block
     w_bytes = b"".join(pack(w_padded[n_tile * per_tile:(n_tile + 1) * per_tile, k * k_tile:(k + 1) * k_tile],
                             1, nodes, pes)
                        for n_tile in range(tiles) for k in range(k_split))
     w_addr = dram.take(len(w_bytes))
-    records = np.zeros((n_pad, 8), dtype=np.uint8)
-    records[padded_index] = np.frombuffer(layer_params(tensors, n_out), dtype=np.uint8).reshape(n_out, 8)
+    records = np.zeros((len(index), 8), dtype=np.uint8)
+    records[held] = np.frombuffer(layer_params(tensors, n_out), dtype=np.uint8).reshape(n_out, 8)[index[held]]
     p_bytes = pack_fc_params(records.tobytes(), tiles, nodes)
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(batch_total * n_out)
@@ -1319,17 +1474,12 @@ def map_fc(name, shape, mapping, tensors, dram):
                      [(w_addr, w_bytes), (p_addr, p_bytes)])
 
     # GLB
-    glb = GlbAllocator()
+    glb, base = fc_glb(plan, int4)
     block_rows = k_tile // 2
-    w_base = glb.take("weights", pes * block_rows, True)
+    w_base, i_base, p_base, o_base = base["weights"], base["iacts"], base["params"], base["output"]
     iact_rows = k_tile // 16 if batch == 1 else k_tile // 8 * batch // 2
-    per_tile_iacts = k_split > 1 or batch_split > 1
-    i_base = glb.take("iacts", iact_rows, per_tile_iacts)
-    p_base = glb.take("params", pes * lanes // 2, True)
-    o_base = glb.take("output", (batch * pes * lanes // 8 + 1) // 2, True)
+    per_tile_iacts = plan.per_tile_iacts
     words = batch * pes * (2 if int4 else 1)      # drain words of a tile
-    if k_split > 1:
-        psum_base = glb.take("psums", words, True)
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
@@ -1365,37 +1515,38 @@ def map_fc(name, shape, mapping, tensors, dram):
     il.enable, il.static, il.streaming = True, not per_tile_iacts, per_tile_iacts
     il.dram_base, il.glb_base = x_addr, i_base
     il.limit = x_addr + batch_total * k_true
-    il.tile_stride = per_level(k=k_tile, batch=batch_in * k_true)
+    il.tile_stride = per_level(k=k_tile, batch=plan.batch_step * k_true)
     if batch == 1:
-        il.elem_bytes = k_true // k_split
+        il.elem_bytes = k_tile if k_split > 1 else k_true
     else:
         il.elem_bytes = 8
         il.count1, il.stride1 = batch, k_true
         il.count2, il.stride2, il.glb_stride2 = k_tile // 8, 8, batch // 2
         if batch != batch_in:
             il.extent1 = batch_in
-        if k_in != k_true:
+        if k_padded != k_true:
             il.extent2 = -(-k_true // 8)
+            il.coord2 = per_level(k=k_tile // 8)
 
     pl = d.loads[2]
     pl.enable, pl.streaming, pl.elem_bytes = True, True, 8
     pl.dram_base, pl.glb_base = p_addr, p_base
     pl.count1, pl.stride1 = 4, 8
     pl.count2, pl.stride2, pl.glb_stride2 = nodes, 32, NODE_ROW_STEP
-    pl.count3, pl.stride3, pl.glb_stride3 = pes * lanes // 4, nodes * 32, 2
+    pl.count3, pl.stride3, pl.glb_stride3 = block // 4, nodes * 32, 2
     pl.tile_stride = per_level(n=per_tile * 8)
 
     st = d.store
     st.enable, st.streaming = True, True
     st.glb_base, st.dram_base = o_base, y_addr
-    st.elem_bytes = pes * lanes
+    st.elem_bytes = block
     st.count1, st.stride1 = batch_in, n_out
-    if node_outputs < pes * lanes:
+    if plan.share < block:
         # one run per batch row, so each element starts at its row
-        st.elem_bytes = node_outputs
-        st.count1, st.count2, st.stride2, st.glb_stride2 = 1, batch_in, n_out, pes * lanes // 16
-    st.count3, st.stride3, st.glb_stride3 = nodes, node_outputs, NODE_ROW_STEP
-    st.tile_stride = per_level(n=nodes * node_outputs, batch=batch_in * n_out)
+        st.elem_bytes = plan.share
+        st.count1, st.count2, st.stride2, st.glb_stride2 = 1, batch_in, n_out, block // 16
+    st.count3, st.stride3, st.glb_stride3 = nodes, plan.node_step, NODE_ROW_STEP
+    st.tile_stride = per_level(n=plan.n_step, batch=plan.batch_step * n_out)
 
     # CLUSTER
     half = pes // 2
@@ -1411,13 +1562,16 @@ def map_fc(name, shape, mapping, tensors, dram):
     ]
 
     # NETWORK SOURCES
+    # A PE takes block_rows weight rows, walked on two levels past 256.
+    outer = next(count for count in range(1, block_rows + 1) if block_rows % count == 0 and block_rows // count <= 256)
+    inner = block_rows // outer
     for plane in range(2):
         src = d.sources[plane]
         src.enable, src.streaming = True, True
         src.base = w_base + plane * half
         src.tag_col = plane * half
-        src.counts = [1, 1, block_rows, half]
-        src.strides = [0, 0, pes, 1]
+        src.counts = [1, outer, inner, half]
+        src.strides = [0, inner * pes if outer > 1 else 0, pes, 1]
         src.col_steps = [0, 0, 0, 1]
     src = d.sources[cn_desc.PLANE_IACT0]
     src.enable, src.base, src.streaming = True, i_base, per_tile_iacts
@@ -1428,7 +1582,7 @@ def map_fc(name, shape, mapping, tensors, dram):
     # PSUM REGION
     if k_split > 1:
         for nest in (d.psum_read, d.psum_write):
-            nest.enable, nest.base = True, psum_base
+            nest.enable, nest.base = True, base["psums"]
             nest.counts = [words, 1, 1, 1]
             nest.strides = [1, 0, 0, 0]
 
@@ -1445,11 +1599,14 @@ def map_fc(name, shape, mapping, tensors, dram):
         ppu.out_strides = [2 * pes, 1, 2, 0]
         ppu.chan_steps = [0, 8, 16, 0]
     ppu.param_base, ppu.param_streaming = p_base, True
-    ppu.param_channels = pes * lanes
+    ppu.param_channels = block
     set_output_format(d, tensors)
 
     mp.tiles = tiles * k_split * batch_split
     mp.macs = batch_total * k_true * n_out
+    mp.notes.append(f"{nodes} nodes of {pes} PEs, {tiles} N tiles of {plan.share} outputs per node"
+                    f" (steps {plan.node_step} and {plan.n_step}), {k_split} K tiles of {k_tile},"
+                    f" {batch_split} batch tiles of {batch_in}")
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
     mp.fill_per_tile = half * block_rows
     count_traffic(mp)
@@ -1689,9 +1846,7 @@ def reduction_plan(layer):
     if layer.get("format", "int8") not in FP8_FORMATS:
         return None
     if layer["kind"] == "fc":
-        k_split = mapping.get("k_split", 1)
-        k_tile = shape["K"] // k_split
-        return [[[range(t * k_tile, (t + 1) * k_tile)]] for t in range(k_split)]
+        return [[[k]] for k in fc_plan(shape, mapping, layer["format"]).k_ranges(shape["K"])]
     if layer["kind"] != "conv" or shape.get("groups", 1) > 1:
         return None
     c, r = shape["C"], shape["R"]
