@@ -43,7 +43,7 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint mutant-table ci-cases elab test unit cases model-check onnx-check modes-check top top-ci coverage cov-top cov-cases cov-report mutants \
+.PHONY: all lint mutant-table ci-cases elab test unit cases model-check onnx-check modes-check fc-sweep top top-ci coverage cov-top cov-cases cov-report mutants \
 	mutants-ci mutants-top formal formal-sim clean FORCE
 
 all: lint test elab
@@ -138,8 +138,15 @@ TOP_CASES = $(sort $(dir $(wildcard dv/tests/cases/*/script.txt))) \
 $(TB): FORCE
 	$(call verilate,tb_top,dv/tb/files.f,$(@D))
 
+# CASES="name ..." runs only the named cases
+CASES ?=
+case_name = $(notdir $(patsubst %/,%,$(1)))
+RUN_CASES = $(if $(CASES),$(foreach case,$(TOP_CASES),$(if $(filter $(call case_name,$(case)),$(CASES)),$(case))),$(TOP_CASES))
+
 top: cases $(TB)
-	CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
+	@$(if $(CASES),test $(words $(RUN_CASES)) -eq $(words $(CASES)) || \
+		(echo "FAIL CASES names a case that does not exist"; exit 1))
+	CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $(RUN_CASES)
 
 # make test runs the cases of dv/tests/ci_cases.txt, longest first. make top
 # runs them all before a release and after a change to the RTL that the
@@ -148,7 +155,15 @@ top-ci: cases $(TB)
 	@cases=$$($(PYTHON) scripts/ci_cases.py paths --build $(BUILD)) || exit 1; \
 		CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $$cases
 
-test: top-ci random unit model-check onnx-check modes-check
+test: top-ci random unit model-check onnx-check modes-check fc-sweep
+
+# FULLY CONNECTED SHAPES
+# random shapes within the specified bounds, every one of which must map
+fc-sweep:
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/model/sweep_fc.py --seed $(SEED) > $(BUILD)/fc_sweep.log 2>&1 || true
+	@tail -5 $(BUILD)/fc_sweep.log
+	@scripts/check_result.sh $(BUILD)/fc_sweep.log
 
 # RANDOM LAYERS
 # fresh layers for each SEED, checked by the second model and then on the instance

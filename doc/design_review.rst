@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported only faults they could show. A second reading of the plan added
-cases S1 to S4. Each row gives the failing case, its severity, the fix now
+cases S1 to S4, and our review of fully connected layers of any size added
+S5 to S8. Each row gives the failing case, its severity, the fix now
 in the design, and the test or run that covers it. Where that test does not
 exist yet, the row says so.
 
@@ -239,3 +240,44 @@ exist yet, the row says so.
        ``sem_fence_ring_order`` (a FENCE on ring 0 completes while the B
        responses of ring 3's psum save are held), ``unit-cmd`` (SIGNAL and
        FENCE of ring 0 pass the outstanding save of ring 3).
+   * - S5
+     - N = 10 on eight nodes has no even split, so node blocks overlap, and
+       two nodes store the same outputs. If the two copies differed, the
+       stored byte would depend on the order of the writes.
+     - serious
+     - Overlapping blocks hold the same outputs with the same K tiles and
+       the same add order, so the copies are equal bytes. The
+       specification allows overlapping store elements only with equal
+       bytes.
+     - Instance cases ``fc_k37_n3_batch7``, ``int4_fc_n10_batch16``
+       (overlapping batch tiles too), ``perf_fc_k1280_n1000`` and
+       ``fp8_e4m3_fc_n1001``, each checked against the layer model.
+   * - S6
+     - A K tile of 1,280 releases 1,280 weight entries in every PE, and
+       the register file of a disabled PE, which receives none, wraps its
+       signed 11-bit entry count. The count then reads as full and the
+       occupancy assertion fires. Iact releases past 1,024 do the same.
+     - serious
+     - Not fixed in the RTL. The mapper chooses K tiles of at most 1,024
+       releases per register file.
+     - Instance cases ``fc_k_tile_1280`` and ``fc_batch12_k1024`` with
+       explicit K tiles, both known issues.
+   * - S7
+     - A padded K tile at batch above 1 moves its padding test by the
+       coordinate 2 step of the K tile level, a signed byte, so a tile of
+       more than 1,016 k would read the next rows' bytes in place of pad.
+     - minor
+     - The mapper keeps such K tiles at or below 1,016.
+     - Instance case ``preempt_resume_fc_k_tiles`` (K = 1,000 in four
+       padded K tiles, batch 8, preempted between K tiles and resumed
+       bit-exact). ``make fc-sweep`` maps the largest padded tiles.
+   * - S8
+     - FP8 with K not a multiple of 8 at batch above 1 pads the last
+       element of each batch row with the next row's first bytes, which
+       meet zero weights. A NaN or infinite byte there makes the output
+       NaN.
+     - serious
+     - Open. It needs FP8 products of zero weights to be -0, which the
+       specification does not state yet. The mapper accepts the shape.
+     - No case. ``fp8_e5m2_fc_k37_n3_batch7`` runs the shape on finite
+       bytes only.

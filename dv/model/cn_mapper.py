@@ -1253,6 +1253,10 @@ FC_MAX_N = 8192
 FC_MAX_BATCH = 16
 FC_MAX_K_TILE = 2048              # 256 sequencer steps of eight k
 FC_MAX_TILES = 256                # tile count of one tile level
+# The K tiles the mapper chooses release at most 1,024 entries of a register
+# file per tile, because a disabled PE of the RTL wraps its signed entry count
+# past that (known issues fc_k_tile_1280 and fc_batch12_k1024).
+FC_RELEASES = 1024
 
 
 @dataclass
@@ -1363,7 +1367,7 @@ def fc_cost(plan, number_format):
 def fc_k_splits(k_true, mapping):
     if "k_split" in mapping:
         return [mapping["k_split"]]
-    return range(-(-k_true // FC_MAX_K_TILE), FC_MAX_TILES + 1)
+    return range(-(-k_true // FC_RELEASES), FC_MAX_TILES + 1)
 
 
 def fc_plan(shape, mapping, number_format):
@@ -1410,6 +1414,9 @@ def fc_plan(shape, mapping, number_format):
                 if k_tile > FC_MAX_K_TILE:
                     reason = f"K must be at most {FC_MAX_K_TILE} per K tile"
                     continue
+                if "k_split" not in mapping and max(k_tile, k_tile // 8 * (batch_tile + batch_tile % 2)) > FC_RELEASES:
+                    reason = f"a K tile of {k_tile} releases more than {FC_RELEASES} register-file entries"
+                    continue
                 padded = k_split * k_tile != k_true
                 if k_split > 1 and batch_tile > 1 and padded and k_tile // 8 > 127:
                     reason = "a padded K tile of more than 1,016 with batch above 1"
@@ -1431,11 +1438,13 @@ def fc_plan(shape, mapping, number_format):
     return best[1]
 
 
-def map_fc(name, shape, mapping, tensors, dram):
+def map_fc(name, shape, mapping, tensors, dram, traffic=True):
     """Fully connected layer: one block of eight outputs per PE, weights streamed to each PE by tag.
 
     Iacts are broadcast to every PE. Tiles walk the output blocks, so the
-    weights of one tile load while the previous tile computes.
+    weights of one tile load while the previous tile computes. Without
+    traffic the DMA bytes are not counted, which takes minutes on the
+    largest layers.
     """
     batch_total, k_true, n_out = shape["B"], shape["K"], shape["N"]
     int4 = layer_format(tensors) == "int4"
@@ -1609,7 +1618,8 @@ def map_fc(name, shape, mapping, tensors, dram):
                     f" {batch_split} batch tiles of {batch_in}")
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
     mp.fill_per_tile = half * block_rows
-    count_traffic(mp)
+    if traffic:
+        count_traffic(mp)
     return mp
 
 
