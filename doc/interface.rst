@@ -1205,16 +1205,9 @@ depths, the sequencer fields and the load walk.
        ``(strip - 1) * stride + S`` at most 15 pixels. Pooling only when the
        layer is one tile
    * - fully connected
-     - batch at most 16, K at most 512, an even number of PEs per node (at
-       most 8), and N a multiple of the nodes times the tile count, where
-       the mapper takes the fewest tiles that leave each node at most 8
-       outputs per PE (16 with INT4 weights). A node whose share of N is
-       below its PE outputs computes the rest with zero weights, and the
-       store writes only its share
-   * - fully connected, tiled
-     - with ``k_split`` equal K tiles of at most 512 on a reduction level,
-       added in the GLB psum region, and with ``batch_split`` equal batch
-       tiles, each within the batch limit above (8 with INT4 weights)
+     - every number format, batch 1 to 16, K 1 to 16,384 and N 1 to
+       8,192, any value in these ranges, in the tiles of the Fully
+       connected mapping section
 
 Row-stationary mapping
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1418,6 +1411,43 @@ writes both halves of a row in one access.
   and writes of the two banks are as even as possible.
 * Weights and parameters are one static record per node, R x S rows of 16
   channel bytes followed by 16 parameter records.
+
+Fully connected mapping
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A fully connected layer gives every PE of a node one block of outputs (8
+lanes, or 16 with INT4 weights) and streams each PE its weights by tag
+column on the two weight planes, while the iacts are broadcast to every PE
+from node 0. The sequencer walks K in groups of eight, then the eight k of
+a group, then the batch rows of the tile. The mapper chooses the nodes, the
+PEs, and the N, K and batch tiles with the fewest estimated cycles, taking
+the longer of the loads and the compute of each tile, and prefers more
+nodes where the estimate is equal. A case may fix any of them with
+``nodes``, ``pes``, ``k_split`` and ``batch_split``.
+
+* PEs per node are even, at most 8, and at most 4 with INT4 weights,
+  because the post-processor holds 64 channel parameters.
+* Node j of N tile t holds the ``share`` outputs from ``t * n_step + j *
+  node_step`` on, with zero weights on its other lanes. Where N splits
+  evenly the blocks are adjacent. Otherwise they overlap, and the
+  overlapping outputs are computed by two nodes in the same order and
+  stored twice with equal bytes.
+* K tiles are equal multiples of 16 on tile level 0, a reduction level
+  added in the GLB psum region. K is padded at its end with zero weights to
+  the tile count times the tile. A tile is at most 2,048 k (the sequencer
+  count), and a padded tile at batch above 1 at most 1,016 k, the reach of
+  the signed coordinate 2 step of its padding test. The mapper keeps every
+  tile within 1,024 releases of a register file.
+* Batch tiles hold at most 16 rows, or 8 with INT4 weights, and overlap
+  the same way where the batch does not split. An odd batch tile computes
+  one padded row that is not stored.
+* Every tile level holds at most 256 tiles, and every region fits the GLB
+  budget of one node.
+
+In the FP8 modes a padded K element at batch above 1 holds the first bytes
+of the next batch row when K is not a multiple of 8, and a NaN or infinite
+byte there turns its zero-weight product into NaN. Such layers give the
+layer's result only on finite input bytes.
 
 Cluster fill
 ~~~~~~~~~~~~

@@ -372,6 +372,30 @@ def draw_fc_batch_tiles(rng, number_format):
     return fc_layer(rng, number_format, batch_split=int(rng.choice([2, 3, 4])))
 
 
+def next_prime(n):
+    n = max(n, 2)
+    while any(n % d == 0 for d in range(2, int(n ** 0.5) + 1)):
+        n += 1
+    return n
+
+
+def draw_fc_size(rng, most):
+    """A log-uniform size up to most, made odd or prime two times in three."""
+    size = int(np.exp(rng.uniform(0, np.log(most))))
+    return int(rng.choice([size, size | 1, next_prime(size)]))
+
+
+def draw_fc_any(rng, number_format):
+    """Any batch, K and N, the tiles chosen by the mapper."""
+    batch = int(rng.integers(1, 17))
+    k, n = draw_fc_size(rng, 2048), draw_fc_size(rng, 1024)
+    if number_format in ("e4m3", "e5m2") and batch > 1:
+        # K padding at batch above 1 would meet the next row's bytes, which may be NaN (review S8)
+        k = -(-k // 8) * 8
+    return with_format({"kind": "fc", "shape": {"B": batch, "K": k, "N": n}, "quant": draw_quant(rng, False),
+                        "mapping": {}}, rng, number_format)
+
+
 # MAPPING KINDS
 # One entry per mapping the mapper takes: name, layer drawer and formats.
 # A pending entry is drawn only once the mapper accepts it.
@@ -403,6 +427,7 @@ MAPPING_KINDS = [
     MappingKind("fc", draw_fc, EVERY_FORMAT),
     MappingKind("fc K tiles", draw_fc_k_tiles, EVERY_FORMAT),
     MappingKind("fc batch tiles", draw_fc_batch_tiles, EVERY_FORMAT),
+    MappingKind("fc any shape", draw_fc_any, EVERY_FORMAT),
     MappingKind("grouped conv small groups", draw_grouped_small, ("int8",)),
     MappingKind("conv pooling across tiles", pool_across_drawer(), EVERY_FORMAT),
     MappingKind("conv row split with padding", draw_row_split_padded, INT_AND_FP8),
