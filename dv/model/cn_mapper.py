@@ -1371,7 +1371,7 @@ def fc_k_splits(k_true, mapping):
 
 
 def fc_plan(shape, mapping, number_format):
-    """Nodes, PEs and N, K and batch tiles of the cheapest mapping; fields the mapping states are kept."""
+    """Nodes, PEs and N, K and batch tiles of the cheapest mapping on the most nodes; fields the mapping states are kept."""
     batch_total, k_true, n_out = shape["B"], shape["K"], shape["N"]
     if not 1 <= k_true <= FC_MAX_K:
         raise MappingError(f"K must be 1 to {FC_MAX_K}")
@@ -1391,6 +1391,11 @@ def fc_plan(shape, mapping, number_format):
 
     best, reason = None, "no mapping found"
     for nodes in node_counts:
+        # Every node is used where N allows it. Seven nodes measured 80% of
+        # the read bound on a batch-1 layer (K = 1,280, N = 1,000) where
+        # eight reached 90%.
+        if best is not None:
+            break
         for pes in pe_counts:
             if pes > 8 or pes % 2 or pes < 2:
                 raise MappingError("the PE count must be even and at most 8")
@@ -1430,7 +1435,7 @@ def fc_plan(shape, mapping, number_format):
                     continue
                 found = found or k_split
                 plan.cost = fc_cost(plan, number_format)
-                key = (plan.cost, -nodes, plan.share != plan.node_step, pes)
+                key = (plan.cost, plan.share != plan.node_step, pes)
                 if best is None or key < best[0]:
                     best = (key, plan)
     if best is None:
