@@ -130,6 +130,22 @@ architecture, section Performance targets.
        weights
      - at least 90% of the read bound
      - 91.3%
+   * - ``perf_fc_k4096_n4096``, batch-1 fully connected, K = N = 4,096
+     - at least 90% of the read bound
+     - 97.9% (17,039,904 bytes in 543,901 cycles), on eight nodes of two
+       PEs in 32 N tiles and 4 K tiles of 1,024. Against the 16,814,080
+       bytes of the weights, input and parameters alone the run reaches
+       96.6%, because the input and the parameters are read again for
+       every tile
+   * - ``perf_fc_k1280_n1000``, batch-1 fully connected, K = 1,280, N =
+       1,000
+     - at least 90% of the read bound
+     - 90.1% (1,332,768 bytes in 46,211 cycles), on eight nodes of four
+       PEs in 4 overlapping N tiles and 2 K tiles of 640. Against the
+       1,289,280 bytes of the tensors alone it reaches 87.2%, because 24
+       outputs are computed twice. The same layer on seven nodes of six
+       PEs, the mapper's earlier choice, reached 79.8%, and on seven nodes
+       of eight PEs 82.4%
    * - ``perf_conv3x3_56_maxpool``, the INT8 conv shape with a fused 3 x 3
        stride-2 max pool (pad 1)
      - at most 10% more cycles than the convolution alone (137,816)

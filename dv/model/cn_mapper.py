@@ -1389,11 +1389,13 @@ def fc_plan(shape, mapping, number_format):
     node_counts = [mapping["nodes"]] if "nodes" in mapping else range(8, 0, -1)
     pe_counts = [mapping["pes"]] if "pes" in mapping else range(4 if int4 else 8, 0, -2)
 
+    padded_batch = batch_tile + 1 if batch_tile > 1 and batch_tile % 2 else batch_tile
+
+    # Every node is used where N allows it. Seven nodes measured 80% of the
+    # read bound on a batch-1 layer (K = 1,280, N = 1,000) where eight
+    # reached 90%.
     best, reason = None, "no mapping found"
     for nodes in node_counts:
-        # Every node is used where N allows it. Seven nodes measured 80% of
-        # the read bound on a batch-1 layer (K = 1,280, N = 1,000) where
-        # eight reached 90%.
         if best is not None:
             break
         for pes in pe_counts:
@@ -1407,7 +1409,8 @@ def fc_plan(shape, mapping, number_format):
                 continue
             found = None
             for k_split in fc_k_splits(k_true, mapping):
-                k_tile = -(-(-(-k_true // k_split)) // 16) * 16
+                k_tile = -(-k_true // k_split)
+                k_tile = -(-k_tile // 16) * 16
                 if found and k_split > 2 * found:
                     break
                 if k_split > FC_MAX_TILES:
@@ -1419,7 +1422,7 @@ def fc_plan(shape, mapping, number_format):
                 if k_tile > FC_MAX_K_TILE:
                     reason = f"K must be at most {FC_MAX_K_TILE} per K tile"
                     continue
-                if "k_split" not in mapping and max(k_tile, k_tile // 8 * (batch_tile + batch_tile % 2)) > FC_RELEASES:
+                if "k_split" not in mapping and max(k_tile, k_tile // 8 * padded_batch) > FC_RELEASES:
                     reason = f"a K tile of {k_tile} releases more than {FC_RELEASES} register-file entries"
                     continue
                 padded = k_split * k_tile != k_true
