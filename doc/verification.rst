@@ -36,7 +36,7 @@ Tests
 and every case under ``dv/tests/cases`` on seed 1. It also runs:
 
 * the random layers and two random preemptions of ``make random`` (seed 1),
-  with one layer of each of the 22 mapping kinds the mapper takes, FP8
+  with one layer of each of the 23 mapping kinds the mapper takes, FP8
   layers that may hold NaN among their special input bytes, and preempted
   layers that may pool, within a row tile or across row tiles;
 * the self-check of the reference model, which runs the transaction-level
@@ -44,6 +44,12 @@ and every case under ``dv/tests/cases`` on seed 1. It also runs:
 * the onnxruntime cross-check, with ConvInteger and MatMulInteger exact,
   INT4 layers with the weights unpacked, QLinearConv within one LSB because
   it rounds in float, and MaxPool exact.
+* the fully connected sweep of ``make fc-sweep``, which maps 300 random
+  shapes of seed ``SEED`` within the specified bounds and their 32 corners
+  in every number format, fails on any refusal, and fails unless six
+  shapes one step past a bound are refused. It builds each descriptor and
+  runs the decode, multicast and flow checks of the mapper, but counts no
+  DMA bytes, so its utilization figures are the mapper's estimates.
 
 The transaction-level model has no semaphore entries, preemption, ECC
 injection or counters, so the 51 cases that carry a ``# not modelled:``

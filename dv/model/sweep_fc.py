@@ -51,6 +51,14 @@ def corners():
             for b in (1, cn_mapper.FC_MAX_BATCH) for k in (1, cn_mapper.FC_MAX_K) for n in (1, cn_mapper.FC_MAX_N)]
 
 
+def outside():
+    """Shapes one step past each bound, which the mapper must refuse."""
+    k, n, b = cn_mapper.FC_MAX_K, cn_mapper.FC_MAX_N, cn_mapper.FC_MAX_BATCH
+    return [{"B": 1, "K": k + 1, "N": 16, "format": "int8"}, {"B": 1, "K": 0, "N": 16, "format": "int8"},
+            {"B": 1, "K": 64, "N": n + 1, "format": "int4"}, {"B": 1, "K": 64, "N": 0, "format": "e4m3"},
+            {"B": b + 1, "K": 64, "N": 16, "format": "e5m2"}, {"B": 0, "K": 64, "N": 16, "format": "int8"}]
+
+
 # MAPPING
 
 def scratch_tensors(shape):
@@ -103,6 +111,16 @@ def main():
         print(f"PASS {label}: {plan.nodes} nodes x {plan.pes} PEs, {plan.n_tiles} N x {plan.k_split} K"
               f" x {plan.batch_split} batch tiles, about {plan.cost} cycles, MAC utilization {used:.1%},"
               f" {bound:.1%} of the read bound of the tensors")
+    for shape in outside():
+        label = f"{shape['format']} B={shape['B']} K={shape['K']} N={shape['N']}"
+        try:
+            sweep_one(shape)
+        except cn_mapper.MappingError as error:
+            print(f"PASS {label}: outside the bounds, refused: {error}")
+            passed += 1
+            continue
+        print(f"FAIL {label}: outside the bounds, mapped")
+        failed += 1
     for number_format, values in utilization.items():
         if values:
             print(f"{number_format}: {len(values)} shapes, estimated MAC utilization median {np.median(values):.1%},"
