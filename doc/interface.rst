@@ -1419,11 +1419,11 @@ A fully connected layer gives every PE of a node one block of outputs (8
 lanes, or 16 with INT4 weights) and streams each PE its weights by tag
 column on the two weight planes, while the iacts are broadcast to every PE
 from node 0. The sequencer walks K in groups of eight, then the eight k of
-a group, then the batch rows of the tile. The mapper chooses the nodes, the
-PEs, and the N, K and batch tiles with the fewest estimated cycles, taking
-the longer of the loads and the compute of each tile, and prefers more
-nodes where the estimate is equal. A case may fix any of them with
-``nodes``, ``pes``, ``k_split`` and ``batch_split``.
+a group, then the batch rows of the tile. The mapper uses all eight nodes
+unless N has too few outputs for them, and on those nodes chooses the PEs
+and the N, K and batch tiles with the fewest estimated cycles, taking the
+longer of the loads and the compute of each tile. A case may fix any of
+them with ``nodes``, ``pes``, ``k_split`` and ``batch_split``.
 
 * PEs per node are even, at most 8, and at most 4 with INT4 weights,
   because the post-processor holds 64 channel parameters.
