@@ -247,8 +247,8 @@ exist yet, the row says so.
      - serious
      - Overlapping blocks hold the same outputs with the same K tiles and
        the same add order, so the copies are equal bytes. The
-       specification allows overlapping store elements only with equal
-       bytes.
+       specification leaves the order of overlapping store writes free,
+       and the mapper overlaps only equal bytes.
      - Instance cases ``fc_k37_n3_batch7``, ``int4_fc_n10_batch16``
        (overlapping batch tiles too), ``perf_fc_k1280_n1000`` and
        ``fp8_e4m3_fc_n1001``, each checked against the layer model.
