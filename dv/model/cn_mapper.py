@@ -1459,16 +1459,92 @@ def map_fc(name, shape, mapping, tensors, dram):
 # DEPTHWISE CONVOLUTION
 
 SAVE_BOUND = 65536                # bytes of one output half, from the decode check of the save bound
+TILE_COUNT_MAX = 256              # tile count of one level
+COORD_STEP_MAX = 127              # signed 8-bit coordinate step of a tile level
+SLICE_CHANNELS = 16
 
 
-def depthwise_strip(q_out, mapping):
-    """The mapping's strip, or the one giving the most strips up to eight."""
+def depthwise_slices(c):
+    """Slices of 16 channels, as (channel tiles, nodes, slice step, tile step) in channels.
+
+    Node n of channel tile t computes channels t * tile step + n * slice step
+    onwards. No slice runs past C, so where 16 does not divide C the slices
+    overlap and the overlapping outputs are written twice with equal bytes.
+    """
+    if c <= SLICE_CHANNELS:
+        return 1, 1, SLICE_CHANNELS, 0
+    for tiles in range(-(-c // (8 * SLICE_CHANNELS)), TILE_COUNT_MAX + 1):
+        options = []
+        for nodes in range(2 if tiles == 1 else 1, 9):
+            for step in range(SLICE_CHANNELS, 0, -1) if nodes > 1 else [SLICE_CHANNELS]:
+                width = (nodes - 1) * step + SLICE_CHANNELS
+                rest = c - width
+                if rest < 0 or (tiles == 1 and rest) or (tiles > 1 and not rest):
+                    continue
+                tile_step = rest // (tiles - 1) if tiles > 1 else 0
+                if tiles > 1 and (rest % (tiles - 1) or tile_step > width):
+                    continue
+                # full-beat stores first, then fewer nodes
+                rank = (step != SLICE_CHANNELS, tile_step % SLICE_CHANNELS != 0, nodes % 2 == 1 and nodes > 1, nodes)
+                options.append((rank, (tiles, nodes, step, tile_step)))
+        if options:
+            return min(options)[1]
+    raise MappingError("the channels do not split into slices of 16 on at most 256 channel tiles")
+
+
+def depthwise_cover(total, size_max, step_max):
+    """Tiles of one size that cover positions 0 to total - 1, as (size, [(count, step), ...]).
+
+    One tile level is used where it can be, else two. Tiles that do not
+    divide the total overlap their neighbours by the same amount.
+    """
+    size_max = min(size_max, total)
+    for count in range(-(-total // size_max), TILE_COUNT_MAX + 1):
+        if count == 1:
+            return total, []
+        step = total // count
+        size = total - (count - 1) * step
+        if size <= size_max and step <= step_max:
+            return size, [(count, step)]
+        if step < 1:
+            break
+
+    # inner level without overlap, outer level overlapping
+    for size in range(min(size_max, step_max), 0, -1):
+        for inner in range(2, TILE_COUNT_MAX + 1):
+            block = inner * size
+            if block >= total:
+                break
+            rest = total - block
+            for steps in range(-(-rest // block), TILE_COUNT_MAX):
+                if rest % steps == 0 and rest // steps <= step_max:
+                    return size, [(inner, size), (steps + 1, rest // steps)]
+    raise MappingError(f"{total} positions do not split into tiles on two tile levels")
+
+
+def depthwise_strip_max(r, s, stride):
+    """The widest strip whose window fits the iact register file and the 8-bit iact stride."""
+    best = 0
+    for strip in range(1, cn_hw.PSUM_DEPTH + 1):
+        pixels = (strip - 1) * stride + s
+        if r * pixels <= cn_hw.IACT_DEPTH and 8 * pixels <= 127:
+            best = strip
+    return best
+
+
+def depthwise_strip(q_out, mapping, strip_max=cn_hw.PSUM_DEPTH):
+    """(strip, strips) of one column tile: the mapping's strip, the most strips up to eight that divide Q,
+    or the narrowest strip that holds Q in eight."""
     if "strip" in mapping:
-        return mapping["strip"]
+        strip = mapping["strip"]
+        return strip, min(8, -(-q_out // strip))
     for strips in range(8, 0, -1):
-        if q_out % strips == 0:
-            return q_out // strips
-    return q_out
+        if q_out % strips == 0 and q_out // strips <= strip_max:
+            return q_out // strips, strips
+    if q_out <= 8 * strip_max:
+        strip = -(-q_out // 8)
+        return strip, -(-q_out // strip)
+    return strip_max, 8
 
 
 def depthwise_split(rows_in, widths, strips, pixels, out_rows):
@@ -1487,75 +1563,132 @@ def depthwise_split(rows_in, widths, strips, pixels, out_rows):
     return best[1]
 
 
-def map_depthwise(name, shape, mapping, tensors, dram):
-    """Depthwise convolution in elementwise mode, sixteen channels per node.
+def depthwise_levels(dims, strides):
+    """Tile levels of the (count, step) dimensions, innermost first, with every stride on level 3 a multiple of
+    256 bytes. strides gives the DRAM bytes per step of each dimension for every stream."""
+    used = [k for k, (count, _) in enumerate(dims) if count > 1]
+    if len(used) > cn_desc.TILE_LEVELS:
+        raise MappingError("rows, columns and channel tiles need more than four tile levels")
+    if len(used) < cn_desc.TILE_LEVELS:
+        return used
+    for order in itertools.permutations(used):
+        if all(stream[order[3]] % 256 == 0 for stream in strides):
+            return list(order)
+    raise MappingError("no tile level 3 has DRAM tile strides in whole 256-byte units")
+
+
+def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
+    """Depthwise convolution in elementwise mode, 16 channels per node and channel tile.
 
     PE 2k + b computes output strip k of the current output row for channel
     block b, one output row after another, so the two blocks of a pixel
-    drain as a pair and the post-processor writes them in one GLB row. The
-    output rows are split into bands, one per tile, so that each tile stores
-    less than the save bound. Each tile loads its input band twice, one copy
-    per iact plane, in different banks.
+    drain as a pair and the post-processor writes them in one GLB row. Each
+    tile computes a band of output rows and a block of columns for the
+    slices of one channel tile, and loads its input band twice, one copy per
+    iact plane, in different banks. Bands, column blocks and channel tiles
+    that do not divide the layer overlap their neighbours, whose outputs
+    they write again with the same bytes.
     """
     h_in, w_in, c = shape["H"], shape["W"], shape["C"]
     r, s = shape["R"], shape["S"]
     stride = shape.get("stride", 1)
     top, bottom, left, right = shape["pads"]
-    nodes = c // 16
     p_out = (h_in + top + bottom - r) // stride + 1
     q_out = (w_in + left + right - s) // stride + 1
-    strip = depthwise_strip(q_out, mapping)
-    strips = q_out // strip
+    pool = mapping.get("pool")
+
+    # BOUNDS
+    if not 1 <= c <= 1024:
+        raise MappingError("depthwise layers take 1 to 1,024 channels")
+    if r != s or r not in (3, 5):
+        raise MappingError("depthwise kernels are 3 x 3 or 5 x 5")
     if shape.get("dilation", 1) != 1:
         raise MappingError("the depthwise mapping runs without dilation")
-    if stride not in (1, 2) or stride > r:
-        raise MappingError("the depthwise stride must be 1 or 2 and at most R, so that every released row has arrived")
-    if c % 16 or not 1 <= nodes <= 8:
-        raise MappingError("channels must be 16 per node on one to eight nodes")
-    if q_out % strip or strips > 8:
-        raise MappingError("output width does not split into at most eight PE strips")
+    if stride not in (1, 2):
+        raise MappingError("the depthwise stride must be 1 or 2")
+    if not (1 <= h_in <= 2048 and 1 <= w_in <= 2048):
+        raise MappingError("depthwise input height and width are 1 to 2,048")
+    if min(top, bottom) < 0 or max(top, bottom) >= r or min(left, right) < 0 or max(left, right) >= s:
+        raise MappingError("each pad is 0 to R - 1")
+    if p_out < 1 or q_out < 1:
+        raise MappingError("the padded input is smaller than the kernel")
+
+    # CHANNEL SLICES
+    c_tiles, nodes, slice_step, c_step = depthwise_slices(c)
+    elem = min(c, SLICE_CHANNELS)
+
+    # STRIPS AND COLUMN TILES
+    strip_max = depthwise_strip_max(r, s, stride)
+    strip, strips = depthwise_strip(q_out, mapping, strip_max)
     pixels = (strip - 1) * stride + s
     if r * pixels > cn_hw.IACT_DEPTH or 8 * pixels > 127 or r * s > cn_hw.WEIGHT_DEPTH:
         raise MappingError("the window does not fit the register files")
     if strip > cn_hw.PSUM_DEPTH:
         raise MappingError("a strip needs more psum entries than the register file holds")
-    width_in = (q_out - 1) * stride + s
-    pool = mapping.get("pool")
+    cols = strip * strips
+    col_size, col_levels = depthwise_cover(q_out, cols, COORD_STEP_MAX // stride)
+    width_in = (cols - 1) * stride + s
+    if pool and (col_levels or cols != q_out):
+        raise MappingError("a pooled depthwise layer must fit one column tile of whole strips")
     out_rows, out_cols = pool["out"] if pool else (p_out, q_out)
     record_rows = r * s + 8
 
     # BANDS
-    for tiles in range(1, p_out + 1):
-        if p_out % tiles:
-            continue
-        band = p_out // tiles
-        rows_in = (band - 1) * stride + r
-        first = depthwise_split(rows_in, width_in, strips, pixels, band * q_out)
-        column = first * strip * stride
-        width1 = width_in - column
-        block = band * q_out + (out_rows * out_cols if pool else 0)
-        store_bytes = (out_rows * out_cols if pool else band * q_out) * c
+    band_max = p_out if pool else min(p_out, TILE_COUNT_MAX, mapping.get("band", p_out))
+    while band_max:
+        rows_in = (band_max - 1) * stride + r
+        first = depthwise_split(rows_in, width_in, strips, pixels, band_max * cols)
+        width1 = width_in - first * strip * stride
+        block = band_max * cols + (out_rows * out_cols if pool else 0)
+        store_bytes = elem * nodes * (out_rows * out_cols if pool else band_max * col_size)
         glb_rows = rows_in * width_in + (rows_in * width1 if first < strips else 0) + block + record_rows
-        if store_bytes <= SAVE_BOUND and glb_rows <= BANK_ROWS and band <= 256:
+        if store_bytes <= SAVE_BOUND and glb_rows <= BANK_ROWS:
             break
         if pool:
-            raise MappingError("a pooled depthwise layer must fit one tile")
-    else:
+            raise MappingError("a pooled depthwise layer must fit one band")
+        band_max -= 1
+    if not band_max:
         raise MappingError("no band of output rows fits the save bound and the GLB")
-    if tiles > 256:
-        raise MappingError("more than 256 tiles")
+    band, row_levels = depthwise_cover(p_out, band_max, COORD_STEP_MAX // stride)
+    rows_in = (band - 1) * stride + r
+    first = depthwise_split(rows_in, width_in, strips, pixels, band * cols)
+    column = first * strip * stride
+    width1 = width_in - column
+    block = band * cols + (out_rows * out_cols if pool else 0)
+
+    # TILE LEVELS
+    dims = row_levels + col_levels + [(c_tiles, c_step)]
+    kinds = ["row"] * len(row_levels) + ["col"] * len(col_levels) + ["chan"]
+    record_bytes = record_rows * 16
+
+    def dram_step(kind, step, pitch_rows, pitch_cols):
+        return {"row": step * pitch_rows, "col": step * pitch_cols, "chan": step}[kind]
+
+    input_steps = [dram_step(k, step, stride * w_in * c, stride * c) for k, (_, step) in zip(kinds, dims)]
+    output_steps = [dram_step(k, step, q_out * c, c) for k, (_, step) in zip(kinds, dims)]
+    weight_steps = [nodes * record_bytes if k == "chan" else 0 for k in kinds]
+    if pool:
+        output_steps = [step if k == "chan" else 0 for k, step in zip(kinds, output_steps)]
+    order = depthwise_levels(dims, [input_steps, output_steps, weight_steps])
+    tile_counts = [1] * cn_desc.TILE_LEVELS
+    for level, k in enumerate(order):
+        tile_counts[level] = dims[k][0]
+    tiles = int(np.prod(tile_counts))
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h_in * w_in * c)
-    records = bytearray()
-    params = layer_params(tensors, c)
+    params = layer_params(tensors, c + SLICE_CHANNELS)
     taps = tensors["w"].reshape(c, r * s).T
-    for n in range(nodes):
-        node_taps = np.ascontiguousarray(taps[:, 16 * n:16 * n + 16])
-        if layer_format(tensors) == "int4":
-            node_taps = int4_depthwise_entries(node_taps)
-        records += node_taps.tobytes()
-        records += params[128 * n:128 * n + 128]
+    records = bytearray()
+    for t in range(c_tiles):
+        for n in range(nodes):
+            low = t * c_step + n * slice_step
+            node_taps = np.zeros((r * s, SLICE_CHANNELS), dtype=taps.dtype)
+            node_taps[:, :min(c - low, SLICE_CHANNELS)] = taps[:, low:low + SLICE_CHANNELS]
+            if layer_format(tensors) == "int4":
+                node_taps = int4_depthwise_entries(node_taps)
+            records += node_taps.tobytes()
+            records += params[8 * low:8 * low + 8 * SLICE_CHANNELS]
     w_addr = dram.take(len(records))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(out_rows * out_cols * c)
     mp = new_mapping(name, tensors,
@@ -1568,24 +1701,26 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     copy_base = [glb.take("input, plane 0", rows_in * width_in, True)]
     if first < strips:
         copy_base.append(glb.take("input, plane 1", rows_in * width1, True) | 1 << 11)
-    wp_base = glb.take("weights and params", record_rows, False)
+    wp_base = glb.take("weights and params", record_rows, c_tiles > 1)
     o_base = glb.take("output", block, True) | 1 << 11
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
     d.node_mask = (1 << nodes) - 1
     d.elementwise = True
-    d.tile_counts = [tiles, 1, 1, 1]
+    d.tile_counts = tile_counts
     for n in range(nodes):
         d.routes[cn_desc.PLANE_WEIGHT0][n] = n
         for plane in range(len(copy_base)):
             d.routes[cn_desc.PLANE_IACT0 + plane][n] = n
 
     # LOAD STREAMS
+    # One channel tile keeps the records static. With several, every tile loads those of its channel tile.
     wl = d.loads[0]
-    wl.enable, wl.static, wl.elem_bytes = True, True, record_rows * 16
+    wl.enable, wl.elem_bytes = True, record_bytes
+    wl.static, wl.streaming = c_tiles == 1, c_tiles > 1
     wl.dram_base, wl.glb_base = w_addr, wp_base
-    wl.count3, wl.stride3, wl.glb_stride3 = nodes, record_rows * 16, NODE_ROW_STEP
+    wl.count3, wl.stride3, wl.glb_stride3 = nodes, record_bytes, NODE_ROW_STEP
     for plane, base in enumerate(copy_base):
         offset = column if plane else 0
         il = d.loads[1 + plane]
@@ -1598,18 +1733,35 @@ def map_depthwise(name, shape, mapping, tensors, dram):
         il.origin1, il.extent1 = offset - left, w_in
         il.count2, il.stride2, il.glb_stride2 = rows_in, w_in * c, width1 if plane else width_in
         il.origin2, il.extent2 = -top, h_in
-        il.coord2 = [band * stride, 0, 0, 0]
-        il.tile_stride = [band * stride * w_in * c, 0, 0, 0]
-        il.count3, il.stride3, il.glb_stride3 = nodes, 16, NODE_ROW_STEP
+        il.count3, il.stride3, il.glb_stride3 = nodes, slice_step, NODE_ROW_STEP
         il.slice = nodes > 1
 
     st = d.store
-    st.enable, st.streaming, st.elem_bytes = True, True, 16
-    st.glb_base, st.dram_base = o_base + (p_out * q_out if pool else 0), y_addr
-    st.count1, st.stride1 = out_rows * out_cols if pool else band * q_out, c
-    st.count3, st.stride3, st.glb_stride3 = nodes, 16, NODE_ROW_STEP
-    st.slice = nodes > 1
-    st.tile_stride = [band * q_out * c, 0, 0, 0]
+    st.enable, st.streaming, st.elem_bytes = True, True, elem
+    st.slice = nodes > 1 or elem < SLICE_CHANNELS
+    st.dram_base = y_addr
+    if pool:
+        st.glb_base = o_base + p_out * q_out
+        st.count1, st.stride1 = out_rows * out_cols, c
+    elif col_size == cols == q_out:
+        st.glb_base = o_base
+        st.count1, st.stride1 = band * q_out, c
+    else:
+        st.glb_base = o_base
+        st.count1, st.stride1 = col_size, c
+        st.count2, st.stride2, st.glb_stride2 = band, q_out * c, cols
+    st.count3, st.stride3, st.glb_stride3 = nodes, slice_step, NODE_ROW_STEP
+
+    for level, k in enumerate(order):
+        step = dims[k][1]
+        for il in d.loads[1:1 + len(copy_base)]:
+            il.tile_stride[level] = input_steps[k]
+            if kinds[k] == "row":
+                il.coord2[level] = step * stride
+            elif kinds[k] == "col":
+                il.coord1[level] = step * stride
+        wl.tile_stride[level] = weight_steps[k]
+        st.tile_stride[level] = output_steps[k]
 
     # CLUSTER
     pe_mask = 0
@@ -1630,7 +1782,7 @@ def map_depthwise(name, shape, mapping, tensors, dram):
 
     # NETWORK SOURCES
     ws = d.sources[cn_desc.PLANE_WEIGHT0]
-    ws.enable, ws.base, ws.entry1_row = True, wp_base, 1
+    ws.enable, ws.streaming, ws.base, ws.entry1_row = True, c_tiles > 1, wp_base, 1
     ws.counts = [r * s, 1, 1, 1]
     ws.strides = [1, 0, 0, 0]
     plane_strips = [(0, first), (first, strips)]
@@ -1647,20 +1799,26 @@ def map_depthwise(name, shape, mapping, tensors, dram):
     ppu = d.ppu
     ppu.enable, ppu.out_streaming, ppu.out_base = True, True, o_base * 2
     ppu.counts = [band, strip, strips, 2]
-    ppu.out_strides = [2 * q_out, 2, 2 * strip, 1]
+    ppu.out_strides = [2 * cols, 2, 2 * strip, 1]
     ppu.chan_steps = [0, 0, 0, 8]
     ppu.param_base, ppu.param_channels = wp_base + r * s, 16
+    ppu.param_streaming = c_tiles > 1
     set_output_format(d, tensors)
     if pool:
         set_pooling(d, pool, (p_out, q_out), (out_rows, out_cols), 2)
 
     mp.tiles = tiles
     mp.macs = p_out * q_out * c * r * s
+    try:
+        d.pack()
+    except ValueError as error:
+        raise MappingError(f"a descriptor field is out of range: {error}")
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
     mp.fill_per_tile = rows_in * pixels * max(first, strips - first)
-    count_traffic(mp)
-    if mp.write_bytes // tiles > SAVE_BOUND:
+    if st.elem_bytes * st.count1 * st.count2 * st.count3 > SAVE_BOUND:
         raise MappingError("a tile stores more than the save bound")
+    if traffic:
+        count_traffic(mp)
     return mp
 
 
