@@ -995,14 +995,16 @@ class LayerRun:
         stop = total if stop is None else stop
         replay = self.replay_tile(start) if start else None
         tiles = ([] if replay is None else [replay]) + list(range(start, stop))
+        # a per-tile load stream with one copy holds the next load until the compute tile ends
+        ahead = 1 if any(s.enable and not s.static and not s.streaming for s in d.loads) else 2
         self.load(0, static=True)
-        for n in tiles[:2]:
+        for n in tiles[:ahead]:
             self.load(n, static=False)
         lasts = {}
         for k, n in enumerate(tiles):
             lasts[n] = self.compute(n, cluster)
-            if k + 2 < len(tiles):
-                self.load(tiles[k + 2], static=False)
+            if k + ahead < len(tiles):
+                self.load(tiles[k + ahead], static=False)
             if k >= 1 and lasts[tiles[k - 1]] and tiles[k - 1] != replay:
                 self.store(tiles[k - 1])
         if tiles and lasts[tiles[-1]] and tiles[-1] != replay:

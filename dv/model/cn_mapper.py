@@ -1600,16 +1600,16 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     # BOUNDS
     if not 1 <= c <= 1024:
         raise MappingError("depthwise layers take 1 to 1,024 channels")
-    if r != s or r not in (3, 5):
-        raise MappingError("depthwise kernels are 3 x 3 or 5 x 5")
+    if not (1 <= r <= 5 and 1 <= s <= 5):
+        raise MappingError("depthwise kernels are 1 to 5 rows and columns")
     if shape.get("dilation", 1) != 1:
         raise MappingError("the depthwise mapping runs without dilation")
-    if stride not in (1, 2):
-        raise MappingError("the depthwise stride must be 1 or 2")
+    if stride not in (1, 2) or stride > r:
+        raise MappingError("the depthwise stride must be 1 or 2 and at most R, so that every released row has arrived")
     if not (1 <= h_in <= 2048 and 1 <= w_in <= 2048):
         raise MappingError("depthwise input height and width are 1 to 2,048")
-    if min(top, bottom) < 0 or max(top, bottom) >= r or min(left, right) < 0 or max(left, right) >= s:
-        raise MappingError("each pad is 0 to R - 1")
+    if min(top, bottom, left, right) < 0:
+        raise MappingError("a pad is negative")
     if p_out < 1 or q_out < 1:
         raise MappingError("the padded input is smaller than the kernel")
 
@@ -1697,11 +1697,14 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
                      [(w_addr, bytes(records))])
 
     # GLB
+    serial = mapping.get("serial_loads", False)
+    records_static = c_tiles == 1 and not serial
+    records_streaming = not records_static and not serial
     glb = GlbAllocator()
     copy_base = [glb.take("input, plane 0", rows_in * width_in, True)]
     if first < strips:
         copy_base.append(glb.take("input, plane 1", rows_in * width1, True) | 1 << 11)
-    wp_base = glb.take("weights and params", record_rows, c_tiles > 1)
+    wp_base = glb.take("weights and params", record_rows, records_streaming)
     o_base = glb.take("output", block, True) | 1 << 11
     mp.glb_rows = max(glb.used)
 
@@ -1715,10 +1718,11 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
             d.routes[cn_desc.PLANE_IACT0 + plane][n] = n
 
     # LOAD STREAMS
-    # One channel tile keeps the records static. With several, every tile loads those of its channel tile.
+    # One channel tile keeps the records static. With several, every tile loads those of its channel tile. A
+    # single copy of them holds back the load of the next tile until the compute tile ends.
     wl = d.loads[0]
     wl.enable, wl.elem_bytes = True, record_bytes
-    wl.static, wl.streaming = c_tiles == 1, c_tiles > 1
+    wl.static, wl.streaming = records_static, records_streaming
     wl.dram_base, wl.glb_base = w_addr, wp_base
     wl.count3, wl.stride3, wl.glb_stride3 = nodes, record_bytes, NODE_ROW_STEP
     for plane, base in enumerate(copy_base):
@@ -1782,7 +1786,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
 
     # NETWORK SOURCES
     ws = d.sources[cn_desc.PLANE_WEIGHT0]
-    ws.enable, ws.streaming, ws.base, ws.entry1_row = True, c_tiles > 1, wp_base, 1
+    ws.enable, ws.streaming, ws.base, ws.entry1_row = True, records_streaming, wp_base, 1
     ws.counts = [r * s, 1, 1, 1]
     ws.strides = [1, 0, 0, 0]
     plane_strips = [(0, first), (first, strips)]
@@ -1802,7 +1806,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     ppu.out_strides = [2 * cols, 2, 2 * strip, 1]
     ppu.chan_steps = [0, 0, 0, 8]
     ppu.param_base, ppu.param_channels = wp_base + r * s, 16
-    ppu.param_streaming = c_tiles > 1
+    ppu.param_streaming = records_streaming
     set_output_format(d, tensors)
     if pool:
         set_pooling(d, pool, (p_out, q_out), (out_rows, out_cols), 2)

@@ -323,7 +323,8 @@ def round_trip():
 
 
 def hazards():
-    """The model runs tiles overlapped, so a region reused too early must give wrong outputs."""
+    """The model runs tiles as overlapped as the tile rules allow, so a region reused too early must give wrong
+    outputs."""
     shape = {"H": 16, "W": 16, "C": 16, "M": 8, "R": 3, "S": 3, "stride": 2, "pads": [0, 1, 0, 1]}
     rng = np.random.default_rng(3)
     x = rng.integers(-128, 128, (1, 16, 16, 16), dtype=np.int8)
@@ -344,14 +345,17 @@ def hazards():
         address, length = mapping.regions["output"]
         return np.frombuffer(dram.read(address, length), np.int8)
 
+    # A plain per-tile load waits for the compute tile before it, so only sources that read one copy of a
+    # double-buffered input are a hazard.
     def plain_input(d):
-        d.loads[1].streaming = d.sources[2].streaming = d.sources[3].streaming = False
+        d.sources[2].streaming = d.sources[3].streaming = False
 
     def plain_output(d):
         d.ppu.out_streaming = d.store.streaming = False
 
     return [("mapped stride-2 conv matches the layer model", np.array_equal(outputs(lambda d: None), expected)),
-            ("single-buffered input region is caught", not np.array_equal(outputs(plain_input), expected)),
+            ("input sources on one half of a double-buffered region are caught",
+             not np.array_equal(outputs(plain_input), expected)),
             ("single-buffered output region is caught", not np.array_equal(outputs(plain_output), expected))]
 
 
