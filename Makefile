@@ -43,7 +43,7 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint mutant-table ci-cases elab test unit cases model-check onnx-check modes-check top top-ci coverage cov-top cov-cases cov-report mutants \
+.PHONY: all lint mutant-table ci-cases elab test unit cases model-check onnx-check modes-check depthwise-sweep top top-ci coverage cov-top cov-cases cov-report mutants \
 	mutants-ci mutants-top formal formal-sim clean FORCE
 
 all: lint test elab
@@ -127,6 +127,12 @@ modes-check: cases
 	$(PYTHON) dv/model/check_modes.py --cases $(BUILD)/cases > $(BUILD)/modes_check.log 2>&1 || true
 	@scripts/check_result.sh $(BUILD)/modes_check.log
 
+# random depthwise shapes within the specified bounds, mapped and never refused
+depthwise-sweep:
+	@mkdir -p $(BUILD)
+	cd dv/model && $(PYTHON) sweep_depthwise.py --seed $(SEED) --count 300 > $(abspath $(BUILD))/depthwise_sweep.log 2>&1 || true
+	@scripts/check_result.sh $(BUILD)/depthwise_sweep.log
+
 # INSTANCE TESTS
 # script-only cases live in dv/tests/cases/NAME/, layer cases are generated from dv/tests/cases/NAME.json
 TB := $(BUILD)/tb/Vtb
@@ -148,7 +154,7 @@ top-ci: cases $(TB)
 	@cases=$$($(PYTHON) scripts/ci_cases.py paths --build $(BUILD)) || exit 1; \
 		CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $$cases
 
-test: top-ci random unit model-check onnx-check modes-check
+test: top-ci random unit model-check onnx-check modes-check depthwise-sweep
 
 # RANDOM LAYERS
 # fresh layers for each SEED, checked by the second model and then on the instance

@@ -1459,7 +1459,7 @@ def map_fc(name, shape, mapping, tensors, dram):
 # DEPTHWISE CONVOLUTION
 
 SAVE_BOUND = 65536                # bytes of one output half, from the decode check of the save bound
-TILE_COUNT_MAX = 256              # tile count of one level
+TILE_COUNT_MAX = 256              # an 8-bit count of a tile level or a source level
 COORD_STEP_MAX = 127              # signed 8-bit coordinate step of a tile level
 SLICE_CHANNELS = 16
 
@@ -1565,16 +1565,17 @@ def depthwise_split(rows_in, widths, strips, pixels, out_rows):
 
 def depthwise_levels(dims, strides):
     """Tile levels of the (count, step) dimensions, innermost first, with every stride on level 3 a multiple of
-    256 bytes. strides gives the DRAM bytes per step of each dimension for every stream."""
+    256 bytes below 8 MiB (its signed 16-bit field). strides gives the DRAM bytes per step of each dimension
+    for every stream."""
     used = [k for k, (count, _) in enumerate(dims) if count > 1]
     if len(used) > cn_desc.TILE_LEVELS:
         raise MappingError("rows, columns and channel tiles need more than four tile levels")
     if len(used) < cn_desc.TILE_LEVELS:
         return used
     for order in itertools.permutations(used):
-        if all(stream[order[3]] % 256 == 0 for stream in strides):
+        if all(stream[order[3]] % 256 == 0 and abs(stream[order[3]]) < 1 << 23 for stream in strides):
             return list(order)
-    raise MappingError("no tile level 3 has DRAM tile strides in whole 256-byte units")
+    raise MappingError("no tile level 3 has DRAM tile strides in whole 256-byte units below 8 MiB")
 
 
 def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
@@ -1619,57 +1620,75 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
 
     # STRIPS AND COLUMN TILES
     strip_max = depthwise_strip_max(r, s, stride)
-    strip, strips = depthwise_strip(q_out, mapping, strip_max)
-    pixels = (strip - 1) * stride + s
-    if r * pixels > cn_hw.IACT_DEPTH or 8 * pixels > 127 or r * s > cn_hw.WEIGHT_DEPTH:
-        raise MappingError("the window does not fit the register files")
-    if strip > cn_hw.PSUM_DEPTH:
-        raise MappingError("a strip needs more psum entries than the register file holds")
-    cols = strip * strips
-    col_size, col_levels = depthwise_cover(q_out, cols, COORD_STEP_MAX // stride)
-    width_in = (cols - 1) * stride + s
-    if pool and (col_levels or cols != q_out):
-        raise MappingError("a pooled depthwise layer must fit one column tile of whole strips")
     out_rows, out_cols = pool["out"] if pool else (p_out, q_out)
     record_rows = r * s + 8
-
-    # BANDS
-    band_max = p_out if pool else min(p_out, TILE_COUNT_MAX, mapping.get("band", p_out))
-    while band_max:
-        rows_in = (band_max - 1) * stride + r
-        first = depthwise_split(rows_in, width_in, strips, pixels, band_max * cols)
-        width1 = width_in - first * strip * stride
-        block = band_max * cols + (out_rows * out_cols if pool else 0)
-        store_bytes = elem * nodes * (out_rows * out_cols if pool else band_max * col_size)
-        glb_rows = rows_in * width_in + (rows_in * width1 if first < strips else 0) + block + record_rows
-        if store_bytes <= SAVE_BOUND and glb_rows <= BANK_ROWS:
-            break
-        if pool:
-            raise MappingError("a pooled depthwise layer must fit one band")
-        band_max -= 1
-    if not band_max:
-        raise MappingError("no band of output rows fits the save bound and the GLB")
-    band, row_levels = depthwise_cover(p_out, band_max, COORD_STEP_MAX // stride)
-    rows_in = (band - 1) * stride + r
-    first = depthwise_split(rows_in, width_in, strips, pixels, band * cols)
-    column = first * strip * stride
-    width1 = width_in - column
-    block = band * cols + (out_rows * out_cols if pool else 0)
-
-    # TILE LEVELS
-    dims = row_levels + col_levels + [(c_tiles, c_step)]
-    kinds = ["row"] * len(row_levels) + ["col"] * len(col_levels) + ["chan"]
     record_bytes = record_rows * 16
 
-    def dram_step(kind, step, pitch_rows, pitch_cols):
-        return {"row": step * pitch_rows, "col": step * pitch_cols, "chan": step}[kind]
+    def tiling(strip, strips):
+        """Columns, bands and tile levels for one strip width, as a dict of the names below."""
+        pixels = (strip - 1) * stride + s
+        if r * pixels > cn_hw.IACT_DEPTH or 8 * pixels > 127 or r * s > cn_hw.WEIGHT_DEPTH:
+            raise MappingError("the window does not fit the register files")
+        if strip > cn_hw.PSUM_DEPTH:
+            raise MappingError("a strip needs more psum entries than the register file holds")
+        cols = strip * strips
+        col_size, col_levels = depthwise_cover(q_out, cols, COORD_STEP_MAX // stride)
+        width_in = (cols - 1) * stride + s
+        if pool and (col_levels or cols != q_out):
+            raise MappingError("a pooled depthwise layer must fit one column tile of whole strips")
 
-    input_steps = [dram_step(k, step, stride * w_in * c, stride * c) for k, (_, step) in zip(kinds, dims)]
-    output_steps = [dram_step(k, step, q_out * c, c) for k, (_, step) in zip(kinds, dims)]
-    weight_steps = [nodes * record_bytes if k == "chan" else 0 for k in kinds]
-    if pool:
-        output_steps = [step if k == "chan" else 0 for k, step in zip(kinds, output_steps)]
-    order = depthwise_levels(dims, [input_steps, output_steps, weight_steps])
+        # BANDS
+        band_max = p_out if pool else min(p_out, TILE_COUNT_MAX, mapping.get("band", p_out))
+        while band_max:
+            rows_in = (band_max - 1) * stride + r
+            first = depthwise_split(rows_in, width_in, strips, pixels, band_max * cols)
+            width1 = width_in - first * strip * stride
+            block = band_max * cols + (out_rows * out_cols if pool else 0)
+            store_bytes = elem * nodes * (out_rows * out_cols if pool else band_max * col_size)
+            glb_rows = rows_in * width_in + (rows_in * width1 if first < strips else 0) + block + record_rows
+            if store_bytes <= SAVE_BOUND and glb_rows <= BANK_ROWS and rows_in <= TILE_COUNT_MAX:
+                break
+            if pool:
+                raise MappingError("a pooled depthwise layer must fit one band")
+            band_max -= 1
+        if not band_max:
+            raise MappingError("no band of output rows fits the save bound and the GLB")
+        band, row_levels = depthwise_cover(p_out, band_max, COORD_STEP_MAX // stride)
+        rows_in = (band - 1) * stride + r
+        first = depthwise_split(rows_in, width_in, strips, pixels, band * cols)
+        column = first * strip * stride
+
+        # TILE LEVELS
+        dims = row_levels + col_levels + [(c_tiles, c_step)]
+        kinds = ["row"] * len(row_levels) + ["col"] * len(col_levels) + ["chan"]
+        steps = {"row": (stride * w_in * c, q_out * c), "col": (stride * c, c), "chan": (1, 1)}
+        input_steps = [step * steps[k][0] for k, (_, step) in zip(kinds, dims)]
+        output_steps = [step * steps[k][1] if k == "chan" or not pool else 0 for k, (_, step) in zip(kinds, dims)]
+        weight_steps = [nodes * record_bytes if k == "chan" else 0 for k in kinds]
+        order = depthwise_levels(dims, [input_steps, output_steps, weight_steps])
+        return dict(strip=strip, strips=strips, pixels=pixels, cols=cols, col_size=col_size, width_in=width_in,
+                    band=band, rows_in=rows_in, first=first, column=column, width1=width_in - column,
+                    block=band * cols + (out_rows * out_cols if pool else 0), dims=dims, kinds=kinds, order=order,
+                    input_steps=input_steps, output_steps=output_steps, weight_steps=weight_steps)
+
+    # Narrower strips leave room for taller bands, where the rows would need too many tile levels.
+    strip, strips = depthwise_strip(q_out, mapping, strip_max)
+    widths = [(strip, strips)]
+    if "strip" not in mapping and not pool:
+        widths += [(narrow, 8) for narrow in range(min(strip, strip_max) - 1, 0, -1)]
+    for strip, strips in widths:
+        try:
+            plan = tiling(strip, strips)
+            break
+        except MappingError as error:
+            refusal = error
+    else:
+        raise refusal
+    strip, strips, pixels, cols, col_size = plan["strip"], plan["strips"], plan["pixels"], plan["cols"], plan["col_size"]
+    band, rows_in, first, column = plan["band"], plan["rows_in"], plan["first"], plan["column"]
+    width_in, width1, block = plan["width_in"], plan["width1"], plan["block"]
+    dims, kinds, order = plan["dims"], plan["kinds"], plan["order"]
+    input_steps, output_steps, weight_steps = plan["input_steps"], plan["output_steps"], plan["weight_steps"]
     tile_counts = [1] * cn_desc.TILE_LEVELS
     for level, k in enumerate(order):
         tile_counts[level] = dims[k][0]
