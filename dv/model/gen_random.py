@@ -9,6 +9,7 @@ import numpy as np
 import cn_hw
 import cn_mapper
 import gen_cases
+import sweep_depthwise
 
 LAYERS_PER_CASE = 3
 DRAW_ATTEMPTS = 200
@@ -320,6 +321,13 @@ def draw_depthwise(rng, number_format):
     return depthwise_layer(rng, number_format, int(rng.integers(1, 5)), int(rng.choice([1, 1, 2])))
 
 
+def draw_depthwise_shapes(rng, number_format):
+    """A depthwise layer of any channel count, kernel and plane, with channel tiles and overlapping tiles."""
+    layer = sweep_depthwise.draw(rng, number_format, size_max=40, channels_max=600)
+    layer["quant"] = draw_quant(rng, True)
+    return with_format(layer, rng, number_format)
+
+
 def depthwise_pooling_drawer(pool_kind):
     """A depthwise layer of one tile, pooled by pool_kind with a 2 x 2 or 3 x 3 window."""
     def draw(rng, number_format):
@@ -400,6 +408,7 @@ MAPPING_KINDS = [
     MappingKind("depthwise", draw_depthwise, EVERY_FORMAT),
     MappingKind("depthwise max pooling", depthwise_pooling_drawer("max"), EVERY_FORMAT),
     MappingKind("depthwise average pooling", depthwise_pooling_drawer("avg"), EVERY_FORMAT),
+    MappingKind("depthwise any shape", draw_depthwise_shapes, EVERY_FORMAT),
     MappingKind("fc", draw_fc, EVERY_FORMAT),
     MappingKind("fc K tiles", draw_fc_k_tiles, EVERY_FORMAT),
     MappingKind("fc batch tiles", draw_fc_batch_tiles, EVERY_FORMAT),

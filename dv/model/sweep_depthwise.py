@@ -22,19 +22,21 @@ def draw_size(rng, low, high):
         if choices:
             return int(rng.choice(choices))
     if pick < 0.5:
-        return int(rng.integers(low, min(high, 64) + 1)) | 1 if high > low else low
+        return min(int(rng.integers(low, min(high, 64) + 1)) | 1, high)
     if pick < 0.85:
         return int(rng.integers(low, min(high, 256) + 1))
     return int(rng.integers(low, high + 1))
 
 
-def draw_channels(rng):
+def draw_channels(rng, high):
     pick = rng.random()
     if pick < 0.4:
-        return 16 * int(rng.integers(1, 65))
+        return 16 * int(rng.integers(1, high // 16 + 1))
     if pick < 0.6:
-        return int(rng.choice([144, 192, 256, 384, 576, 1024]))
-    return int(rng.integers(1, 1025))
+        choices = [c for c in (144, 192, 256, 384, 576, 1024) if c <= high]
+        if choices:
+            return int(rng.choice(choices))
+    return int(rng.integers(1, high + 1))
 
 
 def pool_strips(q_out, r, s, stride):
@@ -43,9 +45,9 @@ def pool_strips(q_out, r, s, stride):
     return any(q_out % strips == 0 and q_out // strips <= strip_max for strips in range(1, 9))
 
 
-def draw(rng):
-    """A depthwise layer within the bounds of the interface specification."""
-    number_format = str(rng.choice(FORMATS))
+def draw(rng, number_format=None, size_max=2048, channels_max=1024):
+    """A depthwise layer within the bounds of the interface specification, in number_format or a drawn one."""
+    number_format = number_format or str(rng.choice(FORMATS))
     r = int(rng.choice([3, 3, 5, 5, 1, 2, 4]))
     s = r if rng.random() < 0.8 else int(rng.integers(1, 6))
     stride = int(rng.choice([1, 2])) if r >= 2 else 1
@@ -68,11 +70,12 @@ def draw(rng):
                                  "pads": pool_pads, "out": out}
                 break
         else:
-            return draw(rng)
+            return draw(rng, number_format, size_max, channels_max)
     else:
-        h = max(draw_size(rng, 1, 2048), r - pads[0] - pads[1])
-        w = max(draw_size(rng, 1, 2048), s - pads[2] - pads[3])
-    layer["shape"] = {"H": h, "W": w, "C": draw_channels(rng), "R": r, "S": s, "stride": stride, "pads": pads}
+        h = max(draw_size(rng, 1, size_max), r - pads[0] - pads[1])
+        w = max(draw_size(rng, 1, size_max), s - pads[2] - pads[3])
+    layer["shape"] = {"H": h, "W": w, "C": draw_channels(rng, channels_max), "R": r, "S": s, "stride": stride,
+                      "pads": pads}
     return layer
 
 
