@@ -1199,11 +1199,14 @@ depths, the sequencer fields and the load walk.
        times the nodes (or at most 8 on one node). Input channels per
        channel tile are a multiple of 16, rounded up without channel tiles
    * - depthwise
-     - stride 1 or 2 and at most R, no dilation, 16 to 128 channels in
-       multiples of 16, output width a multiple of the strip with at most 8
-       strips, ``R * ((strip - 1) * stride + S)`` at most 32 iact entries and
-       ``(strip - 1) * stride + S`` at most 15 pixels. Pooling only when the
-       layer is one tile
+     - INT8, INT4 weights, E4M3 and E5M2, C from 1 to 1,024, R and S from 1
+       to 5, stride 1 or 2 and at most R, no dilation, H and W from 1 to
+       2,048, any pad on each side and any output size (Depthwise mapping)
+   * - depthwise, pooling
+     - the output plane in one tile, which holds when Q is a whole number of
+       strips (at most 8, each within the strip limit of the Depthwise
+       mapping section) and the padded input is at most 20 x 20 pixels. Any
+       channel count
    * - fully connected
      - batch at most 16, K at most 512, an even number of PEs per node (at
        most 8), and N a multiple of the nodes times the tile count, where
@@ -1396,28 +1399,68 @@ the reason given for rounded-up channels.
 Depthwise mapping
 ~~~~~~~~~~~~~~~~~
 
-A depthwise layer runs in elementwise mode with 16 channels on each of C / 16
-nodes. PE 2k + b of a node computes output strip k of the current output row
-for channel block b (channels 8b to 8b + 7 of the node), and the sequencer
-walks the output rows of the tile one after another. A PE holds R input rows
-of ``(strip - 1) * stride + S`` pixels and releases ``stride`` rows after
-each output row. Because the two channel blocks of a pixel leave the drain
-as one pair and the output has one pixel per GLB row, the post-processor
-writes both halves of a row in one access.
+A depthwise layer runs in elementwise mode. Each node computes a slice of 16
+channels, and the layer's slices are spread over up to 8 nodes and over
+channel tiles on the tile loop. PE 2k + b of a node computes output strip k
+of the current output row for channel block b (channels 8b to 8b + 7 of the
+slice), and the sequencer walks the output rows of the tile one after
+another. A PE holds R input rows of ``(strip - 1) * stride + S`` pixels and
+releases ``stride`` rows after each output row. Because the two channel
+blocks of a pixel leave the drain as one pair and the output has one pixel
+per GLB row, the post-processor writes both halves of a row in one access.
 
-* Tiles are equal bands of output rows on tile level 0. The mapper takes the
-  fewest bands whose store (band rows x Q x C bytes) meets the save bound of
-  65,536 bytes and whose input and output fit the GLB. When the mapping
-  names no strip, it takes the most strips, up to 8, that divide Q.
-* Every tile loads the ``(band - 1) * stride + R`` input rows of its band,
-  with padding, into two streaming copies, the second holding only the
-  columns of its strips. Iact plane 0 sends strips 0 to k0 - 1 from the
-  copy in bank 0 and plane 1 sends the other strips from the copy in bank
-  1, where the output block also lies. Odd tiles use the
-  other bank of each region. The mapper chooses k0 so that the GLB reads
-  and writes of the two banks are as even as possible.
-* Weights and parameters are one static record per node, R x S rows of 16
-  channel bytes followed by 16 parameter records.
+A tile computes a band of output rows and a block of ``strips * strip``
+columns for the slices of one channel tile:
+
+* The strip limit is the widest strip with ``R * ((strip - 1) * stride +
+  S)`` at most 32 iact entries and ``(strip - 1) * stride + S`` at most 15
+  pixels (8 pixels for 3 x 3 at stride 1, 2 for 5 x 5 at stride 1 and 1
+  for 5 x 5 at stride 2). When the mapping names no strip, the mapper takes
+  the most strips, up to 8, that divide Q within that limit. Otherwise it
+  takes the narrowest strip that holds Q in 8 strips, and where Q needs more
+  than 8 strips of the limit it tiles the columns.
+* The mapper takes the tallest band whose store (band rows x stored columns
+  x slice bytes x nodes) meets the save bound of 65,536 bytes, whose input
+  and output fit the GLB and whose input spans at most 256 rows. The key
+  ``band`` caps it.
+* Channel tiles, bands and column blocks that do not divide the layer
+  overlap. With n tiles of size b on a level, tile i starts at ``i * step``,
+  where ``(n - 1) * step + b`` equals the layer's extent and ``step`` is at
+  most b, so no slice, band or block passes the edge of the tensor. The
+  overlapping outputs are computed twice from the same inputs and written
+  twice with the same bytes. Slices of a channel tile are ``slice step``
+  channels apart and channel tiles ``tile step`` channels apart, both at
+  most the width they cover.
+* A block of columns computes its strips in full and stores its first
+  stored-width columns. With one block the stored width is Q, and the last
+  strip computes the columns past it on padding.
+* Bands take tile level 0, column blocks the next level and channel tiles
+  the outermost. A dimension that needs more than 256 tiles takes two
+  levels, the outer one overlapping, and a narrower strip is used where
+  this would need more than four levels. With four levels in use the mapper
+  orders them so that level 3 holds a dimension whose DRAM tile strides are
+  whole 256-byte units.
+
+Every tile loads the ``(band - 1) * stride + R`` input rows of its band and
+block, with padding, into two streaming copies, the second holding only the
+columns of its strips. Iact plane 0 sends strips 0 to k0 - 1 from the copy in
+bank 0 and plane 1 sends the other strips from the copy in bank 1, where the
+output block also lies. Odd tiles use the other bank of each region. The
+mapper chooses k0 so that the GLB reads and writes of the two banks are as
+even as possible. A layer of fewer than 16 channels loads 16 bytes per pixel
+and stores its C, and the lanes past C compute on bytes that are never
+stored.
+
+Each node's record holds R x S rows of 16 channel bytes followed by 16
+parameter records. With one channel tile the records are static. With more,
+every tile loads the records of its channel tile into a streaming region.
+With ``"serial_loads": true`` they are loaded for every tile into a single
+copy instead, so the load of a tile starts only when the compute tile before
+it ends and the DMA writes no GLB row while a tile computes. This costs end
+to end what the overlap of load and compute saved.
+
+Fused pooling takes the output plane of one tile and pools each channel
+tile on its own.
 
 Cluster fill
 ~~~~~~~~~~~~

@@ -13,6 +13,7 @@ import cn_desc
 import cn_hw
 import cn_mapper
 import cn_model
+import sweep_depthwise
 
 
 def load_expect(path):
@@ -303,6 +304,15 @@ def mapper_refusals():
         src.col_steps = [0, 0, 1, 0]
     cases.append(("PE-major weight fill breaks the multicast rule", refused(cn_mapper.check_multicast, d)))
     cases.append(("PE-major weight fill hangs the model", not cn_hw.Cluster(d).flow_check(d.routes, [0])))
+
+    # depthwise pooling over a short last strip, and the same plane without pooling
+    layer = {"kind": "depthwise", "format": "int8",
+             "shape": {"H": 19, "W": 19, "C": 40, "R": 3, "S": 3, "stride": 1, "pads": [1, 1, 1, 1]}}
+    pool = {"kind": "max", "window": 3, "stride": 2, "pads": [1, 1], "out": [10, 10]}
+    scratch = sweep_depthwise.scratch_tensors(layer)
+    cases.append(("depthwise pooling refused over a short last strip, the plane alone mapped",
+                  refused(cn_mapper.map_depthwise, "dw", layer["shape"], {"pool": pool}, scratch, take)
+                  and not refused(cn_mapper.map_depthwise, "dw", layer["shape"], {}, scratch, take)))
     return cases
 
 
