@@ -195,6 +195,45 @@ exist yet, the row says so.
        case's TILE_LIMIT. ``conv3x3_c_split_psum`` runs the split mapping,
        and it and the four ``preempt_latency*`` cases run with TILE_LIMIT
        4,096 and expect TILE_OVERRUNS to read 0 at the end.
+   * - R20
+     - A depthwise layer whose channels, rows or columns do not divide into
+       its tiles (C = 144 in slices of 16 on eight nodes, a 19-row plane in
+       bands of 7, Q = 22 in blocks of 16 columns). A short last tile would
+       read and write past the tensor, and the store shortens only count2
+       on one tile level.
+     - serious
+     - Slices, bands and column blocks that do not divide the layer overlap
+       their neighbours and never pass the tensor. The overlapping outputs
+       are written twice with the same bytes.
+     - ``depthwise3x3_19x19``, ``depthwise3x3_c144``,
+       ``depthwise3x3_c576_s2``, ``depthwise5x5_s1``, ``depthwise5x5_s2``
+       and ``make depthwise-sweep``.
+   * - R21
+     - The reference model ran the loads of every layer two tiles ahead,
+       also when a per-tile load stream has one copy, where the tile loop
+       holds the load until the compute tile before it ends. A depthwise
+       layer with ``"serial_loads": true`` then failed in the model and
+       passed on the instance.
+     - minor
+     - The model holds the load as the tile loop specifies. Its hazard check
+       now reads one half of a double-buffered input region.
+     - ``perf_depthwise3x3_28_c256`` in ``make model-check``, and the
+       hazard checks of ``test_model.py``.
+   * - R22
+     - A depthwise layer of fewer than 16 channels, or with lanes past C,
+       multiplies bytes of the next pixel, which can be NaN in FP8.
+     - minor
+     - Elementwise lanes never add across channels, and the store writes
+       only the C bytes of a pixel, so those lanes are never stored.
+     - ``fp8_e5m2_depthwise_c5`` and ``fp8_e4m3_depthwise_c21``, with NaN
+       input bytes.
+   * - R23
+     - A pooled depthwise layer whose last strip computes columns past Q
+       would pool partial sums of padding, as in R19.
+     - minor
+     - The mapper pools a depthwise layer only when its output plane is one
+       tile of whole strips, and refuses it otherwise.
+     - Mapper refusal check of ``test_model.py`` (``make model-check``).
    * - S1
      - With 256 KiB of live psums, a priority-0 job meets the first-read
        target but cannot write the GLB for over 12,000 cycles, and a
