@@ -1415,14 +1415,16 @@ columns for the slices of one channel tile:
 * The strip limit is the widest strip with ``R * ((strip - 1) * stride +
   S)`` at most 32 iact entries and ``(strip - 1) * stride + S`` at most 15
   pixels (8 pixels for 3 x 3 at stride 1, 2 for 5 x 5 at stride 1 and 1
-  for 5 x 5 at stride 2). When the mapping names no strip, the mapper takes
-  the most strips, up to 8, that divide Q within that limit. Otherwise it
-  takes the narrowest strip that holds Q in 8 strips, and where Q needs more
-  than 8 strips of the limit it tiles the columns.
-* The mapper takes the tallest band whose store (band rows x stored columns
+  for 5 x 5 at stride 2). When the mapping names no strip (key ``strip``),
+  the mapper takes the most strips, up to 8, that divide Q within that
+  limit. Where none divides Q, it takes the narrowest strip that holds Q in
+  8 strips, and where Q needs more than 8 strips of the limit it tiles the
+  columns in blocks of 8 strips of the limit.
+* The mapper finds the tallest band whose store (band rows x stored columns
   x slice bytes x nodes) meets the save bound of 65,536 bytes, whose input
-  and output fit the GLB and whose input spans at most 256 rows. The key
-  ``band`` caps it.
+  and output fit the GLB and whose input spans at most 256 rows, and then
+  takes the fewest bands of at most that height. The key ``band`` caps the
+  height.
 * Channel tiles, bands and column blocks that do not divide the layer
   overlap. With n tiles of size b on a level, tile i starts at ``i * step``,
   where ``(n - 1) * step + b`` equals the layer's extent and ``step`` is at

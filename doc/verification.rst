@@ -91,6 +91,21 @@ architecture, section Performance targets.
        DRAM bound of 7,181 cycles for its 229,792 bytes at 32 bytes per
        cycle, of which the run reaches 52.3%. Its input load now sets the
        end-to-end figure
+   * - ``perf_depthwise3x3_28_c256``, 3x3 depthwise, 256 channels, 28 x
+       28, two channel tiles of two bands each, ``"serial_loads": true``
+     - at least 60%, the figure of the 128-channel target
+     - 63.0% over the compute window (2,800 cycles of BUSY_CYCLES, four
+       tiles), 6.4% end to end (27,350 cycles). With the default mapping,
+       whose next load overlaps the compute tile, the same layer reached
+       57.1% (3,088 cycles) and 7.2% end to end (24,629 cycles), because
+       the load writes both banks of every node while the tile computes
+   * - ``perf_depthwise5x5_28``, 5x5 depthwise, 128 channels, 28 x 28, two
+       blocks of 16 columns storing 14 each, default mapping
+     - none
+     - 55.6% over the compute window (4,405 cycles of BUSY_CYCLES, two
+       tiles), 11.3% end to end (21,586 cycles). The blocks compute 32
+       columns for 28, and with ``"serial_loads": true`` the window stays
+       at 4,405 cycles while the layer takes 24,887 cycles
    * - ``perf_fc_bandwidth``, batch-1 fully connected
      - at least 90% of the read bound
      - 90.7% (1,082,144 bytes in 37,275 cycles), with no stall injected on
@@ -161,6 +176,10 @@ measured cases as follows:
   stores gather the node slices into full bursts, but only stores of
   16-byte slices with an even slice count are read as row pairs, and other
   slice stores form full bursts at one GLB row a cycle.
+* A depthwise tile computes more slowly while the next tile's load writes
+  the GLB. Over the four tiles of ``perf_depthwise3x3_28_c256`` this cost
+  288 cycles (3,088 against 2,800) with the default mapping, which is why
+  that case holds each load until the compute tile before it ends.
 * In the depthwise compute window the iact reads of every strip, with their
   halo of S - 1 pixels, and one write per output pixel come to about one
   access per bank and cycle, and each tile starts by filling R - 1 rows
