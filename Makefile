@@ -130,7 +130,7 @@ modes-check: cases
 # random depthwise shapes within the specified bounds, mapped and never refused
 depthwise-sweep:
 	@mkdir -p $(BUILD)
-	cd dv/model && $(PYTHON) sweep_depthwise.py --seed $(SEED) --count 300 > $(abspath $(BUILD))/depthwise_sweep.log 2>&1 || true
+	$(PYTHON) dv/model/sweep_depthwise.py --seed $(SEED) --count 300 > $(BUILD)/depthwise_sweep.log 2>&1 || true
 	@scripts/check_result.sh $(BUILD)/depthwise_sweep.log
 
 # INSTANCE TESTS

@@ -1639,6 +1639,10 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
 
         # BANDS
         band_max = p_out if pool else min(p_out, TILE_COUNT_MAX, mapping.get("band", p_out))
+        if mapping.get("tile_limit"):
+            # the tile estimate of check_mapping: MAC steps, drain words of every PE, fixed overhead
+            row_cycles = r * s * strip * (2 if layer_format(tensors) in FP8_FORMATS else 1) + strip * strips
+            band_max = min(band_max, max(1, (mapping["tile_limit"] - cn_hw.TILE_OVERHEAD) // row_cycles))
         while band_max:
             rows_in = (band_max - 1) * stride + r
             first = depthwise_split(rows_in, width_in, strips, pixels, band_max * cols)
