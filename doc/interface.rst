@@ -1424,7 +1424,7 @@ columns for the slices of one channel tile:
   x slice bytes x nodes) meets the save bound of 65,536 bytes, whose input
   and output fit the GLB and whose input spans at most 256 rows, and then
   takes the fewest bands of at most that height. The key ``band`` caps the
-  height.
+  height, and so does ``tile_limit`` through the mapper's tile estimate.
 * Channel tiles, bands and column blocks that do not divide the layer
   overlap. With n tiles of size b on a level, tile i starts at ``i * step``,
   where ``(n - 1) * step + b`` equals the layer's extent and ``step`` is at
@@ -1445,7 +1445,7 @@ columns for the slices of one channel tile:
 
 Every tile loads the ``(band - 1) * stride + R`` input rows of its band and
 block, with padding, into two streaming copies, the second holding only the
-columns of its strips. Iact plane 0 sends strips 0 to k0 - 1 from the copy in
+columns of the strips of plane 1. Iact plane 0 sends strips 0 to k0 - 1 from the copy in
 bank 0 and plane 1 sends the other strips from the copy in bank 1, where the
 output block also lies. Odd tiles use the other bank of each region. The
 mapper chooses k0 so that the GLB reads and writes of the two banks are as
