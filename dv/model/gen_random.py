@@ -493,7 +493,7 @@ def draw_layer(rng):
 
 
 # Kinds of the preempted layer, none with psums. A fully connected layer reaches five tiles only
-# with batch tiles. The pooled convolutions are taller than in the layer cases, so that they have
+# with batch tiles, and a depthwise layer with channel tiles, bands or column blocks. The pooled convolutions are taller than in the layer cases, so that they have
 # enough row tiles, and windows across row tiles need two rows a tile.
 PREEMPTED_KINDS = [
     MappingKind("conv weight stationary", draw_conv, EVERY_FORMAT),
@@ -501,6 +501,7 @@ PREEMPTED_KINDS = [
     MappingKind("conv max pooling", pooling_drawer("max", PREEMPT_HEIGHTS), EVERY_FORMAT),
     MappingKind("conv average pooling", pooling_drawer("avg", PREEMPT_HEIGHTS), EVERY_FORMAT),
     MappingKind("conv pooling across tiles", pool_across_drawer(PREEMPT_HEIGHTS, rows=(2,)), EVERY_FORMAT),
+    MappingKind("depthwise any shape", draw_depthwise_shapes, EVERY_FORMAT),
 ]
 
 
