@@ -302,3 +302,42 @@ exist yet, the row says so.
        specification does not state yet. The mapper accepts the shape.
      - No case. ``fp8_e5m2_fc_k37_n3_batch7`` runs the shape on finite
        bytes only.
+   * - S9
+     - A depthwise layer whose channels, rows or columns do not divide into
+       its tiles (C = 144 in slices of 16 on eight nodes, a 19-row plane in
+       bands of 7, Q = 22 in blocks of 16 columns). A short last tile would
+       read and write past the tensor, and the store shortens only count2
+       on one tile level.
+     - serious
+     - Slices, bands and column blocks that do not divide the layer overlap
+       their neighbours and never pass the tensor. The overlapping outputs
+       are written twice with the same bytes.
+     - ``depthwise3x3_19x19``, ``depthwise3x3_c144``,
+       ``depthwise3x3_c576_s2``, ``depthwise5x5_s1``, ``depthwise5x5_s2``
+       and ``make depthwise-sweep``.
+   * - S10
+     - The reference model ran the loads of every layer two tiles ahead,
+       also when a per-tile load stream has one copy, where the tile loop
+       holds the load until the compute tile before it ends. A depthwise
+       layer with ``"serial_loads": true`` then failed in the model and
+       passed on the instance.
+     - minor
+     - The model holds the load as the tile loop specifies. Its hazard check
+       now reads one half of a double-buffered input region.
+     - ``perf_depthwise3x3_28_c256`` in ``make model-check``, and the
+       hazard checks of ``test_model.py``.
+   * - S11
+     - A depthwise layer of fewer than 16 channels, or with lanes past C,
+       multiplies bytes of the next pixel, which can be NaN in FP8.
+     - minor
+     - Elementwise lanes never add across channels, and the store writes
+       only the C bytes of a pixel, so those lanes are never stored.
+     - ``fp8_e5m2_depthwise_c5`` and ``fp8_e4m3_depthwise_c21``, with NaN
+       input bytes.
+   * - S12
+     - A pooled depthwise layer whose last strip computes columns past Q
+       would pool partial sums of padding, as in R19.
+     - minor
+     - The mapper pools a depthwise layer only when its output plane is one
+       tile of whole strips, and refuses it otherwise.
+     - Mapper refusal check of ``test_model.py`` (``make model-check``).

@@ -9,6 +9,7 @@ import numpy as np
 import cn_hw
 import cn_mapper
 import gen_cases
+import sweep_depthwise
 
 LAYERS_PER_CASE = 3
 DRAW_ATTEMPTS = 200
@@ -328,6 +329,13 @@ def draw_depthwise(rng, number_format):
     return depthwise_layer(rng, number_format, int(rng.integers(1, 5)), int(rng.choice([1, 1, 2])))
 
 
+def draw_depthwise_shapes(rng, number_format):
+    """A depthwise layer of any channel count, kernel and plane, with channel tiles and overlapping tiles."""
+    layer = sweep_depthwise.draw(rng, number_format, size_max=40, channels_max=600)
+    layer["quant"] = draw_quant(rng, True)
+    return with_format(layer, rng, number_format)
+
+
 def depthwise_pooling_drawer(pool_kind):
     """A depthwise layer of one tile, pooled by pool_kind with a 2 x 2 or 3 x 3 window."""
     def draw(rng, number_format):
@@ -432,6 +440,7 @@ MAPPING_KINDS = [
     MappingKind("depthwise", draw_depthwise, EVERY_FORMAT),
     MappingKind("depthwise max pooling", depthwise_pooling_drawer("max"), EVERY_FORMAT),
     MappingKind("depthwise average pooling", depthwise_pooling_drawer("avg"), EVERY_FORMAT),
+    MappingKind("depthwise any shape", draw_depthwise_shapes, EVERY_FORMAT),
     MappingKind("fc", draw_fc, EVERY_FORMAT),
     MappingKind("fc K tiles", draw_fc_k_tiles, EVERY_FORMAT),
     MappingKind("fc batch tiles", draw_fc_batch_tiles, EVERY_FORMAT),
@@ -517,7 +526,7 @@ def draw_layer(rng):
 
 
 # Kinds of the preempted layer, none with psums. A fully connected layer reaches five tiles only
-# with batch tiles. The pooled convolutions are taller than in the layer cases, so that they have
+# with batch tiles, and a depthwise layer with channel tiles, bands or column blocks. The pooled convolutions are taller than in the layer cases, so that they have
 # enough row tiles, and windows across row tiles need two rows a tile.
 PREEMPTED_KINDS = [
     MappingKind("conv weight stationary", draw_conv, EVERY_FORMAT),
@@ -525,6 +534,7 @@ PREEMPTED_KINDS = [
     MappingKind("conv max pooling", pooling_drawer("max", PREEMPT_HEIGHTS), EVERY_FORMAT),
     MappingKind("conv average pooling", pooling_drawer("avg", PREEMPT_HEIGHTS), EVERY_FORMAT),
     MappingKind("conv pooling across tiles", pool_across_drawer(PREEMPT_HEIGHTS, rows=(2,)), EVERY_FORMAT),
+    MappingKind("depthwise any shape", draw_depthwise_shapes, EVERY_FORMAT),
 ]
 
 

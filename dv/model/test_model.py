@@ -13,6 +13,7 @@ import cn_desc
 import cn_hw
 import cn_mapper
 import cn_model
+import sweep_depthwise
 
 
 def load_expect(path):
@@ -303,6 +304,15 @@ def mapper_refusals():
         src.col_steps = [0, 0, 1, 0]
     cases.append(("PE-major weight fill breaks the multicast rule", refused(cn_mapper.check_multicast, d)))
     cases.append(("PE-major weight fill hangs the model", not cn_hw.Cluster(d).flow_check(d.routes, [0])))
+
+    # depthwise pooling over a short last strip, and the same plane without pooling
+    layer = {"kind": "depthwise", "format": "int8",
+             "shape": {"H": 19, "W": 19, "C": 40, "R": 3, "S": 3, "stride": 1, "pads": [1, 1, 1, 1]}}
+    pool = {"kind": "max", "window": 3, "stride": 2, "pads": [1, 1], "out": [10, 10]}
+    scratch = sweep_depthwise.scratch_tensors(layer)
+    cases.append(("depthwise pooling refused over a short last strip, the plane alone mapped",
+                  refused(cn_mapper.map_depthwise, "dw", layer["shape"], {"pool": pool}, scratch, take)
+                  and not refused(cn_mapper.map_depthwise, "dw", layer["shape"], {}, scratch, take)))
     return cases
 
 
@@ -323,7 +333,8 @@ def round_trip():
 
 
 def hazards():
-    """The model runs tiles overlapped, so a region reused too early must give wrong outputs."""
+    """The model runs tiles as overlapped as the tile rules allow, so a region reused too early must give wrong
+    outputs."""
     shape = {"H": 16, "W": 16, "C": 16, "M": 8, "R": 3, "S": 3, "stride": 2, "pads": [0, 1, 0, 1]}
     rng = np.random.default_rng(3)
     x = rng.integers(-128, 128, (1, 16, 16, 16), dtype=np.int8)
@@ -344,14 +355,17 @@ def hazards():
         address, length = mapping.regions["output"]
         return np.frombuffer(dram.read(address, length), np.int8)
 
+    # A plain per-tile load waits for the compute tile before it, so only sources that read one copy of a
+    # double-buffered input are a hazard.
     def plain_input(d):
-        d.loads[1].streaming = d.sources[2].streaming = d.sources[3].streaming = False
+        d.sources[2].streaming = d.sources[3].streaming = False
 
     def plain_output(d):
         d.ppu.out_streaming = d.store.streaming = False
 
     return [("mapped stride-2 conv matches the layer model", np.array_equal(outputs(lambda d: None), expected)),
-            ("single-buffered input region is caught", not np.array_equal(outputs(plain_input), expected)),
+            ("input sources on one half of a double-buffered region are caught",
+             not np.array_equal(outputs(plain_input), expected)),
             ("single-buffered output region is caught", not np.array_equal(outputs(plain_output), expected))]
 
 
