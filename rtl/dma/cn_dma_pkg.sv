@@ -83,6 +83,7 @@ package cn_dma_pkg;
     logic [GLB_GROW_W-1:0] row;
     logic [7:0] pad_value;
     logic [JOB_W-1:0] job;
+    logic [GLB_GROW_W-1:0] row_step_m1;  // GLB rows between the rows of a run, minus one
   } cn_chunk_t;
 
   typedef struct packed {

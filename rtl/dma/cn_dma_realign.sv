@@ -60,6 +60,7 @@ module cn_dma_realign
   logic [7:0] stage_pad;
   logic [JOB_W-1:0] stage_job;
   logic stage_skip;  // the rows went out directly, only the row count moves
+  logic [GLB_GROW_W-1:0] stage_step;
 
   always_comb begin
     need_beat = chunk.kind == SPAN_DATA && chunk.new_block;
@@ -88,6 +89,7 @@ module cn_dma_realign
       stage_pad   <= chunk.pad_value;
       stage_job   <= chunk.job;
       stage_skip  <= need_beat && beat_skip;
+      stage_step  <= chunk.row_step_m1 + 1'b1;
     end
   end
 
@@ -101,6 +103,7 @@ module cn_dma_realign
   logic [3*GLB_ROW_BITS-1:0] merged;
   logic [ROW_BYTES_W-1:0] start_fill;
   logic [GLB_GROW_W-1:0] start_row;
+  logic [2:0][GLB_GROW_W-1:0] step_row;
   logic [BYTES_W-1:0] total;
   logic [1:0] full_rows;
   logic [ROW_BYTES_W-1:0] remainder;
@@ -130,6 +133,9 @@ module cn_dma_realign
   always_comb begin
     start_fill = stage_first ? '0 : fill;
     start_row = stage_first ? stage_row : row_ptr;
+    step_row[0] = start_row;
+    step_row[1] = start_row + stage_step;
+    step_row[2] = start_row + (stage_step << 1);
     merged = {{(2 * GLB_ROW_BITS) {1'b0}}, partial} | ({{GLB_ROW_BITS{1'b0}}, stage_bytes} << (8 * start_fill));
     total = BYTES_W'(start_fill) + stage_count;
     full_rows = total[5:4];
@@ -140,7 +146,7 @@ module cn_dma_realign
 
     out_valid = '0;
     out_addr[0] = start_row;
-    out_addr[1] = start_row + 1'b1;
+    out_addr[1] = step_row[1];
     out_data[0] = merged[0+:GLB_ROW_BITS];
     out_data[1] = merged[GLB_ROW_BITS+:GLB_ROW_BITS];
     if (flush_pending) begin
@@ -184,7 +190,7 @@ module cn_dma_realign
         fill <= '0;
         row_ptr <= row_ptr + 1'b1;
       end else if (pack) begin
-        row_ptr <= start_row + GLB_GROW_W'(full_rows);
+        row_ptr <= step_row[full_rows];
         partial <= merged[full_rows*GLB_ROW_BITS+:GLB_ROW_BITS];
         fill <= remainder;
         if (stage_last && full_rows == 2'd2 && remainder != '0) begin
@@ -195,7 +201,7 @@ module cn_dma_realign
         end else if (stage_last) begin
           partial <= '0;
           fill <= '0;
-          row_ptr <= start_row + GLB_GROW_W'(rows_out);
+          row_ptr <= step_row[rows_out];
         end
       end
     end

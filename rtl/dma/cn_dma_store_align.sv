@@ -161,7 +161,8 @@ module cn_dma_store_align
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
-  assign unused_fields = ^{chunk.new_block, chunk.run_first, chunk.row, chunk.pad_value, chunk.job, rotated[2*AXI_DATA_W-1:AXI_DATA_W]};
+  assign unused_fields = ^{chunk.new_block, chunk.run_first, chunk.row, chunk.pad_value, chunk.job, chunk.row_step_m1,
+                           rotated[2*AXI_DATA_W-1:AXI_DATA_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
