@@ -89,6 +89,87 @@ module tb_dma;
       .glb  (glb)
   );
 
+  // REALIGNER ALONE
+  // A second realigner takes chunks and beats straight from the testbench, so runs with a row step other than one
+  // reach it whatever the walker sends.
+  cn_glb_dma_if solo_glb ();
+  logic solo_chunk_valid;
+  cn_dma_pkg::cn_chunk_t solo_chunk;
+  logic solo_chunk_pop;
+  logic solo_beat_valid;
+  logic [AXI_DATA_W-1:0] solo_beat_data;
+  logic solo_beat_pop;
+  logic solo_job_end;
+  cn_dma_pkg::cn_chunk_t solo_chunks[$];
+  logic [AXI_DATA_W-1:0] solo_beats[$];
+  logic [GLB_ROW_BITS-1:0] solo_expected[int];
+  int solo_beat_pct = 100;
+  int solo_pops = 0;
+  int solo_ends = 0;
+  longint solo_cycle = 0;
+  longint solo_first_pop;
+  longint solo_last_pop;
+  logic [AXI_DATA_W-1:0] solo_block;  // beat of the last data chunk
+  int solo_fill;  // bytes of that block taken, 0 when there is none
+
+  cn_dma_realign u_solo_realign (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chunk_valid   (solo_chunk_valid),
+      .chunk         (solo_chunk),
+      .chunk_pop     (solo_chunk_pop),
+      .beat_valid    (solo_beat_valid),
+      .beat_data     (solo_beat_data),
+      .beat_skip     (1'b0),
+      .beat_pop      (solo_beat_pop),
+      .direct_valid  (1'b0),
+      .direct_data   ('0),
+      .direct_row    ('0),
+      .direct_pop    (),
+      .poison        ('0),
+      .hold          ('0),
+      .job_busy      ('0),
+      .end_allowed   (1'b1),
+      .job_end       (solo_job_end),
+      .glb_wr_valid  (solo_glb.wr_valid),
+      .glb_wr_ready  (solo_glb.wr_ready),
+      .glb_wr_addr   (solo_glb.wr_addr),
+      .glb_wr_data   (solo_glb.wr_data),
+      .glb_wr_lane_we(solo_glb.wr_lane_we),
+      .glb_wr_idle   (solo_glb.wr_idle)
+  );
+
+  assign solo_glb.rd_valid = 1'b0;
+  assign solo_glb.rd_row_valid = '0;
+  assign solo_glb.rd_addr = '0;
+
+  tb_dma_glb u_solo_glb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .glb  (solo_glb)
+  );
+
+  always @(posedge clk) begin
+    solo_cycle++;
+    if (solo_chunk_valid && solo_chunk_pop) begin
+      if (solo_chunk.kind != cn_dma_pkg::SPAN_END) begin
+        if (solo_pops == 0) solo_first_pop = solo_cycle;
+        solo_last_pop = solo_cycle;
+        solo_pops++;
+      end
+      void'(solo_chunks.pop_front());
+    end
+    if (solo_beat_valid && solo_beat_pop) void'(solo_beats.pop_front());
+    if (solo_job_end) solo_ends++;
+  end
+
+  always @(negedge clk) begin
+    solo_chunk_valid <= rst_n && solo_chunks.size() != 0;
+    solo_chunk <= solo_chunks.size() != 0 ? solo_chunks[0] : '0;
+    solo_beat_valid <= rst_n && solo_beats.size() != 0 && $urandom_range(99) < solo_beat_pct;
+    solo_beat_data <= solo_beats.size() != 0 ? solo_beats[0] : '0;
+  end
+
   // CLOCK
   initial begin
     clk = 1'b0;
@@ -1226,6 +1307,152 @@ module tb_dma;
     check_ars("slice rate");
   endtask
 
+  // REALIGNER ROW STEP
+  // Runs are cut into chunks at block bounds as the walker cuts them, and a short run may continue in the block of
+  // the run before it.
+  task automatic solo_run(int row, int step, int bytes, bit pad, byte pad_value, bit aligned);
+    byte run_bytes[$];
+    int done;
+    cn_dma_pkg::cn_chunk_t c;
+
+    done = 0;
+    while (done < bytes) begin
+      int offset;
+      int piece;
+      c = '0;
+      c.kind = pad ? cn_dma_pkg::SPAN_PAD : cn_dma_pkg::SPAN_DATA;
+      offset = 0;
+      if (!pad) begin
+        if (done == 0 && solo_fill != 0 && solo_fill < 32 && $urandom_range(1) == 0) begin
+          offset = solo_fill;
+        end else begin
+          offset = done == 0 && !aligned ? range(0, 31) : 0;
+          c.new_block = 1'b1;
+          for (int i = 0; i < AXI_DATA_W / 32; i++) solo_block[32*i+:32] = $urandom;
+          solo_beats.push_back(solo_block);
+        end
+      end
+      piece = bytes - done < 32 - offset ? bytes - done : 32 - offset;
+      for (int i = 0; i < piece; i++) run_bytes.push_back(pad ? pad_value : solo_block[8*(offset+i)+:8]);
+      if (!pad) solo_fill = offset + piece;
+
+      c.offset = cn_dma_pkg::OFFSET_W'(offset);
+      c.bytes = cn_dma_pkg::BYTES_W'(piece);
+      c.run_first = done == 0;
+      c.run_last = done + piece == bytes;
+      c.row = GLB_GROW_W'(row);
+      c.pad_value = pad_value;
+      c.job = 3'd1;
+      c.row_step_m1 = GLB_GROW_W'(step - 1);
+      solo_chunks.push_back(c);
+      done += piece;
+    end
+
+    for (int r = 0; r < (bytes + 15) / 16; r++) begin
+      logic [GLB_ROW_BITS-1:0] data;
+      for (int i = 0; i < 16; i++) data[8*i+:8] = 16 * r + i < bytes ? run_bytes[16*r+i] : pad_value;
+      solo_expected[row+r*step] = data;
+    end
+  endtask
+
+  task automatic solo_finish(string what);
+    cn_dma_pkg::cn_chunk_t c;
+    int waited;
+    int bad;
+    int stray;
+
+    c = '0;
+    c.kind = cn_dma_pkg::SPAN_END;
+    c.job = 3'd1;
+    solo_chunks.push_back(c);
+    waited = 0;
+    while (solo_ends == 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(solo_ends == 1, $sformatf("%s: one job end", what));
+    check(solo_chunks.size() == 0 && solo_beats.size() == 0, $sformatf("%s: every chunk and beat taken", what));
+
+    bad = 0;
+    foreach (solo_expected[r]) begin
+      if (u_solo_glb.read_row(r) !== solo_expected[r]) begin
+        if (bad < 4) $display("%s: row %h is %h, expected %h", what, r, u_solo_glb.read_row(r), solo_expected[r]);
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d rows wrong", what, bad, solo_expected.size()));
+    stray = 0;
+    foreach (u_solo_glb.touched[r]) if (!solo_expected.exists(r)) stray++;
+    check(stray == 0, $sformatf("%s: %0d stray rows", what, stray));
+  endtask
+
+  function automatic void solo_clear(int pressure);
+    solo_expected.delete();
+    u_solo_glb.rows.delete();
+    u_solo_glb.touched.delete();
+    u_solo_glb.wr_pct = pressure;
+    solo_beat_pct = pressure;
+    solo_pops = 0;
+    solo_ends = 0;
+    solo_fill = 0;
+  endfunction
+
+  // Random runs of 1 to 64 bytes, data and padding, with row steps of one row, one bank, one node and others.
+  task automatic test_realign_steps(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      bit used[int];
+      string name;
+      name = $sformatf("realign steps %0d", round);
+      solo_clear(pressure);
+      for (int n = range(20, 60); n > 0; n--) begin
+        int step;
+        int bytes;
+        int row;
+        int rows;
+        bit clash;
+        case ($urandom_range(4))
+          0: step = 1;
+          1: step = 2048;
+          2: step = 4096;
+          3: step = 8192;
+          default: step = range(2, 700);
+        endcase
+        case ($urandom_range(3))
+          0: bytes = 32;
+          1: bytes = 16;
+          2: bytes = range(1, 32);
+          default: bytes = range(33, 64);
+        endcase
+        rows = (bytes + 15) / 16;
+        do begin
+          row = range(0, 32767 - (rows - 1) * step);
+          clash = 0;
+          for (int r = 0; r < rows; r++) clash |= used.exists(row + r * step);
+        end while (clash);
+        for (int r = 0; r < rows; r++) used[row+r*step] = 1;
+        solo_run(row, step, bytes, $urandom_range(5) == 0, byte'($urandom), 1'b0);
+      end
+      solo_finish(name);
+    end
+  endtask
+
+  // Input pixels of 128 channels as merged pairs of 16-byte slices, each pair one block for two nodes. The
+  // realigner takes a pair every cycle, 32 bytes.
+  task automatic test_realign_pair_rate();
+    real rate;
+    solo_clear(100);
+    for (int pixel = 0; pixel < 32; pixel++) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        solo_run(64 + pixel + 8192 * pair, 4096, 32, 1'b0, 8'hFD, 1'b1);
+      end
+    end
+    solo_finish("realign pair rate");
+    rate = real'(solo_pops) / real'(solo_last_pop - solo_first_pop + 1);
+    $display("realign pair rate: %0d chunks at %0.3f per cycle", solo_pops, rate);
+    check(solo_pops == 128, "realign pair rate: one chunk per pair");
+    check(rate >= 0.95, $sformatf("realign pair rate: %0.3f chunks per cycle, at least 0.95", rate));
+  endtask
+
   // READ LIMIT
   task automatic test_random_limit_loads(int rounds, int pressure);
     for (int round = 0; round < rounds; round++) begin
@@ -1886,6 +2113,9 @@ module tb_dma;
     test_save_restore(8);
     test_random_slice_loads(10, 70);
     test_slice_rate();
+    test_realign_steps(10, 70);
+    test_realign_steps(4, 100);
+    test_realign_pair_rate();
     test_random_limit_loads(10, 70);
     test_limit_edge();
     test_row_bands();
