@@ -91,7 +91,8 @@ module tb_dma;
 
   // REALIGNER ALONE
   // A second realigner takes chunks and beats straight from the testbench, so runs with a row step other than one
-  // reach it whatever the walker sends.
+  // reach it whatever the walker sends. Its side draws random numbers only during its own tests, so the other tests
+  // keep their stimulus.
   cn_glb_dma_if solo_glb ();
   logic solo_chunk_valid;
   cn_dma_pkg::cn_chunk_t solo_chunk;
@@ -104,6 +105,7 @@ module tb_dma;
   logic [AXI_DATA_W-1:0] solo_beats[$];
   logic [GLB_ROW_BITS-1:0] solo_expected[int];
   int solo_beat_pct = 100;
+  bit solo_active = 0;
   int solo_pops = 0;
   int solo_ends = 0;
   longint solo_cycle = 0;
@@ -166,7 +168,7 @@ module tb_dma;
   always @(negedge clk) begin
     solo_chunk_valid <= rst_n && solo_chunks.size() != 0;
     solo_chunk <= solo_chunks.size() != 0 ? solo_chunks[0] : '0;
-    solo_beat_valid <= rst_n && solo_beats.size() != 0 && $urandom_range(99) < solo_beat_pct;
+    solo_beat_valid <= rst_n && solo_beats.size() != 0 && solo_active && $urandom_range(99) < solo_beat_pct;
     solo_beat_data <= solo_beats.size() != 0 ? solo_beats[0] : '0;
   end
 
@@ -1384,6 +1386,8 @@ module tb_dma;
     stray = 0;
     foreach (u_solo_glb.touched[r]) if (!solo_expected.exists(r)) stray++;
     check(stray == 0, $sformatf("%s: %0d stray rows", what, stray));
+    solo_active = 0;
+    u_solo_glb.draw = 0;
   endtask
 
   function automatic void solo_clear(int pressure);
@@ -1395,6 +1399,8 @@ module tb_dma;
     solo_pops = 0;
     solo_ends = 0;
     solo_fill = 0;
+    solo_active = 1;
+    u_solo_glb.draw = 1;
   endfunction
 
   // Random runs of 1 to 64 bytes, data and padding, with row steps of one row, one bank, one node and others.
@@ -2065,6 +2071,7 @@ module tb_dma;
     passed = 0;
     failed = 0;
     rst_n = 1'b0;
+    u_solo_glb.draw = 0;
     cfg.valid = 1'b0;
     cfg.addr = '0;
     cfg.data = '0;
@@ -2113,15 +2120,15 @@ module tb_dma;
     test_save_restore(8);
     test_random_slice_loads(10, 70);
     test_slice_rate();
-    test_realign_steps(10, 70);
-    test_realign_steps(4, 100);
-    test_realign_pair_rate();
     test_random_limit_loads(10, 70);
     test_limit_edge();
     test_row_bands();
     test_bank_crossing();
     test_random_slice_stores(8, 70);
     test_slice_store_bursts();
+    test_realign_steps(10, 70);
+    test_realign_steps(4, 100);
+    test_realign_pair_rate();
     test_reset();
 
     check(u_mem.fails == 0, $sformatf("memory model saw %0d protocol faults", u_mem.fails));

@@ -22,6 +22,7 @@ module tb_dma_glb
   } read_t;
 
   int wr_pct = 100;
+  bit draw = 1;  // ports stay not ready while clear, and no random number is drawn
   int rd_pct = 100;
   logic [GLB_ROW_BITS-1:0] rows[int];
   bit touched[int];
@@ -96,8 +97,13 @@ module tb_dma_glb
         glb.rsp_err[1]  <= r.row1 >= 0 && bad_rows.exists(r.row1);
       end
 
-      for (int p = 0; p < 2; p++) wr_coin[p] <= $urandom_range(99) < wr_pct;
-      rd_coin <= $urandom_range(99) < rd_pct;
+      if (draw) begin
+        for (int p = 0; p < 2; p++) wr_coin[p] <= $urandom_range(99) < wr_pct;
+        rd_coin <= $urandom_range(99) < rd_pct;
+      end else begin
+        wr_coin <= '0;
+        rd_coin <= 1'b0;
+      end
     end
   end
 
