@@ -335,8 +335,16 @@ processor releases it.
 In slice mode the walker steps through the slices of each element before
 moving to the next element, and every slice starts a run of its own. A
 tensor loaded in channel slices, one per node, is then read pixel by pixel
-in full bursts. Every slice passes the realigner as one chunk, so 16-byte
-slices are written at 16 bytes per cycle.
+in full bursts. Every slice passes the walker and the realigner as one
+chunk, and both handle one chunk a cycle, so 16-byte slices are written at
+16 bytes per cycle.
+
+Every chunk carries the GLB row step of its run (``row_step_m1``), and the
+realigner writes row k of a run at row + k * step. A 32-byte run with the
+node step puts its rows in nodes 2j and 2j + 1, which use different write
+ports, so two 16-byte slices merged into one run, as a store merges them,
+are written in one cycle. The walker gives every load a step of one and
+does not merge the slices of a load.
 
 A store in slice mode walks the same order. The GLB reader steps through the
 slices of each element as runs of their own, one row pair each, and the

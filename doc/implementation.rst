@@ -36,7 +36,8 @@ missing or the worst slack is negative.
 
 We ran the steps of ``make synth`` on this release's RTL as targets of
 their own (``make synth-cn_pe``, ``synth-cn_node`` and so on), two at a
-time on a shared 8-core machine. The node run is of the RTL as released.
+time on a shared 8-core machine. The node run is of the RTL as released,
+and the DMA run of the RTL with the row step of the realigner.
 The other units were synthesized before the last changes to the cluster
 drain, which none of them contains, and to ``cn_fifo``, whose new ``BANKS``
 parameter they leave at its default of one array.
@@ -61,9 +62,9 @@ parameter they leave at its default of one array.
      - +62.2
    * - ``make synth-cn_dma``
      - 1
-     - 365,646
-     - 60,812.2
-     - +36.3
+     - 365,252
+     - 60,829.5
+     - +81.5
    * - ``make synth-cn_glb_fabric``
      - 1
      - 135,392
@@ -81,9 +82,9 @@ parameter they leave at its default of one array.
      - +328.9
    * - instance
      -
-     - 15,459,199 in all
-     - 2,305,604.2 in all
-     - +36.3
+     - 15,458,805 in all
+     - 2,305,621.5 in all
+     - +62.2
 
 Node timing
 ~~~~~~~~~~~

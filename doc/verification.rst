@@ -155,8 +155,8 @@ architecture, section Performance targets.
 The known issues of the release that concern performance show in the
 measured cases as follows:
 
-* The input load of ``perf_depthwise3x3_28`` passes the realigner at 16
-  bytes a cycle (about 0.46 R beats a cycle), so the layer takes 13,718
+* The input load of ``perf_depthwise3x3_28`` is walked one 16-byte slice
+  a cycle (about 0.46 R beats a cycle), so the layer takes 13,718
   cycles end to end against the 7,181 cycles of its DRAM traffic. Its
   stores gather the node slices into full bursts, but only stores of
   16-byte slices with an even slice count are read as row pairs, and other
@@ -637,6 +637,11 @@ The checks above leave these gaps:
   16 bytes, where the slice walk writes the same GLB rows as the ordinary
   walk, so the instance cases cannot tell the two apart. Other slice sizes
   are checked by ``unit-dma`` only.
+* The walker gives every load chunk a row step of one, so a run with
+  another step reaches a realigner only in ``unit-dma``. It drives a second
+  realigner with random data and padding runs of 1 to 64 bytes at steps of
+  one row, one bank, one node and others, and checks that 32-byte runs for
+  two nodes pass at one chunk a cycle (at least 0.95).
 * The own-ring half of ``sem_signal_ring_order`` and
   ``sem_fence_ring_order`` always holds, because a layer completes only
   after its B responses, so only the other-ring half tells per-ring counts
