@@ -525,6 +525,66 @@ def dense_group_weights(w, groups, channels):
 
 # CONVOLUTION, WEIGHT STATIONARY
 
+def channel_shares(m_total, lanes, groups, m_tiles=None):
+    """Output-channel tiles, channels per node and the channel step from one node's share to the next.
+
+    Every node of every tile stores the same number of channels. When M does
+    not split evenly, the shares overlap by a few channels, which two nodes
+    then compute and store with equal values, so the last share ends at M.
+    """
+    if m_total <= lanes:
+        return 1, m_total, lanes
+    first = m_tiles or -(-m_total // (lanes * groups))
+    for tiles in range(first, (m_tiles or 256) + 1):
+        blocks = groups * tiles
+        if blocks == 1:
+            continue
+        for share in range(-(-m_total // blocks), lanes + 1):
+            step, rest = divmod(m_total - share, blocks - 1)
+            if not rest and 1 <= step <= share:
+                return tiles, share, step
+    raise MappingError(f"{m_total} output channels do not split into equal shares of at most {lanes} "
+                       f"over {groups} nodes")
+
+
+def share_blocks(weights, tensors, blocks, lanes, share, step):
+    """Weights and parameter records as whole blocks of lanes, block b holding channels b * step onwards.
+
+    Lanes past a node's share get zero weights and zero records, and the store never writes them.
+    """
+    weights = np.asarray(weights)
+    index = np.full(blocks * lanes, -1)
+    for b in range(blocks):
+        index[b * lanes:b * lanes + share] = np.arange(b * step, b * step + share)
+    valid = (index >= 0) & (index < len(weights))
+    expanded = np.zeros((blocks * lanes,) + weights.shape[1:], dtype=weights.dtype)
+    expanded[valid] = weights[index[valid]]
+    tensors = dict(tensors)
+    for key in ("bias", "multiplier", "shift", "scale"):
+        if key in tensors:
+            values = np.asarray(tensors[key])
+            wide = np.zeros(blocks * lanes, dtype=values.dtype)
+            wide[valid] = values[np.minimum(index[valid], len(values) - 1)]
+            tensors[key] = wide
+    return expanded, tensors
+
+
+def width_split(q_out, tiles):
+    """Valid output columns of a width tile and the column step between tiles.
+
+    The last tile ends at the layer edge, so tiles overlap when Q does not
+    split evenly. The overlapped columns are written twice with equal values.
+    """
+    if tiles == 1:
+        return q_out, 0
+    valid = -(-q_out // tiles)
+    step = -(-(q_out - valid) // (tiles - 1))
+    valid = q_out - step * (tiles - 1)
+    if not 1 <= step <= valid:
+        raise MappingError(f"output width {q_out} does not split into {tiles} width tiles")
+    return valid, step
+
+
 def map_conv(name, shape, mapping, tensors, dram):
     """Weight-stationary convolution: eight output channels per cluster on the lanes.
 
@@ -537,13 +597,19 @@ def map_conv(name, shape, mapping, tensors, dram):
     top, bottom, left, right = shape["pads"]
     nodes = mapping.get("nodes", 1)
     rows_per_tile = mapping.get("rows", 2)
-    strip = mapping["strip"]
     split = mapping.get("c_split", 1)
     chain = mapping.get("chain", 1)
     row_split = mapping.get("row_split", 1)
     p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
     q_out = (w + left + right - (s - 1) * dilation - 1) // stride + 1
-    strips = q_out // strip
+    if p_out < 1 or q_out < 1:
+        raise MappingError("the padded input is smaller than the kernel")
+    width_tiles = mapping.get("width_tiles", 1)
+    q_valid, q_step = width_split(q_out, width_tiles)
+    strip = mapping.get("strip") or -(-q_valid // 8)
+    strips = -(-q_valid // strip)
+    strip_step = mapping.get("strip_step", strip)
+    q_comp = (strips - 1) * strip_step + strip        # computed width of a tile, q_valid or more
     int4 = layer_format(tensors) == "int4"
     lanes = 16 if int4 else 8                     # output channels per node
 
@@ -597,9 +663,13 @@ def map_conv(name, shape, mapping, tensors, dram):
     ct = c_pad // (split * chain)
     if conv_groups > 1:
         ct = c_pad
-    if m_total > lanes and m_total % (lanes * groups) and row_split == 1:
-        raise MappingError("output channels must fill the lanes of every chain, or be below a node's count on one chain")
-    m_tiles = max(1, m_total // (lanes * groups))
+    if m_total > lanes and row_split == 1 and conv_groups > 1 and m_total % (lanes * groups):
+        raise MappingError("grouped output channels must fill the lanes of every node")
+    m_tiles, share, share_step = channel_shares(m_total, lanes, groups, mapping.get("m_tiles"))
+    if row_split > 1:
+        share, share_step = min(m_total, lanes), lanes
+    if m_total > lanes and (share, share_step) != (lanes, lanes):
+        weights, tensors = share_blocks(weights, tensors, groups * m_tiles, lanes, share, share_step)
     if int4 and strip > cn_hw.PSUM_DEPTH // 2:
         raise MappingError("INT4 strips hold at most eight psum entries")
     if row_split > 1:
@@ -671,8 +741,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     place_first, place_inner, place_outer = node_grid(place.nodes)
     slice_step = linear_nodes(place.slice_nodes, "slice")
     end_step = linear_nodes(place.ends, "chain end")
-    if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % (rows_per_tile * row_split):
+    if strips > 8 or rows_per_tile not in (1, 2) or not 1 <= strip_step <= strip or q_comp < q_valid:
         raise MappingError("output shape does not split into the PE strips")
+    if row_split > 1 and (p_out % (rows_per_tile * row_split) or q_comp != q_out or width_tiles > 1):
+        raise MappingError("a row split needs whole bands, whole strips and one width tile")
     pixels = (strip - 1) * stride + (s - 1) * dilation + 1
     if 2 * pixels > cn_hw.IACT_DEPTH:
         raise MappingError(f"a strip needs {2 * pixels} iact entries, above the register-file depth")
@@ -683,12 +755,13 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     cpairs = ct // 16
     rows_in = (rows_per_tile - 1) * stride + (r - 1) * dilation + 1
-    width_in = (q_out - 1) * stride + (s - 1) * dilation + 1
+    width_in = (q_comp - 1) * stride + (s - 1) * dilation + 1
     pixel_rows = ct // 16
     row_rows = width_in * pixel_rows
-    tiles = p_out // (rows_per_tile * row_split)
+    tiles = -(-p_out // (rows_per_tile * row_split))
+    short_rows = p_out - (tiles - 1) * rows_per_tile if p_out % rows_per_tile else 0
     band = p_out // row_split
-    if tiles > 256 or split > 256 or m_tiles > 256:
+    if tiles > 256 or split > 256 or m_tiles > 256 or width_tiles > 256:
         raise MappingError("more than 256 tiles")
 
     pool = mapping.get("pool")
@@ -696,16 +769,22 @@ def map_conv(name, shape, mapping, tensors, dram):
     if pool:
         # The previous row tile's block is the other half of the output
         # region, so every tile must be a final one and follow its row.
-        if m_tiles > 1 or row_split > 1 or split > 1:
-            raise MappingError("pooling runs without output-channel tiles, channel tiles or a row split")
+        if row_split > 1 or width_tiles > 1:
+            raise MappingError("pooling runs without a row split or width tiles, whose windows would cross "
+                               "the bands or width tiles")
+        if short_rows:
+            raise MappingError("a pooled layer needs whole row tiles, because the pooling pass reads the "
+                               "rows of a short row tile past the layer's edge")
         out_rows, out_cols = pool["out"]
         pool_rows, pool_cross = pooled_rows(pool, rows_per_tile, tiles)
+        if pool_cross and split > 1:
+            raise MappingError("pooling across row tiles needs one tile on level 0, so no channel tiles")
         pool_left = tuple(pool.get("pads", (0, 0)))[1]
+        reach = (out_cols - 1) * pool["stride"] - pool_left + pool["window"] - 1
+        if q_comp > q_out and reach >= q_out:
+            raise MappingError("a pooling window reads columns of the short last strip past the layer's edge")
         if (out_cols - 1) * pool["stride"] - pool_left >= q_out or out_cols < 1:
             raise MappingError("pooled output width does not match the output row")
-        # The store trims the first and last row tiles on its level 3.
-        if pool_cross and (pool_cross[1] or pool_cross[2]) and m_total % lanes:
-            raise MappingError("pooled rows that differ between row tiles need whole blocks of output channels")
 
     # Two iact sources on one bank each get half its rate. Without a chain,
     # plane 1 reads a copy of the input in node 1. In a chain or a group both
@@ -732,7 +811,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     if group_window:
         w_placed = dense_group_weights(np.asarray(weights), conv_groups, c)
     if slice_channels:
-        w_placed = np.zeros((m_total, c_pad, r, s), dtype=np.asarray(weights).dtype)
+        w_placed = np.zeros((len(weights), c_pad, r, s), dtype=np.asarray(weights).dtype)
         for k in range(chain):
             real = weights[:, k * slice_channels:(k + 1) * slice_channels]
             w_placed[:, k * ct:k * ct + real.shape[1]] = real
@@ -773,7 +852,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     packed_output = m_total % lanes == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
     out_units_per_pixel = lanes // 8 if two_rows else 2
-    block_rows = (rows_per_tile * q_out * out_units_per_pixel + 1) // 2
+    block_rows = (rows_per_tile * q_comp * out_units_per_pixel + 1) // 2
     tile_pixels = rows_per_tile * q_out
     if pool:
         tile_pixels = pool_rows * out_cols
@@ -786,8 +865,24 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     d = mp.descriptor
     d.node_mask = sum(1 << n for n in place.nodes)
-    d.tile_counts = [split, tiles, m_tiles, 1]
-    d.tile_reduce_mask = 1 if split > 1 else 0
+    # TILE LEVELS
+    # A short last row tile needs its rows on level 2, the level of the
+    # store's short count. Width tiles take level 0 when there are no
+    # channel tiles, because level 3 steps in whole 256-byte units only.
+    level_names = ["split", "m", "rows", "width"] if short_rows else ["split", "rows", "m", "width"]
+    if width_tiles > 1 and split == 1:
+        level_names = ["width"] + [n for n in level_names if n not in ("split", "width")] + ["split"]
+    level = {n: k for k, n in enumerate(level_names)}
+    counts = {"split": split, "rows": tiles, "m": m_tiles, "width": width_tiles}
+
+    def per_level(**values):
+        steps = [0] * 4
+        for n, value in values.items():
+            steps[level[n]] = value
+        return steps
+
+    d.tile_counts = [counts[n] for n in level_names]
+    d.tile_reduce_mask = 1 << level["split"] if split > 1 else 0
     for n in place.nodes:
         d.routes[cn_desc.PLANE_WEIGHT0][n] = weight_source[n] if row_split > 1 else n
         d.routes[cn_desc.PLANE_IACT0][n] = place.iact_source[n]
@@ -816,7 +911,8 @@ def map_conv(name, shape, mapping, tensors, dram):
         wl.glb_base = w_base + first * NODE_ROW_STEP
         wl.stride2, wl.glb_stride2 = node_bytes, block_step * NODE_ROW_STEP
         wl.stride3, wl.glb_stride3 = 0, copy_step * NODE_ROW_STEP
-    wl.tile_stride = [len(weight_place.nodes) * node_bytes, 0, split * len(weight_place.nodes) * node_bytes, 0]
+    wl.tile_stride = per_level(split=len(weight_place.nodes) * node_bytes,
+                               m=split * len(weight_place.nodes) * node_bytes)
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
@@ -827,10 +923,11 @@ def map_conv(name, shape, mapping, tensors, dram):
     il.count1, il.stride1, il.origin1, il.extent1 = width_in, c, -left, w
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
     il.origin2, il.extent2 = -top, h
-    il.coord2 = [0, rows_per_tile * stride, 0, 0]
-    il.tile_stride = [chain * ct, rows_per_tile * stride * w * c, 0, 0]
+    il.coord1 = per_level(width=q_step * stride)
+    il.coord2 = per_level(rows=rows_per_tile * stride)
+    il.tile_stride = per_level(split=chain * ct, rows=rows_per_tile * stride * w * c, width=q_step * stride * c)
     if group_window:
-        il.tile_stride[2] = nodes * group_window
+        il.tile_stride[level["m"]] = nodes * group_window
     if iact1_copy:
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
     elif chain > 1:
@@ -861,7 +958,7 @@ def map_conv(name, shape, mapping, tensors, dram):
             load.stride2, load.glb_stride2 = 2 * w * c, 2 * row_rows
             load.glb_base = il.glb_base + parity * (row_rows + BANK_ROWS)
             load.origin2, load.extent2 = -low, high - low
-            load.coord2 = [0, stride, 0, 0]
+            load.coord2 = per_level(rows=stride)
             if row_split > 1:
                 load.coord2_stride3 = band * stride // 2
     elif own_banks:
@@ -874,7 +971,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     else:
         pl = d.loads[2]
         pl.enable, pl.static, pl.streaming, pl.elem_bytes = True, m_tiles == 1, m_tiles > 1, 8
-        pl.tile_stride = [0, 0, len(place.nodes) * record_bytes, 0]
+        pl.tile_stride = per_level(m=len(place.nodes) * record_bytes)
         pl.dram_base, pl.glb_base = p_addr, p_base + place_first * NODE_ROW_STEP
         pl.count1, pl.stride1 = lanes, 8
         pl.count2, pl.stride2, pl.glb_stride2 = place_inner[0], record_bytes, place_inner[1] * NODE_ROW_STEP
@@ -885,15 +982,28 @@ def map_conv(name, shape, mapping, tensors, dram):
     st.enable, st.streaming = True, True
     st.glb_base = o_base + (block_rows if pool else 0) + place.ends[0] * NODE_ROW_STEP
     st.dram_base = y_addr
-    if packed_output:
+    store_blocks = groups if m_total > lanes else 1
+    trimmed = row_split == 1 and (q_comp != q_out or width_tiles > 1 or short_rows
+                                  or (m_total > lanes and (share, share_step) != (lanes, lanes)))
+    if pool or (packed_output and not trimmed):
         # Walk the nodes of one pixel innermost, so the eight-byte elements fill whole DRAM beats and bursts.
         # Node-major order puts every element in its own burst, and B latency then bounds the store.
-        st.elem_bytes = lanes
-        st.count2, st.stride2, st.glb_stride2 = groups, lanes, end_step * NODE_ROW_STEP
+        st.elem_bytes = share
+        st.count2, st.stride2, st.glb_stride2 = store_blocks, share_step, end_step * NODE_ROW_STEP
         st.count3, st.stride3, st.glb_stride3 = tile_pixels, m_total, 1
-    else:
+    elif not trimmed:
         st.elem_bytes = m_total
         st.count2, st.stride2, st.glb_stride2 = tile_pixels, m_total, 1
+    else:
+        # The store writes the valid columns of each row and, at a short last
+        # row tile, only the rows inside the layer. The computed pixels past
+        # the edge stay in the GLB.
+        st.slice, st.elem_bytes = True, share
+        st.count1, st.stride1 = q_valid, m_total
+        st.count2, st.stride2, st.glb_stride2 = rows_per_tile, q_out * m_total, q_comp
+        st.count3, st.stride3, st.glb_stride3 = store_blocks, share_step, end_step * NODE_ROW_STEP
+        if short_rows:
+            st.short_rows, st.short_level, st.short_index = short_rows, level["rows"], tiles - 1
     if row_split > 1:
         st.elem_bytes = min(m_total, lanes)
         st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
@@ -910,7 +1020,10 @@ def map_conv(name, shape, mapping, tensors, dram):
         st.count1, st.stride1 = rows_per_tile * q_out, m_total
         st.count2, st.stride2, st.glb_stride2 = row_split, band * q_out * m_total, band_step * NODE_ROW_STEP
         st.count3, st.stride3, st.glb_stride3 = groups, lanes, block_step * NODE_ROW_STEP
-    st.tile_stride = [0, tile_pixels * m_total, lanes * groups, 0]
+    st.tile_stride = per_level(rows=tile_pixels * m_total if pool else rows_per_tile * q_out * m_total,
+                               m=share_step * groups, width=q_step * m_total)
+    if any(stream.tile_stride[3] % 256 for stream in d.loads + [st]):
+        raise MappingError("the tile stride of level 3 is not a whole number of 256-byte units")
     if pool and pool_cross:
         # the first row tile leaves out the windows above the layer
         st.dram_base = (y_addr - pool_cross[1] * out_cols * m_total) & cn_hw.ADDR_MASK
@@ -945,7 +1058,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         src.base = copy_base if own_banks and q else i_base + q * stride * row_rows
         src.tag_row = q
         src.counts = [r, cpairs, pixels, strips]
-        src.strides = [dilation * row_step % (2 * BANK_ROWS), 1, pixel_rows, strip * stride * pixel_rows]
+        src.strides = [dilation * row_step % (2 * BANK_ROWS), 1, pixel_rows, strip_step * stride * pixel_rows]
         src.col_steps = [0, 0, 0, 1]
 
     # PSUM REGION
@@ -962,11 +1075,11 @@ def map_conv(name, shape, mapping, tensors, dram):
     ppu.enable, ppu.out_streaming = True, True
     ppu.out_base = o_base * 2
     ppu.counts = [strip, rows_per_tile, strips, 1]
-    ppu.out_strides = [out_units_per_pixel, q_out * out_units_per_pixel, strip * out_units_per_pixel, 0]
+    ppu.out_strides = [out_units_per_pixel, q_comp * out_units_per_pixel, strip_step * out_units_per_pixel, 0]
     if int4:
         # every drain step gives accumulators 0-7 and then 8-15 of each PE, the two units of a pixel
         ppu.counts = [strip, 2, rows_per_tile, strips]
-        ppu.out_strides = [out_units_per_pixel, 1, q_out * out_units_per_pixel, strip * out_units_per_pixel]
+        ppu.out_strides = [out_units_per_pixel, 1, q_comp * out_units_per_pixel, strip_step * out_units_per_pixel]
         ppu.chan_steps = [0, 8, 0, 0]
     ppu.param_base, ppu.param_streaming = p_base, m_tiles > 1
     if own_banks:
@@ -976,10 +1089,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     if pool:
         # a pixel of eight channels leaves the second unit of its GLB row empty
         sparse = out_units_per_pixel == 2 and lanes == 8
-        set_pooling(d, pool, (rows_per_tile, q_out), (pool_rows, out_cols), 1 if sparse else out_units_per_pixel,
+        set_pooling(d, pool, (rows_per_tile, q_comp), (pool_rows, out_cols), 1 if sparse else out_units_per_pixel,
                     sparse, pool_cross)
 
-    mp.tiles = tiles * split * m_tiles
+    mp.tiles = tiles * split * m_tiles * width_tiles
     mp.macs = p_out * q_out * m_total * c // layer_groups * r * s
     check_mapping(mp, place.nodes, mapping.get("tile_limit", 0))
     mp.fill_per_tile = r * cpairs * pixels * strips

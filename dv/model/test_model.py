@@ -276,22 +276,24 @@ def mapper_refusals():
                   refused(cn_mapper.map_conv, "c", dict(shape, W=18), {"strip": 9, "rows": 1}, int4, take)
                   and not refused(cn_mapper.map_conv, "c", dict(shape, W=18), {"strip": 9, "rows": 1}, tensors,
                                   take)))
-    cases.append(("INT4 refuses 24 output channels on three nodes, INT8 maps them",
-                  refused(cn_mapper.map_conv, "c", dict(shape, M=24), {"strip": 1, "nodes": 3}, int4, take)
+    cases.append(("24 output channels on three nodes map in INT8 and as shares of eight with INT4 weights",
+                  not refused(cn_mapper.map_conv, "c", dict(shape, M=24), {"strip": 1, "nodes": 3}, int4, take)
                   and not refused(cn_mapper.map_conv, "c", dict(shape, M=24), {"strip": 1, "nodes": 3}, tensors,
                                   take)))
     pooled = {"strip": 1, "pool": {"kind": "max", "window": 3, "stride": 2, "pads": [1, 1], "out": [2, 4]}}
     cases.append(("convolution pooling across row tiles, one pooled row per tile, maps",
                   not refused(cn_mapper.map_conv, "c", shape, pooled, tensors, take)))
     stride1 = {"strip": 1, "pool": {"kind": "avg", "window": 3, "stride": 1, "pads": [1, 1], "out": [4, 4]}}
-    cases.append(("convolution pooling with fewer pooled rows in the first row tile maps whole channel blocks only",
+    cases.append(("convolution pooling with fewer pooled rows in the first row tile maps a partial block",
                   not refused(cn_mapper.map_conv, "c", shape, stride1, tensors, take)
-                  and refused(cn_mapper.map_conv, "c", dict(shape, M=4), stride1, tensors, take)))
+                  and not refused(cn_mapper.map_conv, "c", dict(shape, M=4), stride1, tensors, take)))
     reach = {"strip": 1, "rows": 1, "pool": {"kind": "avg", "window": 3, "stride": 1, "pads": [1, 1], "out": [4, 4]}}
     cases.append(("convolution pooling that reaches back two row tiles",
                   refused(cn_mapper.map_conv, "c", shape, reach, tensors, take)))
-    cases.append(("convolution pooling across output-channel tiles",
-                  refused(cn_mapper.map_conv, "c", dict(shape, M=16), pooled, tensors, take)))
+    cases.append(("convolution pooling across row tiles with output-channel tiles maps",
+                  not refused(cn_mapper.map_conv, "c", dict(shape, M=16), pooled, tensors, take)))
+    cases.append(("convolution pooling of a short last row tile",
+                  refused(cn_mapper.map_conv, "c", dict(shape, H=5), pooled, tensors, take)))
     fc_shape, fc_tensors = small_fc()
     cases.append(("INT4 fully connected with eight PEs", refused(cn_mapper.map_fc, "fc", fc_shape, {"pes": 8},
                                                                  dict(fc_tensors, format="int4"), take)))
