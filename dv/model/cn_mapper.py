@@ -14,6 +14,7 @@ BANK_ROWS = 2048
 NODE_ROW_STEP = 1 << 12           # node field of a global row address
 BEAT_BYTES = 32
 MACS_PER_CYCLE = 1024
+COUNT_TRAFFIC = True              # the shape sweep maps without walking the loads
 
 
 class MappingError(Exception):
@@ -219,6 +220,7 @@ class Mapping:
     rf_entries: tuple = (0, 0, 0)                     # iact, weight, psum
     tile_read_bytes: int = 0                          # largest per-tile load
     notes: list = field(default_factory=list)
+    chosen: dict = field(default_factory=dict)        # mapping keys the planner chose
 
     @property
     def compute_cycles(self):
@@ -306,6 +308,8 @@ def check_mapping(m, nodes, tile_limit):
 
 def count_traffic(m):
     """Bytes the DMA reads and writes for the layer, by the block rule of the load walk."""
+    if not COUNT_TRAFFIC:
+        return
     d = m.descriptor
     tiles = int(np.prod(d.tile_counts))
     blocks = 0
@@ -878,7 +882,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     def per_level(**values):
         steps = [0] * 4
         for n, value in values.items():
-            steps[level[n]] = value
+            if counts[n] > 1:
+                steps[level[n]] = value
         return steps
 
     d.tile_counts = [counts[n] for n in level_names]
@@ -926,7 +931,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     il.coord1 = per_level(width=q_step * stride)
     il.coord2 = per_level(rows=rows_per_tile * stride)
     il.tile_stride = per_level(split=chain * ct, rows=rows_per_tile * stride * w * c, width=q_step * stride * c)
-    if group_window:
+    if group_window and m_tiles > 1:
         il.tile_stride[level["m"]] = nodes * group_window
     if iact1_copy:
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
@@ -1821,8 +1826,116 @@ def reduction_plan(layer):
             for t in range(split)]
 
 
+# MAPPING CHOICE
+
+def conv_options(shape, mapping, fmt):
+    """Weight-stationary mappings of a convolution with their estimated utilization, best first."""
+    c, m_total = shape["C"], shape["M"]
+    r, s = shape["R"], shape["S"]
+    stride, dilation = shape.get("stride", 1), shape.get("dilation", 1)
+    top, bottom, left, right = shape["pads"]
+    p_out = (shape["H"] + top + bottom - (r - 1) * dilation - 1) // stride + 1
+    q_out = (shape["W"] + left + right - (s - 1) * dilation - 1) // stride + 1
+    if p_out < 1 or q_out < 1:
+        raise MappingError("the padded input is smaller than the kernel")
+    lanes = 16 if fmt == "int4" else 8
+    longest = min(cn_hw.PSUM_DEPTH // 2 if fmt == "int4" else cn_hw.PSUM_DEPTH,
+                  (cn_hw.IACT_DEPTH // 2 - (s - 1) * dilation - 1) // stride + 1)
+    if longest < 1:
+        raise MappingError(f"{s} taps at dilation {dilation} span more input pixels than the iact register file holds")
+    pooled = "pool" in mapping
+    options = []
+    fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool")}
+    least_width = -(-q_out // (8 * longest))
+    for nodes, row_split, rows, split, width_tiles in itertools.product(
+            [8, 4, 2, 1], [1, 2, 4, 8], [2, 1], [1, 2, 4, 8, 16, 32, 64, 128],
+            range(least_width, min(least_width * 4, q_out) + 1)):
+        if row_split > nodes or (row_split > 1 and (width_tiles > 1 or p_out % (rows * row_split))):
+            continue
+        if pooled and (row_split > 1 or width_tiles > 1 or p_out % rows):
+            continue
+        if split > 1 and c % (16 * split):
+            continue
+        try:
+            q_valid, _ = width_split(q_out, width_tiles)
+            if row_split > 1:
+                m_tiles, share = max(1, -(-m_total // (lanes * nodes // row_split))), min(m_total, lanes)
+            else:
+                m_tiles, share, _ = channel_shares(m_total, lanes, nodes)
+        except MappingError:
+            continue
+        for strip in sorted({-(-q_valid // n) for n in range(1, 9)}):
+            if strip > longest:
+                continue
+            strips = -(-q_valid // strip)
+            steps = [strip]
+            if pooled and strips > 1 and strips * strip != q_valid:
+                steps = [step for step in range(1, strip) if (strips - 1) * step + strip == q_valid] + steps
+            if row_split > 1 and strips * strip != q_out:
+                continue
+            if pooled and steps[0] == strip and strips * strip != q_valid:
+                continue
+            for strip_step in steps:
+                option = dict(nodes=nodes, rows=rows, strip=strip)
+                if strip_step != strip:
+                    option["strip_step"] = strip_step
+                for key, value in (("row_split", row_split), ("c_split", split), ("width_tiles", width_tiles)):
+                    if value > 1:
+                        option[key] = value
+                if any(option.get(key, 1) != value for key, value in fixed.items()
+                       if key in ("nodes", "rows", "strip", "row_split", "c_split", "width_tiles")):
+                    continue
+                option.update({key: value for key, value in fixed.items() if key not in option})
+                row_tiles = -(-p_out // (rows * row_split))
+                tiles = row_tiles * m_tiles * split * width_tiles
+                c_pad = -(-c // 16) * 16
+                cycles = tiles * r * s * c_pad // split * strip
+                estimate = p_out * q_out * m_total * c // shape.get("groups", 1) * r * s / (cycles * 128 * lanes)
+                options.append((estimate, tiles, -nodes, option))
+    options.sort(key=lambda item: (-item[0], item[1], item[2]))
+    return [(item[0], item[3]) for item in options]
+
+
+def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
+    """The first of the best estimated mappings that the mapper accepts.
+
+    Every option is mapped in full, so the register-file, GLB, multicast and
+    flow checks decide. The reasons of the refused options are kept for the
+    error when none maps.
+    """
+    if mapping.get("dataflow") == "row stationary":
+        reasons = {}
+        splits = [mapping["c_split"]] if "c_split" in mapping else [1, 2, 4, 8, 16, 32, 64, 128]
+        for nodes, split in itertools.product([mapping["nodes"]] if "nodes" in mapping else [8, 4, 2, 1], splits):
+            if split > 1 and shape["C"] % (16 * split):
+                continue
+            option = {key: value for key, value in mapping.items() if key not in ("plan", "pool")}
+            option.update(nodes=nodes, c_split=split)
+            try:
+                mp = map_conv_rows(name, shape, option, tensors, dram)
+                mp.chosen = option
+                return mp
+            except MappingError as error:
+                reasons[str(error)] = reasons.get(str(error), 0) + 1
+        raise MappingError("no row-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))
+    reasons = {}
+    for _, option in conv_options(shape, mapping, layer_format(tensors))[:attempts]:
+        try:
+            mp = map_conv(name, shape, dict(option, pool=mapping["pool"]) if "pool" in mapping else option,
+                          tensors, dram)
+            mp.chosen = option
+            return mp
+        except MappingError as error:
+            reasons[str(error)] = reasons.get(str(error), 0) + 1
+    if not reasons:
+        raise MappingError("no weight-stationary option fits the register files")
+    raise MappingError("no weight-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))
+
+
 def map_layer(name, layer, tensors, dram):
     mapping = dict(layer["mapping"], pool=layer["pool"]) if "pool" in layer else layer["mapping"]
+    if layer["kind"] == "conv" and mapping.get("plan") == "auto":
+        return plan_conv(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "conv" and mapping.get("dataflow") == "row stationary":
         return map_conv_rows(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "conv":
