@@ -43,7 +43,7 @@ formal_2x2_F := rtl/cn_top_2x2.f
 formal_2x2_TOP := cn_top
 formal_2x2_VLT := rtl/cn_reduced.vlt
 
-.PHONY: all lint mutant-table ci-cases elab test unit cases model-check onnx-check modes-check top top-ci coverage cov-top cov-cases cov-report mutants \
+.PHONY: all lint mutant-table ci-cases elab test unit cases model-check onnx-check modes-check shapes top top-ci coverage cov-top cov-cases cov-report mutants \
 	mutants-ci mutants-top formal formal-sim clean FORCE
 
 all: lint test elab
@@ -123,6 +123,12 @@ onnx-check: cases
 	$(PYTHON) dv/model/check_onnx.py --cases $(BUILD)/cases > $(BUILD)/onnx_check.log 2>&1 || true
 	@scripts/check_result.sh $(BUILD)/onnx_check.log
 
+# random convolution shapes inside the specified bounds, mapped without simulation
+shapes:
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/model/sweep_shapes.py --seed $(SEED) > $(BUILD)/shapes.log 2>&1 || true
+	@scripts/check_result.sh $(BUILD)/shapes.log
+
 modes-check: cases
 	$(PYTHON) dv/model/check_modes.py --cases $(BUILD)/cases > $(BUILD)/modes_check.log 2>&1 || true
 	@scripts/check_result.sh $(BUILD)/modes_check.log
@@ -148,7 +154,7 @@ top-ci: cases $(TB)
 	@cases=$$($(PYTHON) scripts/ci_cases.py paths --build $(BUILD)) || exit 1; \
 		CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(TB) $(SEED) dv/tests/known_issues.txt $$cases
 
-test: top-ci random unit model-check onnx-check modes-check
+test: top-ci random unit model-check onnx-check modes-check shapes
 
 # RANDOM LAYERS
 # fresh layers for each SEED, checked by the second model and then on the instance

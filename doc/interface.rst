@@ -1139,9 +1139,102 @@ delivers its own psums) and one or more chains.
 Layer shapes
 ~~~~~~~~~~~~
 
-The reference mapper (weight stationary) accepts the shapes below and
-refuses any other with the reason. The limits come from the register-file
-depths, the sequencer fields and the load walk.
+The reference mapper maps a convolution within the bounds below, in INT8,
+with INT4 weights and in FP8, and refuses any other layer with the reason.
+Within the bounds it refuses only the shapes listed as open at the end of
+this section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - bound
+   * - input height and width
+     - 1 to 2,048, any output height and width
+   * - C and M
+     - 1 to 2,048
+   * - R and S
+     - 1 to 7
+   * - stride and dilation
+     - 1 to 4
+   * - pads
+     - top and bottom 0 to R - 1, left and right 0 to S - 1, each on its own
+   * - groups
+     - any count that divides C and M
+   * - fused pooling
+     - max or average, 2 x 2 or 3 x 3, stride 1 to 3, with output-channel
+       and channel tiles
+
+With ``"plan": "auto"`` the mapper estimates the MAC cycles of every
+weight-stationary option (nodes, row split, rows per tile, strip, channel
+tiles and width tiles) and maps the best ones in turn until one passes
+every check, preferring more nodes at equal estimates. A layer with at
+least eight output channels per node, or enough rows or columns to split,
+then runs on all eight clusters.
+
+The following rules let any output size and channel count map with the
+fields the descriptor already has:
+
+* **Short last strip.** The strips of a tile may cover more columns than
+  the output has. The PEs compute the extra columns on pad input and the
+  output block keeps its computed width, but the store walks only the
+  valid columns of each row (slice mode, level 1 over the pixels of a row,
+  level 2 over the rows, level 3 over the nodes).
+* **Short last row tile.** When P is not a multiple of the rows per tile,
+  the row tiles go on tile level 2 and the store's short count gives the
+  rows of the last one. The output-channel tiles then take level 1.
+* **Width tiles.** Outputs wider than eight strips are cut into width
+  tiles on tile level 0, or level 3 with channel tiles. Every width tile
+  has the same valid width, and when Q does not split evenly the last
+  tile starts early and overlaps the one before. The overlapped columns
+  are computed and stored twice with equal values.
+* **Partial channel shares.** When M does not fill the lanes of every node,
+  each node of each output-channel tile stores the same number of channels
+  (its share), starting ``step`` channels after the previous node. The
+  lanes past the share get zero weights and zero parameter records and are
+  never stored. When M does not split evenly, the shares overlap so that
+  the last one ends at M, and the overlapped channels are written twice
+  with equal values.
+* **Channel tiles.** C is rounded up to whole tiles of a multiple of 16
+  channels. The last tile reads into the next pixel, whose bytes meet zero
+  weights, and the read limit pads the bytes past the tensor.
+* **Pooling.** The pooling pass reads the whole computed block of a tile,
+  including columns and rows past the layer's edge. A fused pool therefore
+  needs whole row tiles and no width tiles, and when the strips overrun the
+  output width the mapper makes them overlap instead (``strip_step`` below
+  ``strip``), so that the block is exactly Q wide. Pooling runs with
+  output-channel tiles, and with channel tiles when its windows stay
+  inside a row tile.
+
+Inside the bounds the mapper still refuses the following shapes. The shape
+sweep (``make shapes``) lists them as known refusals:
+
+* FP8 layers with C not a multiple of 16, FP8 groups smaller than a block
+  and FP8 row-stationary layers of more than one pass, whose zero weights
+  meet input bytes that may be NaN;
+* row-stationary layers with INT4 weights, groups or pooling, or with M
+  not a whole number of blocks per node;
+* a fused pool with stride 3 (the descriptor holds strides 1 and 2), a
+  fused pool over a short last row tile or over width tiles, and pooling
+  across row tiles with channel tiles;
+* a strip whose single output pixel needs more than 16 input pixels
+  (``(S - 1) * dilation + 1`` above 16);
+* more than 256 tiles on a tile level (P above 512 with two rows per tile),
+  and width tiles with channel tiles when their steps are not whole
+  256-byte units;
+* wide layers with many input channels for which none of the 48 best
+  estimated options fits the GLB.
+
+The shape sweep draws 300 convolutions per seed within the bounds, in every
+format and both dataflows, with groups, fused pooling, odd and prime sizes
+and asymmetric pads, and maps each. It fails on a refusal that is not
+listed above and on a layer below the utilization floor. The floor is an
+estimated utilization (MACs over 1,024 MACs per cycle times the tiles'
+MAC cycles, 2,048 with INT4 weights, 512 in FP8) of 30% for layers without
+groups that have at least 16 input channels, at least 64 output channels in
+whole blocks of 8 and an output of at least 14 x 14. Layers outside that
+scope can fall below it, because 16-channel iact entries and overlapping
+channel shares each can waste more than half of the MACs.
 
 .. list-table::
    :header-rows: 1
@@ -1149,25 +1242,15 @@ depths, the sequencer fields and the load walk.
    * - layer
      - limit
    * - convolution
-     - input channels per node and channel tile a multiple of 16, except on
-       a single chain without channel tiles, where they are rounded up. The
-       load then reads up to 15 bytes past the last pixel of the input,
-       which must be readable memory. A chain of K clusters without channel
-       tiles takes any count, as slices of ``ceil(C / K)`` channels each
-       rounded up to 16, and reads up to 15 + K bytes past the input
-   * - convolution, FP8
-     - C a multiple of 16, because channels that are rounded up meet input
-       bytes that may be NaN or infinite
-   * - convolution
-     - output channels at most 8, or a multiple of 8 times the number of
-       chains, tiled over output-channel tiles of at most 256
-   * - convolution
-     - output width a multiple of the strip, at most 8 strips of at most 16
-       pixels, and ``2 * ((strip - 1) * stride + (S - 1) * dilation + 1)``
-       at most 32 iact entries
-   * - convolution
-     - stride and dilation at most 7, output rows a multiple of the rows per
-       tile (1 or 2), at most 256 row tiles
+     - a strip of at most 16 output pixels, 8 with INT4 weights, and
+       ``2 * ((strip - 1) * stride + (S - 1) * dilation + 1)`` at most 32
+       iact entries, at most 8 strips per tile and 1 or 2 rows per tile
+   * - convolution, chain
+     - a chain of K clusters without channel tiles takes any channel count,
+       as slices of ``ceil(C / K)`` channels each rounded up to 16, and
+       reads up to 15 + K bytes past the input. A single cluster rounds C
+       up to 16 and reads up to 15 bytes past the last pixel, which must be
+       readable memory
    * - convolution, row split
      - one block of output channels on every node (at most 8, or 16 with
        INT4 weights), two blocks on the two mesh rows of four nodes each
@@ -1177,16 +1260,15 @@ depths, the sequencer fields and the load walk.
        multicast down the columns from row 0, band 0 sent from node 4 and
        band 1 from node 7, so that no node sends both weights and iacts).
        More channels run as output-channel tiles of
-       the same blocks. A band spans at most 127 input rows (``band *
+       the same blocks. The bands and strips must be whole. A band spans at most 127 input rows (``band *
        stride``), the range of the coordinate 2 step of level 3. With
        ``"weight_mode": "interleaved multicast"`` the two blocks run on
        alternate nodes instead (below)
    * - convolution, pooling
-     - no output-channel tiles, channel tiles or row split, rows per tile a
-       multiple of the pooling stride, and windows that reach back at most
-       one row tile, with at most 3 pooled rows left out at the first row
-       tile or added at the last (Post-processor). A node of eight channels
-       pools one unit of its two per pixel
+     - rows per tile a multiple of the pooling stride, and windows that
+       reach back at most one row tile, with at most 3 pooled rows left out
+       at the first row tile or added at the last (Post-processor). A node
+       of eight channels pools one unit of its two per pixel
    * - grouped convolution
      - any group count that divides C and M, in one of the forms of the
        Grouped mapping section

@@ -152,6 +152,8 @@ def set_pooling(d, pool, block, out, groups, sparse=False, rows=None):
     rows, when given, is the (origin, skip, extra) of windows that cross the
     row tiles on tile level 1 (pooled_rows).
     """
+    if pool["window"] not in (2, 3) or pool["stride"] not in (1, 2):
+        raise MappingError("the pooling fields hold windows of 2 or 3 and strides of 1 or 2")
     d.pooling = True
     p = d.pool
     p.average = pool["kind"] == "avg"
@@ -611,7 +613,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     width_tiles = mapping.get("width_tiles", 1)
     q_valid, q_step = width_split(q_out, width_tiles)
     strip = mapping.get("strip") or -(-q_valid // 8)
-    strips = -(-q_valid // strip)
+    strips = mapping.get("strips", -(-q_valid // strip))
     strip_step = mapping.get("strip_step", strip)
     q_comp = (strips - 1) * strip_step + strip        # computed width of a tile, q_valid or more
     int4 = layer_format(tensors) == "int4"
@@ -652,6 +654,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     # pixel element then also reads the first channels of the next pixel,
     # which meet zero weights. The read limit pads the bytes past the tensor.
     c_pad = -(-c // 16) * 16 if split == 1 and chain == 1 else c
+    # Channel tiles round C up to whole tiles the same way. The last tile
+    # reads into the next pixel, whose bytes meet zero weights.
+    if split > 1 and chain == 1 and conv_groups == 1:
+        c_pad = -(-c // (16 * split)) * 16 * split
     # A chain without channel tiles splits other counts into slices of
     # ceil(C / chain) channels, each rounded up to 16 in the same way.
     slice_channels = None
@@ -1847,14 +1853,13 @@ def conv_options(shape, mapping, fmt):
     options = []
     fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool")}
     least_width = -(-q_out // (8 * longest))
+    widths = sorted({min(count, q_out, 256) for count in list(range(least_width, least_width * 4 + 1))
+                     + [least_width << k for k in range(3, 9)]})
     for nodes, row_split, rows, split, width_tiles in itertools.product(
-            [8, 4, 2, 1], [1, 2, 4, 8], [2, 1], [1, 2, 4, 8, 16, 32, 64, 128],
-            range(least_width, min(least_width * 4, q_out) + 1)):
+            [8, 4, 2, 1], [1, 2, 4, 8], [2, 1], [1, 2, 4, 8, 16, 32, 64, 128], widths):
         if row_split > nodes or (row_split > 1 and (width_tiles > 1 or p_out % (rows * row_split))):
             continue
         if pooled and (row_split > 1 or width_tiles > 1 or p_out % rows):
-            continue
-        if split > 1 and c % (16 * split):
             continue
         try:
             q_valid, _ = width_split(q_out, width_tiles)
@@ -1875,10 +1880,24 @@ def conv_options(shape, mapping, fmt):
                 continue
             if pooled and steps[0] == strip and strips * strip != q_valid:
                 continue
+            # GLB rows of the weights, the iact rows of a tile and the output block, to skip what cannot fit
+            ct = -(-c // 16) * 16 // split
+            width_in = ((strips - 1) * steps[0] + strip - 1) * stride + (s - 1) * dilation + 1
+            rows_in = (rows - 1) * stride + (r - 1) * dilation + 1
+            if r * s * ct // 2 + rows_in * width_in * ct // 16 + rows * strips * strip > BANK_ROWS:
+                continue
+            # The register files of a disabled PE count every release of a
+            # tile, and the RTL wraps that count after 1,023 releases, so
+            # layers with that many keep every PE enabled.
+            releases = max(r * s * ct, r * ct // 8 * ((strip - 1) * stride + (s - 1) * dilation + 1))
+            if releases >= 1024 and rows == 1:
+                continue
             for strip_step in steps:
                 option = dict(nodes=nodes, rows=rows, strip=strip)
                 if strip_step != strip:
                     option["strip_step"] = strip_step
+                elif releases >= 1024 and strips < 8:
+                    option["strips"] = 8
                 for key, value in (("row_split", row_split), ("c_split", split), ("width_tiles", width_tiles)):
                     if value > 1:
                         option[key] = value
@@ -1919,7 +1938,12 @@ def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
                 reasons[str(error)] = reasons.get(str(error), 0) + 1
         raise MappingError("no row-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))
     reasons = {}
-    for _, option in conv_options(shape, mapping, layer_format(tensors))[:attempts]:
+    options = conv_options(shape, mapping, layer_format(tensors))
+    if not options and "pool" in mapping:
+        # no option keeps the pooling windows inside the valid pixels, so let the mapper name the reason
+        options = conv_options(shape, {key: value for key, value in mapping.items() if key != "pool"},
+                               layer_format(tensors))
+    for _, option in options[:attempts]:
         try:
             mp = map_conv(name, shape, dict(option, pool=mapping["pool"]) if "pool" in mapping else option,
                           tensors, dram)
@@ -1928,7 +1952,7 @@ def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
         except MappingError as error:
             reasons[str(error)] = reasons.get(str(error), 0) + 1
     if not reasons:
-        raise MappingError("no weight-stationary option fits the register files")
+        raise MappingError("no weight-stationary option fits the register files and the GLB")
     raise MappingError("no weight-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))
 
 
