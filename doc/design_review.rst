@@ -195,6 +195,51 @@ exist yet, the row says so.
        case's TILE_LIMIT. ``conv3x3_c_split_psum`` runs the split mapping,
        and it and the four ``preempt_latency*`` cases run with TILE_LIMIT
        4,096 and expect TILE_OVERRUNS to read 0 at the end.
+   * - R19
+     - A 19 x 19 conv in strips of 7, 7 and 5 with a fused 3 x 3 stride-2
+       pool (pad 1). The last strip computes columns 19 and 20 on pad
+       input, and the pooling pass reads them before the store trims them,
+       so pooled column 9 takes the maximum over a partial sum that is not
+       padding. A short last row tile does the same at the bottom.
+     - serious
+     - The descriptor has no field for the valid extent of the pooling
+       block, so the mapper keeps invalid pixels out of every pooled block
+       instead. Under a fused pool the strips overlap (7, 7 and 7 starting
+       at columns 0, 6 and 12), and a pooled layer with a short last row
+       tile or width tiles is refused until the pooling pass takes a valid
+       width and height.
+     - Instance cases ``conv_maxpool3x3_s2_q19_strips`` and
+       ``conv_avgpool3x3_s1_q19_strips`` (19 columns, 18 rows, padded
+       3 x 3 pools at strides 2 and 1), and the refusal of a pooled short
+       last row tile in ``make model-check``. The 19 x 19 output of the
+       row is refused.
+   * - R24
+     - A PE outside the enabled strips still counts the releases of its
+       register files. A 3 x 3 conv with 128 channels per tile on 7 strips
+       releases 1,152 weight entries a tile, the 11-bit count of the
+       disabled PE 15 wraps, and ``cn_pe_rf_checker`` stops the run.
+     - serious
+     - Open for the RTL. The mapper's planner keeps every PE enabled when a
+       tile has 1,024 or more releases, filling the unused strip with
+       columns past the edge, which costs no cycles.
+     - Instance cases ``perf_conv3x3_19_c128`` and
+       ``perf_conv3x3_28_c256_maxpool`` (known issues) and their
+       ``_eight_strips`` copies, which pass.
+   * - R25
+     - A layer whose M does not split into equal shares of 8 over the
+       nodes and tiles (M = 1,271) gets overlapping shares of a few
+       channels, and its estimated utilization drops to 10.7%.
+     - minor
+     - Open. The sweep floor covers M in whole blocks of 8 only, and the
+       Layer shapes section says why.
+     - ``make shapes`` prints the utilization of every layer.
+   * - R26
+     - The planner ranks options by MAC cycles alone. A layer whose reads
+       approach its compute (the 19 x 19 C = 128 target reads for 57,665
+       cycles against 69,120 MAC cycles) can rank above a faster option.
+     - minor
+     - Open. The end-to-end perf cases measure the chosen mapping.
+     - Perf cases of the layer shapes in ``make top``.
    * - S1
      - With 256 KiB of live psums, a priority-0 job meets the first-read
        target but cannot write the GLB for over 12,000 cycles, and a

@@ -814,6 +814,15 @@ def map_conv(name, shape, mapping, tensors, dram):
     row_parity = own_banks and stride % 2 == 1 and h > 1
     kernel_rows = (r - 1) * dilation + 1
     row_step = row_rows + (BANK_ROWS if row_parity else 0)    # local rows from one input row to the next
+    # Resident weights keep every output-channel tile in one static region,
+    # which the weight source reads at rank * (rows of one tile). The rank
+    # counts levels 0 and 1 only, so the tiles go on level 1.
+    resident = (mapping.get("resident_weights", False) and m_tiles > 1 and split == 1 and row_split == 1
+                and not own_banks and width_tiles == 1 and not (pool and pooled_rows(pool, rows_per_tile, tiles)[1])
+                and node_grid(weight_place.nodes)[2][0] == 1)
+    if mapping.get("resident_weights", False) and not resident:
+        raise MappingError("resident weights need output-channel tiles without channel tiles, width tiles, "
+                           "a row split, a chain, groups or pooling across row tiles")
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
@@ -856,7 +865,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         i_base = glb.take("iacts, plane 0", kernel_rows * row_rows, True)
         copy_base = glb.take("iacts, plane 1", kernel_rows * row_rows, True) | 1 << 11
     else:
-        w_base = glb.take("weights", w_rows, split > 1 or m_tiles > 1)
+        w_base = glb.take("weights", w_rows * (m_tiles if resident else 1), (split > 1 or m_tiles > 1) and not resident)
         p_base = glb.take("params", lanes // 2, m_tiles > 1)
         i_base = glb.take("iacts", rows_in * row_rows, True)
     packed_output = m_total % lanes == 0
@@ -879,7 +888,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     # A short last row tile needs its rows on level 2, the level of the
     # store's short count. Width tiles take level 0 when there are no
     # channel tiles, because level 3 steps in whole 256-byte units only.
-    level_names = ["split", "m", "rows", "width"] if short_rows else ["split", "rows", "m", "width"]
+    level_names = ["split", "m", "rows", "width"] if short_rows or resident else ["split", "rows", "m", "width"]
     if width_tiles > 1 and split == 1:
         level_names = ["width"] + [n for n in level_names if n not in ("split", "width")] + ["split"]
     level = {n: k for k, n in enumerate(level_names)}
@@ -924,6 +933,10 @@ def map_conv(name, shape, mapping, tensors, dram):
         wl.stride3, wl.glb_stride3 = 0, copy_step * NODE_ROW_STEP
     wl.tile_stride = per_level(split=len(weight_place.nodes) * node_bytes,
                                m=split * len(weight_place.nodes) * node_bytes)
+    if resident:
+        wl.static, wl.streaming = True, False
+        wl.count3, wl.stride3, wl.glb_stride3 = m_tiles, len(weight_place.nodes) * node_bytes, w_rows
+        wl.tile_stride = [0, 0, 0, 0]
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
@@ -1063,6 +1076,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     ws.counts = [r, cpairs, s, 8]
     ws.strides = [s * ct // 2, 8, ct // 2, 1]
     ws.streaming = wl.streaming
+    ws.resident = resident
     for q in range(rows_per_tile):
         src = d.sources[cn_desc.PLANE_IACT0 + q]
         src.enable, src.streaming = True, True
@@ -1944,13 +1958,19 @@ def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
         options = conv_options(shape, {key: value for key, value in mapping.items() if key != "pool"},
                                layer_format(tensors))
     for _, option in options[:attempts]:
-        try:
-            mp = map_conv(name, shape, dict(option, pool=mapping["pool"]) if "pool" in mapping else option,
-                          tensors, dram)
-            mp.chosen = option
-            return mp
-        except MappingError as error:
-            reasons[str(error)] = reasons.get(str(error), 0) + 1
+        # resident weights first, which save the weight load of every output-channel tile
+        for choice in ({"resident_weights": True}, {}):
+            if "resident_weights" in mapping and choice:
+                continue
+            chosen = dict(option, **choice)
+            try:
+                mp = map_conv(name, shape, dict(chosen, pool=mapping["pool"]) if "pool" in mapping else chosen,
+                              tensors, dram)
+                mp.chosen = chosen
+                return mp
+            except MappingError as error:
+                if not choice:
+                    reasons[str(error)] = reasons.get(str(error), 0) + 1
     if not reasons:
         raise MappingError("no weight-stationary option fits the register files and the GLB")
     raise MappingError("no weight-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))

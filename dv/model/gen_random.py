@@ -372,6 +372,35 @@ def draw_fc_batch_tiles(rng, number_format):
     return fc_layer(rng, number_format, batch_split=int(rng.choice([2, 3, 4])))
 
 
+def draw_any_shape(rng, number_format, pooling=False):
+    """A convolution of odd or prime size, any channel counts and asymmetric pads, mapped by the planner."""
+    r, s = int(rng.integers(1, 6)), int(rng.integers(1, 6))
+    window = {"R": r, "S": s, "stride": int(rng.integers(1, 5)), "dilation": int(rng.choice([1, 1, 2, 3])),
+              "pads": [int(rng.integers(0, r)), int(rng.integers(0, r)), int(rng.integers(0, s)),
+                       int(rng.integers(0, s))]}
+    h, w = int(rng.integers(1, 20)), int(rng.integers(1, 40))
+    p_out, q_out = conv_output(h, w, window)
+    if p_out < 1 or q_out < 1:
+        return None
+    groups = int(rng.choice([1, 1, 1, 2, 3]))
+    c = groups * int(rng.integers(1, 41 // groups + 1))
+    m = groups * int(rng.integers(1, 97 // groups + 1))
+    shape = {"H": h, "W": w, "C": c, "M": m, **window}
+    if groups > 1:
+        shape["groups"] = groups
+    layer = {"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": {"plan": "auto"}}
+    if pooling:
+        size = int(rng.choice([2, 3]))
+        stride = int(rng.integers(1, 3))
+        pads = [int(rng.integers(0, size)) for _ in range(2)]
+        out = [(n + pad - size) // stride + 1 for n, pad in zip((p_out, q_out), pads)]
+        if min(out) < 1:
+            return None
+        layer["pool"] = {"kind": str(rng.choice(["max", "avg"])), "window": size, "stride": stride, "pads": pads,
+                         "out": out}
+    return with_format(layer, rng, number_format)
+
+
 # MAPPING KINDS
 # One entry per mapping the mapper takes: name, layer drawer and formats.
 # A pending entry is drawn only once the mapper accepts it.
@@ -407,6 +436,9 @@ MAPPING_KINDS = [
     MappingKind("conv pooling across tiles", pool_across_drawer(), EVERY_FORMAT),
     MappingKind("conv row split with padding", draw_row_split_padded, INT_AND_FP8),
     MappingKind("row stationary dilation", draw_row_stationary_dilated, INT_AND_FP8),
+    MappingKind("conv any shape", draw_any_shape, EVERY_FORMAT),
+    MappingKind("conv any shape pooled", lambda rng, number_format: draw_any_shape(rng, number_format, True),
+                EVERY_FORMAT),
 ]
 
 
