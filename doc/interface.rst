@@ -1195,6 +1195,11 @@ fields the descriptor already has:
   never stored. When M does not split evenly, the shares overlap so that
   the last one ends at M, and the overlapped channels are written twice
   with equal values.
+* **Resident weights.** With output-channel tiles and no channel tiles,
+  the prologue can load the weights of every output-channel tile into one
+  static region, one tile's part after the other in each node. The
+  output-channel tiles then go on tile level 1, and the resident weight
+  source reads the part of its rank (Networks), so no tile reloads them.
 * **Channel tiles.** C is rounded up to whole tiles of a multiple of 16
   channels. The last tile reads into the next pixel, whose bytes meet zero
   weights, and the read limit pads the bytes past the tensor.

@@ -897,7 +897,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     def per_level(**values):
         steps = [0] * 4
         for n, value in values.items():
-            if counts[n] > 1:
+            if counts[n] > 1 or level[n] < 3:
                 steps[level[n]] = value
         return steps
 
@@ -950,7 +950,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     il.coord1 = per_level(width=q_step * stride)
     il.coord2 = per_level(rows=rows_per_tile * stride)
     il.tile_stride = per_level(split=chain * ct, rows=rows_per_tile * stride * w * c, width=q_step * stride * c)
-    if group_window and m_tiles > 1:
+    if group_window:
         il.tile_stride[level["m"]] = nodes * group_window
     if iact1_copy:
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
