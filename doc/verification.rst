@@ -146,6 +146,39 @@ architecture, section Performance targets.
        (13,090 cycles). The clusters wait on a psum entry for 32,200 of
        their 64,512 MAC steps (PERF_STALL_DRAIN), because strips of two
        pixels update one psum entry every second step
+   * - ``perf_conv3x3_38_c64``, INT8 3x3 conv, C = M = 64, 38 x 38 output
+       (strips of 5, the last one past the edge)
+     - at least 70%
+     - 81.7% (63,657 cycles)
+   * - ``perf_conv3x3_90x160_c64``, INT8 3x3 conv, C = M = 64, 90 x 160
+       output in two width tiles
+     - at least 70%
+     - 87.8% (590,286 cycles)
+   * - ``perf_conv3x3_19_c128``, INT8 3x3 conv, C = M = 128, 19 x 19
+       output in 7 strips of 3
+     - at least 70%
+     - not measured. ``cn_pe_rf_checker`` stops the run at cycle 123,145
+       (Design review, R24). With every PE enabled
+       (``perf_conv3x3_19_c128_eight_strips``) it reaches 42.0% (123,626
+       cycles), reloading the weights of both output-channel tiles for every
+       tile. With resident weights (``perf_conv3x3_19_c128_resident``) it
+       reaches 62.1% (83,733 cycles against 69,120 MAC cycles, 75.2% ideal),
+       the best figure, below the target
+   * - ``perf_conv3x3_28_c256_maxpool``, INT8 3x3 conv, C = M = 256, 28 x 28
+       output, 2 x 2 stride-2 max pool, output-channel and channel tiles
+     - at least 70%
+     - not measured, stopped by ``cn_pe_rf_checker`` as above (7 strips of
+       4). With every PE enabled (``_eight_strips``) it reaches 61.8%
+       (730,790 cycles against 516,096 MAC cycles, 87.5% ideal), below the
+       target. Two channel tiles keep the weights out of the GLB, so every
+       tile loads its own
+   * - ``perf_stem_conv3x3_s2_c3_112``, 3x3 stride-2 conv, C = 3, M = 32,
+       112 x 112 output
+     - none
+     - 3.5% (303,733 cycles) in INT8. Three channels fill 3 of the 16
+       channels of an iact entry and 32 output channels half the lanes of
+       eight nodes. The E4M3 copy is refused by the mapper, because FP8
+       takes C in multiples of 16 only
    * - ``preempt_restore_eight``, psum save and restore of eight nodes
        (32 KiB)
      - none
