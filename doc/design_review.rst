@@ -228,7 +228,9 @@ exist yet, the row says so.
    * - R25
      - A layer whose M does not split into equal shares of 8 over the
        nodes and tiles (M = 1,271) gets overlapping shares of a few
-       channels, and its estimated utilization drops to 10.7%.
+       channels, and its estimated utilization drops to 10.7%. With INT4
+       weights M = 368 (23 blocks of 16) reaches 28.3%, below the sweep
+       floor, in ``make shapes SEED=3``.
      - minor
      - Open. The sweep floor covers M in whole blocks of 8 only, and the
        Layer shapes section says why.
