@@ -1141,8 +1141,7 @@ Layer shapes
 
 The reference mapper maps a convolution within the bounds below, in INT8,
 with INT4 weights and in FP8, and refuses any other layer with the reason.
-Within the bounds it refuses only the shapes listed as open at the end of
-this section.
+Within the bounds it refuses only the shapes listed below the rules.
 
 .. list-table::
    :header-rows: 1
@@ -1216,18 +1215,18 @@ sweep (``make shapes``) lists them as known refusals:
 
 * FP8 layers with C not a multiple of 16, FP8 groups smaller than a block
   and FP8 row-stationary layers of more than one pass, whose zero weights
-  meet input bytes that may be NaN;
-* row-stationary layers with INT4 weights, groups or pooling, or with M
-  not a whole number of blocks per node;
-* a fused pool with stride 3 (the descriptor holds strides 1 and 2), a
+  meet input bytes that may be NaN.
+* Row-stationary layers with INT4 weights, groups or pooling, or with M
+  not a whole number of blocks per node.
+* A fused pool with stride 3 (the descriptor holds strides 1 and 2), a
   fused pool over a short last row tile or over width tiles, and pooling
-  across row tiles with channel tiles;
-* a strip whose single output pixel needs more than 16 input pixels
-  (``(S - 1) * dilation + 1`` above 16);
-* more than 256 tiles on a tile level (P above 512 with two rows per tile),
+  across row tiles with channel tiles.
+* A strip whose single output pixel needs more than 16 input pixels
+  (``(S - 1) * dilation + 1`` above 16).
+* More than 256 tiles on a tile level (P above 512 with two rows per tile),
   and width tiles with channel tiles when their steps are not whole
-  256-byte units;
-* wide layers with many input channels for which none of the 48 best
+  256-byte units.
+* Wide layers with many input channels for which none of the 48 best
   estimated options fits the GLB.
 
 The shape sweep draws 300 convolutions per seed within the bounds, in every
