@@ -14,6 +14,7 @@ BANK_ROWS = 2048
 NODE_ROW_STEP = 1 << 12           # node field of a global row address
 BEAT_BYTES = 32
 MACS_PER_CYCLE = 1024
+COUNT_TRAFFIC = True              # the shape sweep maps without walking the loads
 
 
 class MappingError(Exception):
@@ -151,6 +152,8 @@ def set_pooling(d, pool, block, out, groups, sparse=False, rows=None):
     rows, when given, is the (origin, skip, extra) of windows that cross the
     row tiles on tile level 1 (pooled_rows).
     """
+    if pool["window"] not in (2, 3) or pool["stride"] not in (1, 2):
+        raise MappingError("the pooling fields hold windows of 2 or 3 and strides of 1 or 2")
     d.pooling = True
     p = d.pool
     p.average = pool["kind"] == "avg"
@@ -219,6 +222,7 @@ class Mapping:
     rf_entries: tuple = (0, 0, 0)                     # iact, weight, psum
     tile_read_bytes: int = 0                          # largest per-tile load
     notes: list = field(default_factory=list)
+    chosen: dict = field(default_factory=dict)        # mapping keys the planner chose
 
     @property
     def compute_cycles(self):
@@ -306,6 +310,8 @@ def check_mapping(m, nodes, tile_limit):
 
 def count_traffic(m):
     """Bytes the DMA reads and writes for the layer, by the block rule of the load walk."""
+    if not COUNT_TRAFFIC:
+        return
     d = m.descriptor
     tiles = int(np.prod(d.tile_counts))
     blocks = 0
@@ -525,6 +531,66 @@ def dense_group_weights(w, groups, channels):
 
 # CONVOLUTION, WEIGHT STATIONARY
 
+def channel_shares(m_total, lanes, groups, m_tiles=None):
+    """Output-channel tiles, channels per node and the channel step from one node's share to the next.
+
+    Every node of every tile stores the same number of channels. When M does
+    not split evenly, the shares overlap by a few channels, which two nodes
+    then compute and store with equal values, so the last share ends at M.
+    """
+    if m_total <= lanes:
+        return 1, m_total, lanes
+    first = m_tiles or -(-m_total // (lanes * groups))
+    for tiles in range(first, (m_tiles or 256) + 1):
+        blocks = groups * tiles
+        if blocks == 1:
+            continue
+        for share in range(-(-m_total // blocks), lanes + 1):
+            step, rest = divmod(m_total - share, blocks - 1)
+            if not rest and 1 <= step <= share:
+                return tiles, share, step
+    raise MappingError(f"{m_total} output channels do not split into equal shares of at most {lanes} "
+                       f"over {groups} nodes")
+
+
+def share_blocks(weights, tensors, blocks, lanes, share, step):
+    """Weights and parameter records as whole blocks of lanes, block b holding channels b * step onwards.
+
+    Lanes past a node's share get zero weights and zero records, and the store never writes them.
+    """
+    weights = np.asarray(weights)
+    index = np.full(blocks * lanes, -1)
+    for b in range(blocks):
+        index[b * lanes:b * lanes + share] = np.arange(b * step, b * step + share)
+    valid = (index >= 0) & (index < len(weights))
+    expanded = np.zeros((blocks * lanes,) + weights.shape[1:], dtype=weights.dtype)
+    expanded[valid] = weights[index[valid]]
+    tensors = dict(tensors)
+    for key in ("bias", "multiplier", "shift", "scale"):
+        if key in tensors:
+            values = np.asarray(tensors[key])
+            wide = np.zeros(blocks * lanes, dtype=values.dtype)
+            wide[valid] = values[np.minimum(index[valid], len(values) - 1)]
+            tensors[key] = wide
+    return expanded, tensors
+
+
+def width_split(q_out, tiles):
+    """Valid output columns of a width tile and the column step between tiles.
+
+    The last tile ends at the layer edge, so tiles overlap when Q does not
+    split evenly. The overlapped columns are written twice with equal values.
+    """
+    if tiles == 1:
+        return q_out, 0
+    valid = -(-q_out // tiles)
+    step = -(-(q_out - valid) // (tiles - 1))
+    valid = q_out - step * (tiles - 1)
+    if not 1 <= step <= valid:
+        raise MappingError(f"output width {q_out} does not split into {tiles} width tiles")
+    return valid, step
+
+
 def map_conv(name, shape, mapping, tensors, dram):
     """Weight-stationary convolution: eight output channels per cluster on the lanes.
 
@@ -537,13 +603,19 @@ def map_conv(name, shape, mapping, tensors, dram):
     top, bottom, left, right = shape["pads"]
     nodes = mapping.get("nodes", 1)
     rows_per_tile = mapping.get("rows", 2)
-    strip = mapping["strip"]
     split = mapping.get("c_split", 1)
     chain = mapping.get("chain", 1)
     row_split = mapping.get("row_split", 1)
     p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
     q_out = (w + left + right - (s - 1) * dilation - 1) // stride + 1
-    strips = q_out // strip
+    if p_out < 1 or q_out < 1:
+        raise MappingError("the padded input is smaller than the kernel")
+    width_tiles = mapping.get("width_tiles", 1)
+    q_valid, q_step = width_split(q_out, width_tiles)
+    strip = mapping.get("strip") or -(-q_valid // 8)
+    strips = mapping.get("strips", -(-q_valid // strip))
+    strip_step = mapping.get("strip_step", strip)
+    q_comp = (strips - 1) * strip_step + strip        # computed width of a tile, q_valid or more
     int4 = layer_format(tensors) == "int4"
     lanes = 16 if int4 else 8                     # output channels per node
 
@@ -576,6 +648,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     # pixel element then also reads the first channels of the next pixel,
     # which meet zero weights. The read limit pads the bytes past the tensor.
     c_pad = -(-c // 16) * 16 if split == 1 and chain == 1 else c
+    # Channel tiles round C up to whole tiles the same way. The last tile
+    # reads into the next pixel, whose bytes meet zero weights.
+    if split > 1 and chain == 1 and conv_groups == 1:
+        c_pad = -(-c // (16 * split)) * 16 * split
     # A chain without channel tiles splits other counts into slices of
     # ceil(C / chain) channels, each rounded up to 16 in the same way.
     slice_channels = None
@@ -589,9 +665,13 @@ def map_conv(name, shape, mapping, tensors, dram):
     ct = c_pad // (split * chain)
     if conv_groups > 1:
         ct = c_pad
-    if m_total > lanes and m_total % (lanes * groups) and row_split == 1:
-        raise MappingError("output channels must fill the lanes of every chain, or be below a node's count on one chain")
-    m_tiles = max(1, m_total // (lanes * groups))
+    if m_total > lanes and row_split == 1 and conv_groups > 1 and m_total % (lanes * groups):
+        raise MappingError("grouped output channels must fill the lanes of every node")
+    m_tiles, share, share_step = channel_shares(m_total, lanes, groups, mapping.get("m_tiles"))
+    if row_split > 1:
+        share, share_step = min(m_total, lanes), lanes
+    if m_total > lanes and (share, share_step) != (lanes, lanes):
+        weights, tensors = share_blocks(weights, tensors, groups * m_tiles, lanes, share, share_step)
     if int4 and strip > cn_hw.PSUM_DEPTH // 2:
         raise MappingError("INT4 strips hold at most eight psum entries")
     if row_split > 1:
@@ -663,8 +743,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     place_first, place_inner, place_outer = node_grid(place.nodes)
     slice_step = linear_nodes(place.slice_nodes, "slice")
     end_step = linear_nodes(place.ends, "chain end")
-    if q_out % strip or strips > 8 or rows_per_tile not in (1, 2) or p_out % (rows_per_tile * row_split):
+    if strips > 8 or rows_per_tile not in (1, 2) or not 1 <= strip_step <= strip or q_comp < q_valid:
         raise MappingError("output shape does not split into the PE strips")
+    if row_split > 1 and (p_out % (rows_per_tile * row_split) or q_comp != q_out or width_tiles > 1):
+        raise MappingError("a row split needs whole bands, whole strips and one width tile")
     pixels = (strip - 1) * stride + (s - 1) * dilation + 1
     if 2 * pixels > cn_hw.IACT_DEPTH:
         raise MappingError(f"a strip needs {2 * pixels} iact entries, above the register-file depth")
@@ -675,12 +757,13 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     cpairs = ct // 16
     rows_in = (rows_per_tile - 1) * stride + (r - 1) * dilation + 1
-    width_in = (q_out - 1) * stride + (s - 1) * dilation + 1
+    width_in = (q_comp - 1) * stride + (s - 1) * dilation + 1
     pixel_rows = ct // 16
     row_rows = width_in * pixel_rows
-    tiles = p_out // (rows_per_tile * row_split)
+    tiles = -(-p_out // (rows_per_tile * row_split))
+    short_rows = p_out - (tiles - 1) * rows_per_tile if p_out % rows_per_tile else 0
     band = p_out // row_split
-    if tiles > 256 or split > 256 or m_tiles > 256:
+    if tiles > 256 or split > 256 or m_tiles > 256 or width_tiles > 256:
         raise MappingError("more than 256 tiles")
 
     pool = mapping.get("pool")
@@ -688,16 +771,22 @@ def map_conv(name, shape, mapping, tensors, dram):
     if pool:
         # The previous row tile's block is the other half of the output
         # region, so every tile must be a final one and follow its row.
-        if m_tiles > 1 or row_split > 1 or split > 1:
-            raise MappingError("pooling runs without output-channel tiles, channel tiles or a row split")
+        if row_split > 1 or width_tiles > 1:
+            raise MappingError("pooling runs without a row split or width tiles, whose windows would cross "
+                               "the bands or width tiles")
+        if short_rows:
+            raise MappingError("a pooled layer needs whole row tiles, because the pooling pass reads the "
+                               "rows of a short row tile past the layer's edge")
         out_rows, out_cols = pool["out"]
         pool_rows, pool_cross = pooled_rows(pool, rows_per_tile, tiles)
+        if pool_cross and split > 1:
+            raise MappingError("pooling across row tiles needs one tile on level 0, so no channel tiles")
         pool_left = tuple(pool.get("pads", (0, 0)))[1]
+        reach = (out_cols - 1) * pool["stride"] - pool_left + pool["window"] - 1
+        if q_comp > q_out and reach >= q_out:
+            raise MappingError("a pooling window reads columns of the short last strip past the layer's edge")
         if (out_cols - 1) * pool["stride"] - pool_left >= q_out or out_cols < 1:
             raise MappingError("pooled output width does not match the output row")
-        # The store trims the first and last row tiles on its level 3.
-        if pool_cross and (pool_cross[1] or pool_cross[2]) and m_total % lanes:
-            raise MappingError("pooled rows that differ between row tiles need whole blocks of output channels")
 
     # Two iact sources on one bank each get half its rate. Without a chain,
     # plane 1 reads a copy of the input in node 1. In a chain or a group both
@@ -717,6 +806,15 @@ def map_conv(name, shape, mapping, tensors, dram):
     row_parity = own_banks and stride % 2 == 1 and h > 1
     kernel_rows = (r - 1) * dilation + 1
     row_step = row_rows + (BANK_ROWS if row_parity else 0)    # local rows from one input row to the next
+    # Resident weights keep every output-channel tile in one static region,
+    # which the weight source reads at rank * (rows of one tile). The rank
+    # counts levels 0 and 1 only, so the tiles go on level 1.
+    resident = (mapping.get("resident_weights", False) and m_tiles > 1 and split == 1 and row_split == 1
+                and not own_banks and width_tiles == 1 and not (pool and pooled_rows(pool, rows_per_tile, tiles)[1])
+                and node_grid(weight_place.nodes)[2][0] == 1)
+    if mapping.get("resident_weights", False) and not resident:
+        raise MappingError("resident weights need output-channel tiles without channel tiles, width tiles, "
+                           "a row split, a chain, groups or pooling across row tiles")
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
@@ -724,7 +822,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     if group_window:
         w_placed = dense_group_weights(np.asarray(weights), conv_groups, c)
     if slice_channels:
-        w_placed = np.zeros((m_total, c_pad, r, s), dtype=np.asarray(weights).dtype)
+        w_placed = np.zeros((len(weights), c_pad, r, s), dtype=np.asarray(weights).dtype)
         for k in range(chain):
             real = weights[:, k * slice_channels:(k + 1) * slice_channels]
             w_placed[:, k * ct:k * ct + real.shape[1]] = real
@@ -759,13 +857,13 @@ def map_conv(name, shape, mapping, tensors, dram):
         i_base = glb.take("iacts, plane 0", kernel_rows * row_rows, True)
         copy_base = glb.take("iacts, plane 1", kernel_rows * row_rows, True) | 1 << 11
     else:
-        w_base = glb.take("weights", w_rows, split > 1 or m_tiles > 1)
+        w_base = glb.take("weights", w_rows * (m_tiles if resident else 1), (split > 1 or m_tiles > 1) and not resident)
         p_base = glb.take("params", lanes // 2, m_tiles > 1)
         i_base = glb.take("iacts", rows_in * row_rows, True)
     packed_output = m_total % lanes == 0
     # One pixel per GLB row, so that a store run can start at every pixel of every node.
     out_units_per_pixel = lanes // 8 if two_rows else 2
-    block_rows = (rows_per_tile * q_out * out_units_per_pixel + 1) // 2
+    block_rows = (rows_per_tile * q_comp * out_units_per_pixel + 1) // 2
     tile_pixels = rows_per_tile * q_out
     if pool:
         tile_pixels = pool_rows * out_cols
@@ -778,8 +876,25 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     d = mp.descriptor
     d.node_mask = sum(1 << n for n in place.nodes)
-    d.tile_counts = [split, tiles, m_tiles, 1]
-    d.tile_reduce_mask = 1 if split > 1 else 0
+    # TILE LEVELS
+    # A short last row tile needs its rows on level 2, the level of the
+    # store's short count. Width tiles take level 0 when there are no
+    # channel tiles, because level 3 steps in whole 256-byte units only.
+    level_names = ["split", "m", "rows", "width"] if short_rows or resident else ["split", "rows", "m", "width"]
+    if width_tiles > 1 and split == 1:
+        level_names = ["width"] + [n for n in level_names if n not in ("split", "width")] + ["split"]
+    level = {n: k for k, n in enumerate(level_names)}
+    counts = {"split": split, "rows": tiles, "m": m_tiles, "width": width_tiles}
+
+    def per_level(**values):
+        steps = [0] * 4
+        for n, value in values.items():
+            if counts[n] > 1 or level[n] < 3:
+                steps[level[n]] = value
+        return steps
+
+    d.tile_counts = [counts[n] for n in level_names]
+    d.tile_reduce_mask = 1 << level["split"] if split > 1 else 0
     for n in place.nodes:
         d.routes[cn_desc.PLANE_WEIGHT0][n] = weight_source[n] if row_split > 1 else n
         d.routes[cn_desc.PLANE_IACT0][n] = place.iact_source[n]
@@ -808,7 +923,12 @@ def map_conv(name, shape, mapping, tensors, dram):
         wl.glb_base = w_base + first * NODE_ROW_STEP
         wl.stride2, wl.glb_stride2 = node_bytes, block_step * NODE_ROW_STEP
         wl.stride3, wl.glb_stride3 = 0, copy_step * NODE_ROW_STEP
-    wl.tile_stride = [len(weight_place.nodes) * node_bytes, 0, split * len(weight_place.nodes) * node_bytes, 0]
+    wl.tile_stride = per_level(split=len(weight_place.nodes) * node_bytes,
+                               m=split * len(weight_place.nodes) * node_bytes)
+    if resident:
+        wl.static, wl.streaming = True, False
+        wl.count3, wl.stride3, wl.glb_stride3 = m_tiles, len(weight_place.nodes) * node_bytes, w_rows
+        wl.tile_stride = [0, 0, 0, 0]
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
@@ -819,10 +939,11 @@ def map_conv(name, shape, mapping, tensors, dram):
     il.count1, il.stride1, il.origin1, il.extent1 = width_in, c, -left, w
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
     il.origin2, il.extent2 = -top, h
-    il.coord2 = [0, rows_per_tile * stride, 0, 0]
-    il.tile_stride = [chain * ct, rows_per_tile * stride * w * c, 0, 0]
+    il.coord1 = per_level(width=q_step * stride)
+    il.coord2 = per_level(rows=rows_per_tile * stride)
+    il.tile_stride = per_level(split=chain * ct, rows=rows_per_tile * stride * w * c, width=q_step * stride * c)
     if group_window:
-        il.tile_stride[2] = nodes * group_window
+        il.tile_stride[level["m"]] = nodes * group_window
     if iact1_copy:
         il.count3, il.stride3, il.glb_stride3 = 2, 0, NODE_ROW_STEP
     elif chain > 1:
@@ -853,7 +974,7 @@ def map_conv(name, shape, mapping, tensors, dram):
             load.stride2, load.glb_stride2 = 2 * w * c, 2 * row_rows
             load.glb_base = il.glb_base + parity * (row_rows + BANK_ROWS)
             load.origin2, load.extent2 = -low, high - low
-            load.coord2 = [0, stride, 0, 0]
+            load.coord2 = per_level(rows=stride)
             if row_split > 1:
                 load.coord2_stride3 = band * stride // 2
     elif own_banks:
@@ -866,7 +987,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     else:
         pl = d.loads[2]
         pl.enable, pl.static, pl.streaming, pl.elem_bytes = True, m_tiles == 1, m_tiles > 1, 8
-        pl.tile_stride = [0, 0, len(place.nodes) * record_bytes, 0]
+        pl.tile_stride = per_level(m=len(place.nodes) * record_bytes)
         pl.dram_base, pl.glb_base = p_addr, p_base + place_first * NODE_ROW_STEP
         pl.count1, pl.stride1 = lanes, 8
         pl.count2, pl.stride2, pl.glb_stride2 = place_inner[0], record_bytes, place_inner[1] * NODE_ROW_STEP
@@ -877,15 +998,28 @@ def map_conv(name, shape, mapping, tensors, dram):
     st.enable, st.streaming = True, True
     st.glb_base = o_base + (block_rows if pool else 0) + place.ends[0] * NODE_ROW_STEP
     st.dram_base = y_addr
-    if packed_output:
+    store_blocks = groups if m_total > lanes else 1
+    trimmed = row_split == 1 and (q_comp != q_out or width_tiles > 1 or short_rows
+                                  or (m_total > lanes and (share, share_step) != (lanes, lanes)))
+    if pool or (packed_output and not trimmed):
         # Walk the nodes of one pixel innermost, so the eight-byte elements fill whole DRAM beats and bursts.
         # Node-major order puts every element in its own burst, and B latency then bounds the store.
-        st.elem_bytes = lanes
-        st.count2, st.stride2, st.glb_stride2 = groups, lanes, end_step * NODE_ROW_STEP
+        st.elem_bytes = share
+        st.count2, st.stride2, st.glb_stride2 = store_blocks, share_step, end_step * NODE_ROW_STEP
         st.count3, st.stride3, st.glb_stride3 = tile_pixels, m_total, 1
-    else:
+    elif not trimmed:
         st.elem_bytes = m_total
         st.count2, st.stride2, st.glb_stride2 = tile_pixels, m_total, 1
+    else:
+        # The store writes the valid columns of each row and, at a short last
+        # row tile, only the rows inside the layer. The computed pixels past
+        # the edge stay in the GLB.
+        st.slice, st.elem_bytes = True, share
+        st.count1, st.stride1 = q_valid, m_total
+        st.count2, st.stride2, st.glb_stride2 = rows_per_tile, q_out * m_total, q_comp
+        st.count3, st.stride3, st.glb_stride3 = store_blocks, share_step, end_step * NODE_ROW_STEP
+        if short_rows:
+            st.short_rows, st.short_level, st.short_index = short_rows, level["rows"], tiles - 1
     if row_split > 1:
         st.elem_bytes = min(m_total, lanes)
         st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
@@ -902,7 +1036,10 @@ def map_conv(name, shape, mapping, tensors, dram):
         st.count1, st.stride1 = rows_per_tile * q_out, m_total
         st.count2, st.stride2, st.glb_stride2 = row_split, band * q_out * m_total, band_step * NODE_ROW_STEP
         st.count3, st.stride3, st.glb_stride3 = groups, lanes, block_step * NODE_ROW_STEP
-    st.tile_stride = [0, tile_pixels * m_total, lanes * groups, 0]
+    st.tile_stride = per_level(rows=tile_pixels * m_total if pool else rows_per_tile * q_out * m_total,
+                               m=share_step * groups, width=q_step * m_total)
+    if any(stream.tile_stride[3] % 256 for stream in d.loads + [st]):
+        raise MappingError("the tile stride of level 3 is not a whole number of 256-byte units")
     if pool and pool_cross:
         # the first row tile leaves out the windows above the layer
         st.dram_base = (y_addr - pool_cross[1] * out_cols * m_total) & cn_hw.ADDR_MASK
@@ -931,13 +1068,14 @@ def map_conv(name, shape, mapping, tensors, dram):
     ws.counts = [r, cpairs, s, 8]
     ws.strides = [s * ct // 2, 8, ct // 2, 1]
     ws.streaming = wl.streaming
+    ws.resident = resident
     for q in range(rows_per_tile):
         src = d.sources[cn_desc.PLANE_IACT0 + q]
         src.enable, src.streaming = True, True
         src.base = copy_base if own_banks and q else i_base + q * stride * row_rows
         src.tag_row = q
         src.counts = [r, cpairs, pixels, strips]
-        src.strides = [dilation * row_step % (2 * BANK_ROWS), 1, pixel_rows, strip * stride * pixel_rows]
+        src.strides = [dilation * row_step % (2 * BANK_ROWS), 1, pixel_rows, strip_step * stride * pixel_rows]
         src.col_steps = [0, 0, 0, 1]
 
     # PSUM REGION
@@ -954,11 +1092,11 @@ def map_conv(name, shape, mapping, tensors, dram):
     ppu.enable, ppu.out_streaming = True, True
     ppu.out_base = o_base * 2
     ppu.counts = [strip, rows_per_tile, strips, 1]
-    ppu.out_strides = [out_units_per_pixel, q_out * out_units_per_pixel, strip * out_units_per_pixel, 0]
+    ppu.out_strides = [out_units_per_pixel, q_comp * out_units_per_pixel, strip_step * out_units_per_pixel, 0]
     if int4:
         # every drain step gives accumulators 0-7 and then 8-15 of each PE, the two units of a pixel
         ppu.counts = [strip, 2, rows_per_tile, strips]
-        ppu.out_strides = [out_units_per_pixel, 1, q_out * out_units_per_pixel, strip * out_units_per_pixel]
+        ppu.out_strides = [out_units_per_pixel, 1, q_comp * out_units_per_pixel, strip_step * out_units_per_pixel]
         ppu.chan_steps = [0, 8, 0, 0]
     ppu.param_base, ppu.param_streaming = p_base, m_tiles > 1
     if own_banks:
@@ -968,10 +1106,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     if pool:
         # a pixel of eight channels leaves the second unit of its GLB row empty
         sparse = out_units_per_pixel == 2 and lanes == 8
-        set_pooling(d, pool, (rows_per_tile, q_out), (pool_rows, out_cols), 1 if sparse else out_units_per_pixel,
+        set_pooling(d, pool, (rows_per_tile, q_comp), (pool_rows, out_cols), 1 if sparse else out_units_per_pixel,
                     sparse, pool_cross)
 
-    mp.tiles = tiles * split * m_tiles
+    mp.tiles = tiles * split * m_tiles * width_tiles
     mp.macs = p_out * q_out * m_total * c // layer_groups * r * s
     check_mapping(mp, place.nodes, mapping.get("tile_limit", 0))
     mp.fill_per_tile = r * cpairs * pixels * strips
@@ -2078,8 +2216,140 @@ def reduction_plan(layer):
             for t in range(split)]
 
 
+# MAPPING CHOICE
+
+def conv_options(shape, mapping, fmt):
+    """Weight-stationary mappings of a convolution with their estimated utilization, best first."""
+    c, m_total = shape["C"], shape["M"]
+    r, s = shape["R"], shape["S"]
+    stride, dilation = shape.get("stride", 1), shape.get("dilation", 1)
+    top, bottom, left, right = shape["pads"]
+    p_out = (shape["H"] + top + bottom - (r - 1) * dilation - 1) // stride + 1
+    q_out = (shape["W"] + left + right - (s - 1) * dilation - 1) // stride + 1
+    if p_out < 1 or q_out < 1:
+        raise MappingError("the padded input is smaller than the kernel")
+    lanes = 16 if fmt == "int4" else 8
+    longest = min(cn_hw.PSUM_DEPTH // 2 if fmt == "int4" else cn_hw.PSUM_DEPTH,
+                  (cn_hw.IACT_DEPTH // 2 - (s - 1) * dilation - 1) // stride + 1)
+    if longest < 1:
+        raise MappingError(f"{s} taps at dilation {dilation} span more input pixels than the iact register file holds")
+    pooled = "pool" in mapping
+    options = []
+    fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool")}
+    least_width = -(-q_out // (8 * longest))
+    widths = sorted({min(count, q_out, 256) for count in list(range(least_width, least_width * 4 + 1))
+                     + [least_width << k for k in range(3, 9)]})
+    for nodes, row_split, rows, split, width_tiles in itertools.product(
+            [8, 4, 2, 1], [1, 2, 4, 8], [2, 1], [1, 2, 4, 8, 16, 32, 64, 128], widths):
+        if row_split > nodes or (row_split > 1 and (width_tiles > 1 or p_out % (rows * row_split))):
+            continue
+        if pooled and (row_split > 1 or width_tiles > 1 or p_out % rows):
+            continue
+        try:
+            q_valid, _ = width_split(q_out, width_tiles)
+            if row_split > 1:
+                m_tiles, share = max(1, -(-m_total // (lanes * nodes // row_split))), min(m_total, lanes)
+            else:
+                m_tiles, share, _ = channel_shares(m_total, lanes, nodes)
+        except MappingError:
+            continue
+        for strip in sorted({-(-q_valid // n) for n in range(1, 9)}):
+            if strip > longest:
+                continue
+            strips = -(-q_valid // strip)
+            steps = [strip]
+            if pooled and strips > 1 and strips * strip != q_valid:
+                steps = [step for step in range(1, strip) if (strips - 1) * step + strip == q_valid] + steps
+            if row_split > 1 and strips * strip != q_out:
+                continue
+            if pooled and steps[0] == strip and strips * strip != q_valid:
+                continue
+            # GLB rows of the weights, the iact rows of a tile and the output block, to skip what cannot fit
+            ct = -(-c // 16) * 16 // split
+            width_in = ((strips - 1) * steps[0] + strip - 1) * stride + (s - 1) * dilation + 1
+            rows_in = (rows - 1) * stride + (r - 1) * dilation + 1
+            if r * s * ct // 2 + rows_in * width_in * ct // 16 + rows * strips * strip > BANK_ROWS:
+                continue
+            # The register files of a disabled PE count every release of a
+            # tile, and the RTL wraps that count after 1,023 releases, so
+            # layers with that many keep every PE enabled.
+            releases = max(r * s * ct, r * ct // 8 * ((strip - 1) * stride + (s - 1) * dilation + 1))
+            if releases >= 1024 and rows == 1:
+                continue
+            for strip_step in steps:
+                option = dict(nodes=nodes, rows=rows, strip=strip)
+                if strip_step != strip:
+                    option["strip_step"] = strip_step
+                elif releases >= 1024 and strips < 8:
+                    option["strips"] = 8
+                for key, value in (("row_split", row_split), ("c_split", split), ("width_tiles", width_tiles)):
+                    if value > 1:
+                        option[key] = value
+                if any(option.get(key, 1) != value for key, value in fixed.items()
+                       if key in ("nodes", "rows", "strip", "row_split", "c_split", "width_tiles")):
+                    continue
+                option.update({key: value for key, value in fixed.items() if key not in option})
+                row_tiles = -(-p_out // (rows * row_split))
+                tiles = row_tiles * m_tiles * split * width_tiles
+                c_pad = -(-c // 16) * 16
+                cycles = tiles * r * s * c_pad // split * strip
+                estimate = p_out * q_out * m_total * c // shape.get("groups", 1) * r * s / (cycles * 128 * lanes)
+                options.append((estimate, tiles, -nodes, option))
+    options.sort(key=lambda item: (-item[0], item[1], item[2]))
+    return [(item[0], item[3]) for item in options]
+
+
+def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
+    """The first of the best estimated mappings that the mapper accepts.
+
+    Every option is mapped in full, so the register-file, GLB, multicast and
+    flow checks decide. The reasons of the refused options are kept for the
+    error when none maps.
+    """
+    if mapping.get("dataflow") == "row stationary":
+        reasons = {}
+        splits = [mapping["c_split"]] if "c_split" in mapping else [1, 2, 4, 8, 16, 32, 64, 128]
+        for nodes, split in itertools.product([mapping["nodes"]] if "nodes" in mapping else [8, 4, 2, 1], splits):
+            if split > 1 and shape["C"] % (16 * split):
+                continue
+            option = {key: value for key, value in mapping.items() if key not in ("plan", "pool")}
+            option.update(nodes=nodes, c_split=split)
+            try:
+                mp = map_conv_rows(name, shape, option, tensors, dram)
+                mp.chosen = option
+                return mp
+            except MappingError as error:
+                reasons[str(error)] = reasons.get(str(error), 0) + 1
+        raise MappingError("no row-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))
+    reasons = {}
+    options = conv_options(shape, mapping, layer_format(tensors))
+    if not options and "pool" in mapping:
+        # no option keeps the pooling windows inside the valid pixels, so let the mapper name the reason
+        options = conv_options(shape, {key: value for key, value in mapping.items() if key != "pool"},
+                               layer_format(tensors))
+    for _, option in options[:attempts]:
+        # resident weights first, which save the weight load of every output-channel tile
+        for choice in ({"resident_weights": True}, {}):
+            if "resident_weights" in mapping and choice:
+                continue
+            chosen = dict(option, **choice)
+            try:
+                mp = map_conv(name, shape, dict(chosen, pool=mapping["pool"]) if "pool" in mapping else chosen,
+                              tensors, dram)
+                mp.chosen = chosen
+                return mp
+            except MappingError as error:
+                if not choice:
+                    reasons[str(error)] = reasons.get(str(error), 0) + 1
+    if not reasons:
+        raise MappingError("no weight-stationary option fits the register files and the GLB")
+    raise MappingError("no weight-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))
+
+
 def map_layer(name, layer, tensors, dram):
     mapping = dict(layer["mapping"], pool=layer["pool"]) if "pool" in layer else layer["mapping"]
+    if layer["kind"] == "conv" and mapping.get("plan") == "auto":
+        return plan_conv(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "conv" and mapping.get("dataflow") == "row stationary":
         return map_conv_rows(name, layer["shape"], mapping, tensors, dram)
     if layer["kind"] == "conv":
