@@ -241,6 +241,7 @@ package cn_pkg;
     logic slice;  // level 3 innermost, one run per element
     logic [2:0] short_rows;  // store count2 of the short tile, 0 for none
     logic short_level3;  // the short tile is on level 3, else level 2
+    logic [3:0] elem_pad;  // load element pad bytes, the same bits as the two store fields above
     logic [7:0] pad_value;  // or a store's short-tile index
     logic [15:0] elem_bytes;
     logic [AXI_ADDR_W-1:0] dram_base;
@@ -274,6 +275,7 @@ package cn_pkg;
     s.slice = w[0][3];
     s.short_rows = w[0][6:4];
     s.short_level3 = w[0][7];
+    s.elem_pad = w[0][7:4];
     s.pad_value = w[0][15:8];
     s.elem_bytes = w[0][31:16];
     s.dram_base = {w[2][7:0], w[1]};

@@ -281,7 +281,9 @@ module cn_dma
       .read_walk (read_walk)
   );
 
-  cn_dma_walk u_store_walk (
+  cn_dma_walk #(
+      .ELEMENT_PAD(1'b0)
+  ) u_store_walk (
       .clk        (clk),
       .rst_n      (rst_n),
       .walk_valid (store_walk_valid),

@@ -57,6 +57,7 @@ package cn_dma_pkg;
     logic [AXI_ADDR_W-1:0] limit;
     logic [AXI_ADDR_W-1:0] limit_m1;
     logic [31:0] span_m1;  // bytes of a data span, minus one
+    logic [3:0] elem_pad;  // pad bytes after the data of every element
     logic [GLB_GROW_W-1:0] pair_step;  // second row of a store's row pair
   } cn_walk_t;
 

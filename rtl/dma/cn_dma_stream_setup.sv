@@ -62,9 +62,11 @@ module cn_dma_stream_setup
   logic [31:0] elem_bytes;
   logic short_tile;
   logic [15:0] count2;
+  logic [3:0] elem_pad;
 
   assign slice = cfg.slice;
-  assign contiguous = !slice && cfg.stride1 == 32'($unsigned(cfg.elem_bytes));
+  assign elem_pad = pad_enable ? cfg.elem_pad : '0;
+  assign contiguous = !slice && cfg.stride1 == 32'($unsigned(cfg.elem_bytes)) && elem_pad == '0;
   assign padding = pad_enable && cfg.extent1 != '0;
 
   // VALID PIPE
@@ -84,7 +86,7 @@ module cn_dma_stream_setup
 
     // tile products, from a registered copy of the job queue head
     tile_q <= tile;
-    short_tile <= cfg.short_rows != '0 && tile_q[cfg.short_level3 ? 3 : 2] == cfg.pad_value;
+    short_tile <= !pad_enable && cfg.short_rows != '0 && tile_q[cfg.short_level3 ? 3 : 2] == cfg.pad_value;
     count2 <= short_tile ? 16'(cfg.short_rows) : cfg.count2;
     for (int l = 0; l < TILE_LEVELS; l++) begin
       addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile_q[l]}) * $signed(cfg.tile_stride[l]));
@@ -135,7 +137,7 @@ module cn_dma_stream_setup
     lead_m1 <= lead_bytes - 1'b1;
     tail_m1 <= tail_bytes - 1'b1;
     run_m1 <= (slice ? elem_bytes : run_bytes) - 1'b1;
-    span_m1 <= (contiguous ? data_bytes : elem_bytes) - 1'b1;
+    span_m1 <= contiguous ? data_bytes - 1'b1 : elem_bytes + ~32'(elem_pad);
     start_addr <= base_addr + (slice ? '0 : data_offset);
     stop_addr <= start_addr + AXI_ADDR_W'(span_m1);
     limit_m1 <= cfg.limit - 1'b1;
@@ -194,6 +196,7 @@ module cn_dma_stream_setup
     walk.limit = cfg.limit;
     walk.limit_m1 = limit_m1;
     walk.span_m1 = span_m1;
+    walk.elem_pad = elem_pad;
     walk.pair_step = merge ? GLB_GROW_W'(cfg.glb_stride3) : GLB_GROW_W'(1);
   end
 

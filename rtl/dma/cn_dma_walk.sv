@@ -4,7 +4,8 @@ module cn_dma_walk
   import cn_dma_pkg::*;
 #(
     parameter int unsigned CHUNK_DEPTH = 8,
-    parameter int unsigned BLOCK_DEPTH = 4
+    parameter int unsigned BLOCK_DEPTH = 4,
+    parameter bit ELEMENT_PAD = 1'b1  // pad bytes after the data of each element, loads only
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -29,7 +30,8 @@ module cn_dma_walk
     PHASE_LEAD,
     PHASE_DATA,
     PHASE_CUT,
-    PHASE_TAIL
+    PHASE_TAIL,
+    PHASE_FILL
   } phase_e;
 
   localparam int unsigned DESC_DEPTH = 2;
@@ -159,6 +161,15 @@ module cn_dma_walk
   cn_span_t span_in;
   cn_span_t span;
   logic signed [WALK_W-1:0] coord2;
+  logic has_fill;
+  logic element_data;  // the span holds the data bytes of one element
+  logic fill_now;
+  logic element_last;
+  logic element_done;
+  phase_e element_next;
+  logic fill_last;  // run_last, run_done and next phase of the element, for its fill span
+  logic fill_done;
+  phase_e fill_next;
 
   assign coord2 = $signed(nest_value[3]);
 
@@ -180,7 +191,7 @@ module cn_dma_walk
     limit_gone = desc.limit_on && cur_start >= desc.limit;
     limit_cross = desc.limit_on && !limit_gone && cur_stop >= desc.limit;
     if (desc.slice) begin
-      if (run_pad || pixel_pad || phase == PHASE_CUT) begin
+      if (run_pad || pixel_pad || phase == PHASE_CUT || phase == PHASE_FILL) begin
         limit_gone  = 1'b0;
         limit_cross = 1'b0;
       end
@@ -235,11 +246,17 @@ module cn_dma_walk
         span_in.run_last = 1'b1;
         run_done = 1'b1;
       end
+      PHASE_FILL: begin
+        span_in.stop = AXI_ADDR_W'(desc.elem_pad - 1'b1);
+        span_in.run_last = fill_last;
+        run_done = fill_done;
+        next_phase = fill_next;
+      end
       default: ;
     endcase
 
     // every slice of an element is a run of its own, padded when its element or run is
-    if (desc.slice) begin
+    if (desc.slice && phase != PHASE_FILL) begin
       span_in.kind = run_pad || pixel_pad ? SPAN_PAD : SPAN_DATA;
       span_in.start = run_pad || pixel_pad ? '0 : cur_start;
       span_in.stop = run_pad || pixel_pad ? AXI_ADDR_W'(desc.run_m1) : cur_stop;
@@ -254,6 +271,22 @@ module cn_dma_walk
         span_in.stop = AXI_ADDR_W'(cut_m1);
         span_in.run_first = 1'b0;
       end
+    end
+
+    // ELEMENT FILL
+    // The fill span follows the element's data span, or its cut. Its run end and next phase are taken from the
+    // data span before the limit test, so the limit compare drives no new logic.
+    has_fill = ELEMENT_PAD && desc.elem_pad != '0;
+    element_data = desc.slice ? !(run_pad || pixel_pad) && phase != PHASE_CUT && phase != PHASE_FILL :
+        active_phase == PHASE_DATA;
+    fill_now = has_fill && (element_data || phase == PHASE_CUT);
+    element_last = span_in.run_last;
+    element_done = run_done;
+    element_next = next_phase;
+    if (fill_now) begin
+      span_in.run_last = 1'b0;
+      run_done = 1'b0;
+      next_phase = PHASE_FILL;
     end
 
     // a span past the limit turns to padding, one across it ends at the limit and its rest follows as a cut
@@ -301,6 +334,9 @@ module cn_dma_walk
       pixel <= '0;
       cut_m1 <= '0;
       cut_last <= 1'b0;
+      fill_last <= 1'b0;
+      fill_done <= 1'b0;
+      fill_next <= PHASE_START;
     end else begin
       if (nest_start) walking <= 1'b1;
       else if (abort || (nest_advance && nest_final)) walking <= 1'b0;
@@ -315,8 +351,13 @@ module cn_dma_walk
           cut_m1   <= 32'(cur_stop - desc.limit);
           cut_last <= last_elem;
         end
+        if (element_data) begin
+          fill_last <= element_last;
+          fill_done <= element_done;
+          fill_next <= element_next;
+        end
         if (desc.slice) begin
-          if (!limit_cross) begin
+          if (!limit_cross && phase != PHASE_FILL) begin
             elem_index <= slice_last ? '0 : elem_index + 1'b1;
             elem_start <= cur_start + AXI_ADDR_W'(desc.stride1);
             elem_stop  <= cur_stop + AXI_ADDR_W'(desc.stride1);
