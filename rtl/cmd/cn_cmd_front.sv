@@ -198,6 +198,9 @@ module cn_cmd_front
         end
       end
     end
+    for (int s = 0; s < STORE_STREAM; s++) begin
+      if (stream_head[s][0] && stream_head[s][31:16] <= 16'(stream_head[s][7:4])) desc_invalid = 1'b1;
+    end
     if (stream_head[STORE_STREAM][0] && stream_head[STORE_STREAM][1]) desc_invalid = 1'b1;
     if (size_invalid) desc_invalid = 1'b1;
 
