@@ -63,6 +63,11 @@ module cn_dma_stream_setup
   logic short_tile;
   logic [15:0] count2;
   logic [3:0] elem_pad;
+  logic [AXI_ADDR_W-1:0] dram_base_q;
+  logic [15:0] count1_q;
+  logic [15:0] elem_bytes_q;
+  logic signed [31:0] stride1_q;
+  logic signed [TILE_LEVELS-1:0][31:0] tile_stride_q;
 
   assign slice = cfg.slice;
   assign elem_pad = pad_enable ? cfg.elem_pad : '0;
@@ -84,12 +89,20 @@ module cn_dma_stream_setup
     merge <= slice && !pad_enable && cfg.elem_bytes == 16'd16 && cfg.stride3 == 32'sd16 && !cfg.count3[0];
     elem_bytes <= merge ? 32'd32 : 32'(cfg.elem_bytes);
 
-    // tile products, from a registered copy of the job queue head
+    // The fields behind the multipliers and the 40-bit adders are registered, so the job selection of the store
+    // engine and the stream selection of a load do not add to their paths.
+    dram_base_q <= cfg.dram_base;
+    count1_q <= cfg.count1;
+    elem_bytes_q <= cfg.elem_bytes;
+    stride1_q <= cfg.stride1;
+    tile_stride_q <= cfg.tile_stride;
+
+    // tile products, from registered copies of the job queue head and the strides
     tile_q <= tile;
     short_tile <= !pad_enable && cfg.short_rows != '0 && tile_q[cfg.short_level3 ? 3 : 2] == cfg.pad_value;
     count2 <= short_tile ? 16'(cfg.short_rows) : cfg.count2;
     for (int l = 0; l < TILE_LEVELS; l++) begin
-      addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile_q[l]}) * $signed(cfg.tile_stride[l]));
+      addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile_q[l]}) * $signed(tile_stride_q[l]));
       coord1_product[l] <= $signed({1'b0, tile_q[l]}) * $signed(cfg.tile_coord1[l]);
       coord2_product[l] <= $signed({1'b0, tile_q[l]}) * $signed(cfg.tile_coord2[l]);
     end
@@ -105,7 +118,7 @@ module cn_dma_stream_setup
     tile_coord2 <= 19'($signed(coord2_pair[0])) + 19'($signed(coord2_pair[1]));
 
     // origins
-    base_addr <= cfg.dram_base + tile_offset;
+    base_addr <= dram_base_q + tile_offset;
     coord1_start <= 20'(cfg.origin1) + 20'(tile_coord1);
     coord2_start <= 20'(cfg.origin2) + 20'(tile_coord2);
 
@@ -122,15 +135,15 @@ module cn_dma_stream_setup
     high_elem <= high_clamped > low_clamped ? high_clamped : low_clamped;
     lead_elems <= low_clamped;
     data_elems <= high_elem - lead_elems;
-    tail_elems <= cfg.count1 - high_elem;
+    tail_elems <= count1_q - high_elem;
 
     // byte counts
-    lead_bytes <= 32'(lead_elems) * 32'(cfg.elem_bytes);
-    data_bytes <= 32'(data_elems) * 32'(cfg.elem_bytes);
-    tail_bytes <= 32'(tail_elems) * 32'(cfg.elem_bytes);
-    run_bytes <= 32'(cfg.count1) * 32'(cfg.elem_bytes);
-    offset_low <= 32'(lead_elems) * 32'(cfg.stride1[15:0]);
-    offset_high <= $signed({1'b0, lead_elems}) * $signed(cfg.stride1[31:16]);
+    lead_bytes <= 32'(lead_elems) * 32'(elem_bytes_q);
+    data_bytes <= 32'(data_elems) * 32'(elem_bytes_q);
+    tail_bytes <= 32'(tail_elems) * 32'(elem_bytes_q);
+    run_bytes <= 32'(count1_q) * 32'(elem_bytes_q);
+    offset_low <= 32'(lead_elems) * 32'(stride1_q[15:0]);
+    offset_high <= $signed({1'b0, lead_elems}) * $signed(stride1_q[31:16]);
 
     // span bounds
     data_offset <= (AXI_ADDR_W'(offset_high) << 16) + AXI_ADDR_W'(offset_low);
