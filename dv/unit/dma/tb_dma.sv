@@ -10,6 +10,7 @@ module tb_dma;
     bit slice;
     int pad;
     int elem;
+    int elem_pad;  // pad bytes that end every element of a load
     longint base;
     int glb_base;
     longint limit;
@@ -201,10 +202,10 @@ module tb_dma;
     pad = (s.extent1 != 0 && !(c1 >= 0 && c1 < s.extent1)) || (s.extent2 != 0 && !(c2 >= 0 && c2 < s.extent2));
     a   = (s.base + longint'(i1) * s.stride1 + longint'(i2) * s.stride2 + longint'(i3) * s.stride3 + toff) & ADDR_MASK;
 
-    // bytes at or above the limit are padding
+    // bytes at or above the limit, and the element pad bytes, are padding
     for (int k = 0; k < s.elem; k++) begin
       bit past;
-      past = s.limit != 0 && a + k >= s.limit;
+      past = (s.limit != 0 && a + k >= s.limit) || k >= s.elem - s.elem_pad;
       run.push_back(pad || past ? byte'(s.pad) : u_mem.read_byte(a + k));
       if (!pad && !past) note_block((a + k) >> 5);
     end
@@ -376,7 +377,7 @@ module tb_dma;
   function automatic logic [15:0][31:0] encode(stream_t s);
     logic [15:0][31:0] w;
     w = '0;
-    w[0] = {16'(s.elem), 8'(s.pad), 4'b0, s.slice, s.streaming, s.is_static, s.enable};
+    w[0] = {16'(s.elem), 8'(s.pad), 4'(s.elem_pad), s.slice, s.streaming, s.is_static, s.enable};
     w[1] = s.base[31:0];
     w[2] = {8'(s.coord2_stride3), 1'b0, 15'(s.glb_base), s.base[39:32]};
     w[3] = {16'(s.count2), 16'(s.count1)};
@@ -615,6 +616,7 @@ module tb_dma;
     s.streaming = $urandom_range(1);
     s.pad = range(0, 255);
     s.elem = $urandom_range(3) == 0 ? range(17, 70) : range(1, 16);
+    if (s.elem > 1 && $urandom_range(2) == 0) s.elem_pad = range(1, s.elem > 16 ? 15 : s.elem - 1);
     s.count1 = range(1, 12);
     s.count2 = range(1, 5);
     s.count3 = range(1, 3);
@@ -1332,6 +1334,79 @@ module tb_dma;
     check_ars("limit edge");
   endtask
 
+  // ELEMENT PAD
+  // Input of a convolution with C rounded up to 8 or 16 channels, one pixel per element, or in channel slices
+  // rounded up to 16. The tensor ends on a random byte with no read limit in half of the rounds, and the walk must
+  // still read no block past the one that holds its last byte.
+  task automatic test_element_pad(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t jobs[$];
+      string name;
+      int channels;
+      int lanes;
+      int slices;
+      int height;
+      int width;
+      int tiles;
+      longint tensor_end;
+      name = $sformatf("element pad %0d", round);
+      clear_expected();
+      set_pressure(pressure);
+      for (int i = 0; i < 3; i++) s[i] = idle_stream();
+      slices = $urandom_range(2) == 0 ? range(2, 4) : 1;
+      lanes = slices > 1 || $urandom_range(1) ? 16 : 8;
+      channels = range(1, 40);
+      if (channels % lanes == 0) channels++;
+      height = range(1, 5);
+      width = range(1, 9);
+      s[1].enable = 1;
+      s[1].streaming = $urandom_range(1);
+      s[1].pad = range(0, 255);
+      s[1].count1 = width + 2;
+      s[1].stride1 = channels * slices;
+      s[1].origin1 = -1;
+      s[1].extent1 = width;
+      s[1].count2 = height + 2;
+      s[1].stride2 = width * channels * slices;
+      s[1].origin2 = -1;
+      s[1].extent2 = height;
+      s[1].coord2[0] = range(0, 2);
+      s[1].tile_stride[0] = s[1].coord2[0] * s[1].stride2;
+      s[1].elem = (channels + lanes - 1) / lanes * lanes;
+      s[1].elem_pad = s[1].elem - channels;
+      s[1].base = 64'h70_0000 + longint'($urandom_range(4095)) - s[1].stride1 - s[1].stride2;
+      tensor_end = s[1].base + s[1].stride1 + s[1].stride2 + longint'(height * s[1].stride2);
+      if ($urandom_range(1)) s[1].limit = tensor_end;
+      if (slices > 1) begin
+        s[1].slice = 1;
+        s[1].count3 = slices;
+        s[1].stride3 = channels;
+        s[1].gstride2 = s[1].count1 * ((s[1].elem + 15) / 16);
+        s[1].gstride3 = 4096;
+      end else begin
+        s[1].gstride2 = (s[1].count1 * s[1].elem + 15) / 16 + range(0, 1);
+      end
+      s[1].glb_base = 4096 + range(0, 200);
+      st = idle_stream();
+      configure(s, st, 1, 0);
+      tiles = range(1, 3);
+      for (int t = 0; t < tiles; t++) jobs.push_back('{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 1});
+      foreach (jobs[i]) model_load_job(s, jobs[i]);
+      foreach (jobs[i]) push_load(jobs[i]);
+      wait_loads(jobs.size(), 100000, name);
+      foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
+      wait_idle(5000, name);
+      check(last_read_byte() <= ((tensor_end - 1) | 31), $sformatf(
+            "%s: C = %0d in %0d bytes, reads reach %h past the block of the tensor end %h", name, channels,
+            s[1].elem, last_read_byte(), tensor_end));
+      check_rows(name);
+      check_no_stray_rows(name);
+      check_ars(name);
+    end
+  endtask
+
   // ROW BANDS
   // Input of a 3 x 3 layer with pads of 1 on a 12 x 4 x 16 tensor, split into four bands of three output rows, one
   // band per node and one output row per tile. Only the top row of band 0 and the bottom row of band 3 are padded.
@@ -1888,6 +1963,7 @@ module tb_dma;
     test_slice_rate();
     test_random_limit_loads(10, 70);
     test_limit_edge();
+    test_element_pad(16, 70);
     test_row_bands();
     test_bank_crossing();
     test_random_slice_stores(8, 70);
