@@ -885,7 +885,7 @@ module tb_cmd;
     check(csr.ring_tail[1] == head[1] && csr.ring_state[1] == RING_IDLE, "cleared ring served again");
 
     // more checks at decode
-    for (int c = 0; c < 12; c++) begin
+    for (int c = 0; c < 14; c++) begin
       start_test($sformatf("descriptor check %0d", c));
       d = base_desc(8'h0F, 4'h0, 32'h0);
       case (c)
@@ -917,6 +917,8 @@ module tb_cmd;
           d[DW_PSUM_WR+1] = 32'h0000_0195;
         end
         11: d[DW_ROUTE+PLANE_PSUM] = {24'b0, 4'b1_001, 4'b0};  // node 1 its own source
+        12: d[DW_LOAD_I][7:4] = 4'd4;  // element pad bytes equal to the element
+        13: d[DW_LOAD_W][7:4] = 4'd15;  // and above it
         default: ;
       endcase
       run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
@@ -948,6 +950,14 @@ module tb_cmd;
       run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
       check(fault_log.size() == 0 && layers_done == 1, $sformatf("FP8 descriptor %0d accepted", c));
     end
+
+    // element pad bytes below the element size, and a store's short count in the same bits
+    start_test("element pad accepted");
+    d = base_desc(8'h0F, 4'h0, 32'h0);
+    d[DW_LOAD_I][7:4] = 4'd3;
+    d[DW_STORE][7:4] = 4'd7;
+    run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
+    check(fault_log.size() == 0 && layers_done == 1, "element pad of 3 in 4 bytes and a store short count accepted");
 
     // FP8 reduces in groups, chains and tiles like the integer modes
     start_test("FP8 reduction accepted");
