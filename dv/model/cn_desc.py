@@ -59,6 +59,7 @@ class Stream:
     slice: bool = False           # level 3 innermost, for channel slices of one pixel
     pad_value: int = 0
     elem_bytes: int = 1
+    elem_pad: int = 0             # load: pad bytes that end every element, 0 to 15
     dram_base: int = 0
     glb_base: int = 0             # global row: node, bank, row
     count1: int = 1
@@ -198,7 +199,12 @@ def pack_stream(s):
     w = [0] * 16
     w[0] = (int(s.enable) | int(s.static) << 1 | int(s.streaming) << 2 | int(s.slice) << 3
             | field_bits(s.pad_value & 0xFF, 8) << 8 | field_bits(s.elem_bytes, 16) << 16)
-    # A store has no padding, so its pad byte holds the index of the short tile.
+    # A store has no padding, so its pad byte holds the index of the short tile,
+    # and the bits of its short count carry the element pad bytes of a load.
+    if s.elem_pad:
+        if s.short_rows:
+            raise ValueError("element pad bytes are a load field and a short tile a store field")
+        w[0] |= field_bits(s.elem_pad, 4) << 4
     if s.short_rows:
         if s.pad_value or s.short_level not in (2, 3):
             raise ValueError("a short tile is a store field on tile level 2 or 3")
@@ -356,6 +362,7 @@ def unpack_stream(w):
     s.pad_value = get_bits(w[0], 8, 8)
     s.elem_bytes = get_bits(w[0], 16, 16)
     s.short_rows = get_bits(w[0], 4, 3)
+    s.elem_pad = get_bits(w[0], 4, 4)
     s.short_level = 2 + get_bits(w[0], 7, 1)
     s.dram_base = w[1] | get_bits(w[2], 0, 8) << 32
     s.glb_base = get_bits(w[2], 8, 15)
@@ -449,9 +456,11 @@ def unpack(w):
         d.routes.append(table)
     d.loads = [unpack_stream(w[W_LOAD_WEIGHT + 16 * i:W_LOAD_WEIGHT + 16 * i + 16]) for i in range(3)]
     d.store = unpack_stream(w[W_STORE:W_STORE + 9] + [0] * 4 + w[W_STORE + 13:W_STORE + 16])
+    d.store.elem_pad = 0
     if d.store.short_rows:
         d.store.short_index, d.store.pad_value = d.store.pad_value, 0
     for index, stream in enumerate(d.loads):
+        stream.short_rows, stream.short_level = 0, 2
         stream.limit = w[W_STORE + 9 + index] | get_bits(w[W_STORE + 12], 8 * index, 8) << 32
 
     d.iact_plane = [w[W_CLUSTER] >> pe & 1 for pe in range(PES)]

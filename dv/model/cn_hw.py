@@ -179,6 +179,8 @@ def check_descriptor(d):
     for stream in d.loads + [d.store]:
         if stream.enable and 0 in (stream.count1, stream.count2, stream.count3, stream.elem_bytes):
             return FAULT_DESC_INVALID
+    if any(stream.enable and stream.elem_pad >= stream.elem_bytes for stream in d.loads):
+        return FAULT_DESC_INVALID
     if d.store.enable and d.store.static:
         return FAULT_DESC_INVALID
     for level in d.levels:
@@ -279,11 +281,12 @@ def run_load(s, t, half, dram, glb, read_errors):
     size = s.elem_bytes
     pad_element = bytes([s.pad_value]) * size
     walk = slice_runs(s, t, half) if s.slice else stream_runs(s, t, half)
+    data = size - s.elem_pad
     for row, elements in walk:
         run = bytearray()
         for a in elements:
-            # bytes at or above the read limit are padding
-            read = 0 if a is None else size if not s.limit else max(0, min(size, s.limit - a))
+            # the element pad bytes and the bytes at or above the read limit are padding
+            read = 0 if a is None else data if not s.limit else max(0, min(data, s.limit - a))
             if read == 0:
                 run += pad_element
                 continue

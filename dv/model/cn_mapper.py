@@ -250,6 +250,8 @@ class Mapping:
                 f"tile load {self.tile_read_bytes // BEAT_BYTES} cycles against {self.steps_per_tile} MAC cycles, "
                 f"multicast ok"
                 + (f", tile limit {self.tile_limit} ok" if self.tile_limit else "")
+                + "".join(f", load {i} element pad {s.elem_pad}" for i, s in enumerate(self.descriptor.loads)
+                          if s.enable and s.elem_pad)
                 + ", modes " + ", ".join(f"{plane} {mode}" for plane, mode in plane_modes(self.descriptor).items()))
 
 
@@ -325,7 +327,8 @@ def count_traffic(m):
                         for i2 in range(s.count2)]
             for elements in runs:
                 for a in elements:
-                    read = 0 if a is None else s.elem_bytes if not s.limit else min(s.elem_bytes, s.limit - a)
+                    data = s.elem_bytes - s.elem_pad
+                    read = 0 if a is None else data if not s.limit else min(data, s.limit - a)
                     if read <= 0:
                         continue
                     for block in range(a >> 5, ((a + read - 1) >> 5) + 1):
@@ -578,9 +581,9 @@ def map_conv(name, shape, mapping, tensors, dram):
         if zero_weights and layer_format(tensors) in FP8_FORMATS:
             raise MappingError("FP8 groups must fill whole blocks, because zero weights meet input bytes "
                                "that may be NaN")
-    # A channel count below a multiple of 16 is rounded up on one node: each
-    # pixel element then also reads the first channels of the next pixel,
-    # which meet zero weights. The read limit pads the bytes past the tensor.
+    # A channel count below a multiple of 16 is rounded up on one node. The
+    # load writes the rounded-up channels of each pixel as element pad bytes,
+    # which meet zero weights.
     c_pad = -(-c // 16) * 16 if split == 1 and chain == 1 else c
     # A chain without channel tiles splits other counts into slices of
     # ceil(C / chain) channels, each rounded up to 16 in the same way.
@@ -592,11 +595,14 @@ def map_conv(name, shape, mapping, tensors, dram):
         c_pad = c // conv_groups if group_window is None else -(-group_window // 16) * 16
     if c_pad % (16 * split * chain):
         raise MappingError("input channels of each node and tile must be a multiple of 16")
-    if layer_format(tensors) in FP8_FORMATS and (c % 16 or slice_channels):
-        raise MappingError("FP8 needs C a multiple of 16, because rounded-up channels meet input bytes that may be NaN")
+    if layer_format(tensors) in FP8_FORMATS and slice_channels:
+        raise MappingError("FP8 chains need C a multiple of 16 times the chain, because the channels past the last "
+                           "slice meet input bytes that may be NaN")
     ct = c_pad // (split * chain)
     if conv_groups > 1:
         ct = c_pad
+    # channels of the tensor in one iact element, the rest of its ct bytes is padding
+    element_channels = slice_channels or group_window or (c if split == 1 and chain == 1 and conv_groups == 1 else ct)
     if m_total > lanes and m_total % (lanes * groups) and row_split == 1:
         raise MappingError("output channels must fill the lanes of every chain, or be below a node's count on one chain")
     m_tiles = max(1, m_total // (lanes * groups))
@@ -820,6 +826,7 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
+    il.elem_pad = ct - element_channels
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
     il.limit = x_addr + h * w * c
@@ -1155,6 +1162,7 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
+    il.elem_pad = c_pad - c
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
     il.limit = x_addr + h * w * c
@@ -1704,6 +1712,8 @@ def reduction_plan(layer):
     if chain > 1:
         order = chain_slices(place_conv(mapping.get("nodes", 1) // chain, chain, mapping.get("iact_mode")))
     ct = c // (split * chain)
+    if split == 1 and chain == 1:
+        ct = -(-c // 16) * 16
     return [[[(range((t * chain + k) * ct, (t * chain + k + 1) * ct), range(r))] for k in order]
             for t in range(split)]
 

@@ -181,7 +181,9 @@ def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), 
 
     Padded taps multiply the pad value as any other byte, so a NaN weight
     meeting a padded zero still gives NaN. plan splits the sum as the mapping
-    does (reduction_plan), by default one PE over every channel and row.
+    does (reduction_plan), by default one PE over every channel and row. A
+    plan may name channels past those of a group, which the mapping rounds
+    up: each adds the pad value times a zero weight in its place.
     """
     n, h, width, c = x.shape
     m, cg, r, s = w.shape
@@ -194,12 +196,18 @@ def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), 
     mg = m // groups
     if plan is None:
         plan = [[[(range(cg), range(r))]]]
+    rounded = max([cg] + [pe[0].stop for tile in plan for cluster in tile for pe in cluster])
+    with np.errstate(invalid="ignore"):
+        pad_term = np.full((n, p, q, mg), fp8_to_float(pad_value, kind) * np.float32(0.0), np.float32)
     out = np.zeros((n, p, q, m), dtype=np.float32)
     for g in range(groups):
         def pe_sum(channels, rows):
             def products():
-                for ci, ri, si in reduction_order(cg, r, s, channel_block):
+                for ci, ri, si in reduction_order(rounded, r, s, channel_block):
                     if ci not in channels or ri not in rows:
+                        continue
+                    if ci >= cg:
+                        yield pad_term
                         continue
                     y0, x0 = ri * dilation[0], si * dilation[1]
                     window = xp[:, y0:y0 + stride[0] * (p - 1) + 1:stride[0],

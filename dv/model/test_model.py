@@ -247,6 +247,8 @@ def decode_faults():
     variant("zero count", 2, lambda d: setattr(d.loads[1], "count2", 0))
     variant("zero element size", 2, lambda d: setattr(d.loads[0], "elem_bytes", 0))
     variant("static store", 2, lambda d: setattr(d.store, "static", True))
+    variant("element pad of 7 in 8 bytes decodes", 0, lambda d: setattr(d.loads[0], "elem_pad", 7))
+    variant("element pad of 8 in 8 bytes", 2, lambda d: setattr(d.loads[0], "elem_pad", 8))
     variant("iact release of 33", 2, lambda d: setattr(d.levels[1], "iact_release", 33))
 
     def conflict(d):
@@ -753,6 +755,31 @@ def resume_checks(case_dir):
     return checks
 
 
+def element_pad_checks(case_dir):
+    """An FP8 layer with element pad bytes and NaN input bytes must give other outputs when its loads read the
+    rounded-up channels from the next pixel, so the case sees the pad bytes."""
+    data = np.load(case_dir / "tensors.npz")
+    layers = [json.loads(str(data[key])) for key in data.files if key.endswith(".layer")]
+    if not any("nan" in layer.get("quant", {}).get("specials", []) for layer in layers):
+        return []
+    base = cn_hw.Dram()
+    base.load_hex(case_dir / "dram.hex")
+    checks = []
+    for address, words in case_descriptors(case_dir, base):
+        d = cn_desc.unpack(words)
+        if d.mac_mode not in (cn_hw.MODE_E4M3, cn_hw.MODE_E5M2) or not any(s.elem_pad for s in d.loads):
+            continue
+        padded = copy.deepcopy(base)
+        cn_hw.run_descriptor(words, padded)
+        for stream in d.loads:
+            stream.elem_pad = 0
+        neighbours = copy.deepcopy(base)
+        cn_hw.run_descriptor(d.pack(), neighbours)
+        checks.append((f"{case_dir.name} layer at {address:x}: the element pad bytes show in the output",
+                       padded.pages != neighbours.pages))
+    return checks
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--cases", required=True, type=Path)
@@ -764,7 +791,7 @@ def main():
         failed += not ok
     not_modelled = 0
     for case_dir in sorted(p for p in args.cases.iterdir() if (p / "script.txt").exists()):
-        for label, ok in order_checks(case_dir) + resume_checks(case_dir):
+        for label, ok in order_checks(case_dir) + resume_checks(case_dir) + element_pad_checks(case_dir):
             print(f"{'PASS' if ok else 'FAIL'} {label}")
             passed += ok
             failed += not ok
