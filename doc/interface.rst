@@ -725,7 +725,10 @@ stream is 16 words:
      - enable, static, streaming, slice
    * - 0
      - [6:4], [7]
-     - short count2 (store only, 0 for none), short tile on level 3 (else 2)
+     - store: short count2 (0 for none), short tile on level 3 (else 2)
+   * - 0
+     - [7:4]
+     - load: element pad bytes P, below E
    * - 0
      - [15:8]
      - pad value, or the index of the short tile in a store
@@ -790,7 +793,8 @@ A load of a stream for tile indices (t0, t1, t2, t3) and half h walks:
                (extent2 != 0 and not 0 <= c2 < extent2)
          a = dram_base + i1*stride1 + i2*stride2 + i3*stride3
              + sum(t[l]*tile_stride[l])
-         element = E bytes of pad value if pad else DRAM[a .. a+E-1]
+         element = E bytes of pad value if pad else
+                   DRAM[a .. a+E-P-1], then P bytes of pad value
        run = the count1 elements in order, count1*E bytes
        GLB bytes from byte 0 of row onwards = run, then pad value up to the
        end of its last row; row + k is the row after row + k - 1 (15-bit)
@@ -837,8 +841,17 @@ where the run is read starting at byte 0 of ``row``. Elements of one store
 that overlap in DRAM are written in an unspecified order. A store with a
 non-zero short count walks count2 equal to the short count in every tile
 whose index on the short level equals its word 0 bits [15:8], so the last
-band of a tensor can end inside the band. The load streams must keep bits
-[7:4] at zero.
+band of a tensor can end inside the band.
+
+The element pad bytes P of a load stream end every element with P bytes of
+the pad value, in both walks, and those bytes are never read. We use them
+for input channels rounded up past C, so that an element of E bytes holds
+the C channels of one pixel followed by padding, whatever lies after the
+pixel in DRAM. A load with P = 0 reads whole elements as before. Each
+element with P > 0 takes at least two cycles of the walk, one for its data
+and one for its pad bytes, so such a stream loads at most E bytes every
+two cycles.
+
 The loads of one tile (or of the layer prologue) write their GLB rows in no
 fixed order, and the next tile's loads write only after every row of the
 previous one is written. When two runs of one tile's loads write the same
@@ -883,10 +896,10 @@ element in full. The limits are taken with the load streams at the load
 commit, and the store stream ignores them.
 
 We set the limit to the first byte after the tensor that the stream reads.
-A layer whose elements are wider than the tensor's own (input channels
-rounded up to 16 on one node, or fully connected K padded to a multiple of
-8) then reads nothing past the tensor, and the bytes that would lie past it
-meet zero weights as before.
+A layer whose elements are wider than the data they hold (fully connected
+K padded to a multiple of 8, or the last channel slice of a chain whose K
+does not divide C) then reads nothing past the tensor, and the bytes that
+would lie past it meet zero weights as before.
 
 Cluster
 ~~~~~~~
@@ -1004,7 +1017,8 @@ table names one source node twice or a node as its own source; clamp
 minimum exceeds clamp maximum (as signed bytes in the integer modes, and as
 FP8 values of the layer's format in the FP8 modes, where -0 equals +0 and a
 NaN bound is never out of order); parameter channels exceed 64; an enabled
-stream has a zero count or element size; the store stream is static; or a
+stream has a zero count or element size; a load stream has element pad
+bytes P of E or more; the store stream is static; or a
 sequencer release exceeds the register-file depth; the psum writer is
 enabled and its save rows wrap past row 2,047; or the save bound of the
 Preemption section is exceeded. It fails with
@@ -1150,14 +1164,15 @@ depths, the sequencer fields and the load walk.
      - limit
    * - convolution
      - input channels per node and channel tile a multiple of 16, except on
-       a single chain without channel tiles, where they are rounded up. The
-       load then reads up to 15 bytes past the last pixel of the input,
-       which must be readable memory. A chain of K clusters without channel
+       a single chain without channel tiles, where they are rounded up and
+       loaded as element pad bytes. A chain of K clusters without channel
        tiles takes any count, as slices of ``ceil(C / K)`` channels each
-       rounded up to 16, and reads up to 15 + K bytes past the input
+       rounded up to 16 with element pad bytes. When K does not divide C
+       the last slice also reads the first ``K * ceil(C / K) - C`` bytes of
+       the next pixel, which meet zero weights
    * - convolution, FP8
-     - C a multiple of 16, because channels that are rounded up meet input
-       bytes that may be NaN or infinite
+     - on a chain, C a multiple of 16 times K, because the channels past
+       the last slice meet input bytes that may be NaN or infinite
    * - convolution
      - output channels at most 8, or a multiple of 8 times the number of
        chains, tiled over output-channel tiles of at most 256
@@ -1381,17 +1396,15 @@ weights), the mapper takes the first of these forms that applies:
 * Groups inside blocks. When ``M / G`` divides L and M is a multiple of L
   times the nodes, block b holds ``L * G / M`` whole groups and reads the
   ``L * C / M`` input channels from channel ``b * L * C / M`` on, rounded
-  up to 16. Every node loads its own window (high bandwidth, windows of
-  neighbouring nodes may overlap), blocks past the nodes run as
-  output-channel tiles, and the weights are zero outside each group's
-  channels. A window that runs past C reads the first channels of the next
-  pixel, and the read limit pads the last one.
+  up to 16 with element pad bytes. Every node loads its own window (high
+  bandwidth), blocks past the nodes run as output-channel tiles, and the
+  weights are zero outside each group's channels.
 * Dense. Any other layer runs as an ordinary convolution whose weights are
   zero outside each group's channels, under the limits of that convolution.
 
 The first two forms run without chains, channel tiles or a row split. An
-FP8 layer is refused where a zero weight would meet an input channel, for
-the reason given for rounded-up channels.
+FP8 layer is refused where a zero weight would meet an input channel,
+because a NaN or infinite input byte would then change the sum.
 
 Depthwise mapping
 ~~~~~~~~~~~~~~~~~
