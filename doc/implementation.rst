@@ -39,7 +39,11 @@ their own (``make synth-cn_pe``, ``synth-cn_node`` and so on), two at a
 time on a shared 8-core machine. The node run is of the RTL as released.
 The other units were synthesized before the last changes to the cluster
 drain, which none of them contains, and to ``cn_fifo``, whose new ``BANKS``
-parameter they leave at its default of one array.
+parameter they leave at its default of one array. ``cn_dma`` and
+``cn_cmd`` were synthesized again with the element pad bytes of the load
+streams. The DMA set-up then registers the stream fields that feed its
+multipliers and address adders, because the first run with the pad bytes
+ended at -16.2 ps on the store set-up path through the job selection.
 
 .. list-table::
    :header-rows: 1
@@ -61,9 +65,9 @@ parameter they leave at its default of one array.
      - +62.2
    * - ``make synth-cn_dma``
      - 1
-     - 365,646
-     - 60,812.2
-     - +36.3
+     - 366,487
+     - 61,303.7
+     - +276.8
    * - ``make synth-cn_glb_fabric``
      - 1
      - 135,392
@@ -71,9 +75,9 @@ parameter they leave at its default of one array.
      - +1,064.4
    * - ``make synth-cn_cmd``
      - 1
-     - 47,973
-     - 6,208.0
-     - +271.7
+     - 48,900
+     - 6,283.6
+     - +393.7
    * - ``make synth-cn_csr``
      - 1
      - 25,044
@@ -81,9 +85,9 @@ parameter they leave at its default of one array.
      - +328.9
    * - instance
      -
-     - 15,459,199 in all
-     - 2,305,604.2 in all
-     - +36.3
+     - 15,460,967 in all
+     - 2,306,171.3 in all
+     - +62.2
 
 Node timing
 ~~~~~~~~~~~
