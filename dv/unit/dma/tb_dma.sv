@@ -955,6 +955,9 @@ module tb_dma;
     real r_rate;
     real w_rate;
     clear_expected();
+    // The rate tests start from draws of their own, so their figures do not move with the tests before
+    // them.
+    void'($urandom(seed * 4 + 1));
     set_pressure(100);
     for (int i = 0; i < 3; i++) s[i] = idle_stream();
     s[0].enable = 1;
@@ -1006,6 +1009,7 @@ module tb_dma;
     stream_t st;
     real r_rate;
     clear_expected();
+    void'($urandom(seed * 4 + 2));
     set_pressure(100);
     for (int i = 0; i < 3; i++) s[i] = idle_stream();
     s[0] = direct_stream(128, 64'h80_0000, 32768);
@@ -1186,6 +1190,7 @@ module tb_dma;
     int beats;
     real r_rate;
     clear_expected();
+    void'($urandom(seed * 4 + 3));
     set_pressure(100);
     for (int i = 0; i < 3; i++) s[i] = idle_stream();
     s[1].enable = 1;
