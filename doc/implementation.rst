@@ -40,7 +40,11 @@ time on a shared 8-core machine. The node run is of the RTL as released,
 and the DMA run of the RTL with the row step of the realigner.
 The other units were synthesized before the last changes to the cluster
 drain, which none of them contains, and to ``cn_fifo``, whose new ``BANKS``
-parameter they leave at its default of one array.
+parameter they leave at its default of one array. ``cn_dma`` and
+``cn_cmd`` were synthesized again with the element pad bytes of the load
+streams. The DMA set-up then registers the stream fields that feed its
+multipliers and address adders, because the first run with the pad bytes
+ended at -16.2 ps on the store set-up path through the job selection.
 
 .. list-table::
    :header-rows: 1
@@ -62,9 +66,9 @@ parameter they leave at its default of one array.
      - +62.2
    * - ``make synth-cn_dma``
      - 1
-     - 365,252
-     - 60,829.5
-     - +81.5
+     - 366,487
+     - 61,303.7
+     - +276.8
    * - ``make synth-cn_glb_fabric``
      - 1
      - 135,392
@@ -72,9 +76,9 @@ parameter they leave at its default of one array.
      - +1,064.4
    * - ``make synth-cn_cmd``
      - 1
-     - 47,973
-     - 6,208.0
-     - +271.7
+     - 48,900
+     - 6,283.6
+     - +393.7
    * - ``make synth-cn_csr``
      - 1
      - 25,044
@@ -82,8 +86,8 @@ parameter they leave at its default of one array.
      - +328.9
    * - instance
      -
-     - 15,458,805 in all
-     - 2,305,621.5 in all
+     - 15,460,967 in all
+     - 2,306,171.3 in all
      - +62.2
 
 Node timing

@@ -254,6 +254,8 @@ class Mapping:
                 f"tile load {self.tile_read_bytes // BEAT_BYTES} cycles against {self.steps_per_tile} MAC cycles, "
                 f"multicast ok"
                 + (f", tile limit {self.tile_limit} ok" if self.tile_limit else "")
+                + "".join(f", load {i} element pad {s.elem_pad}" for i, s in enumerate(self.descriptor.loads)
+                          if s.enable and s.elem_pad)
                 + ", modes " + ", ".join(f"{plane} {mode}" for plane, mode in plane_modes(self.descriptor).items()))
 
 
@@ -331,7 +333,8 @@ def count_traffic(m):
                         for i2 in range(s.count2)]
             for elements in runs:
                 for a in elements:
-                    read = 0 if a is None else s.elem_bytes if not s.limit else min(s.elem_bytes, s.limit - a)
+                    data = s.elem_bytes - s.elem_pad
+                    read = 0 if a is None else data if not s.limit else min(data, s.limit - a)
                     if read <= 0:
                         continue
                     for block in range(a >> 5, ((a + read - 1) >> 5) + 1):
@@ -644,9 +647,9 @@ def map_conv(name, shape, mapping, tensors, dram):
             # Any other count runs as a dense convolution with zero weights outside each group.
             weights = dense_group_weights(np.asarray(weights), conv_groups, c)
             conv_groups = 1
-    # A channel count below a multiple of 16 is rounded up on one node: each
-    # pixel element then also reads the first channels of the next pixel,
-    # which meet zero weights. The read limit pads the bytes past the tensor.
+    # A channel count below a multiple of 16 is rounded up on one node. The
+    # load writes the rounded-up channels of each pixel as element pad bytes,
+    # which meet zero weights.
     c_pad = -(-c // 16) * 16 if split == 1 and chain == 1 else c
     # Channel tiles round C up to whole tiles the same way. The last tile
     # reads into the next pixel, whose bytes meet zero weights.
@@ -665,6 +668,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     ct = c_pad // (split * chain)
     if conv_groups > 1:
         ct = c_pad
+    # channels of the tensor in one iact element, the rest of its ct bytes is padding
+    element_channels = slice_channels or group_window or (c if split == 1 and chain == 1 and conv_groups == 1 else ct)
     if m_total > lanes and row_split == 1 and conv_groups > 1 and m_total % (lanes * groups):
         raise MappingError("grouped output channels must fill the lanes of every node")
     m_tiles, share, share_step = channel_shares(m_total, lanes, groups, mapping.get("m_tiles"))
@@ -932,6 +937,7 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
+    il.elem_pad = ct - element_channels
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
     il.limit = x_addr + h * w * c
@@ -1282,6 +1288,7 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
+    il.elem_pad = c_pad - c
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
     il.limit = x_addr + h * w * c

@@ -62,9 +62,16 @@ module cn_dma_stream_setup
   logic [31:0] elem_bytes;
   logic short_tile;
   logic [15:0] count2;
+  logic [3:0] elem_pad;
+  logic [AXI_ADDR_W-1:0] dram_base_q;
+  logic [15:0] count1_q;
+  logic [15:0] elem_bytes_q;
+  logic signed [31:0] stride1_q;
+  logic signed [TILE_LEVELS-1:0][31:0] tile_stride_q;
 
   assign slice = cfg.slice;
-  assign contiguous = !slice && cfg.stride1 == 32'($unsigned(cfg.elem_bytes));
+  assign elem_pad = pad_enable ? cfg.elem_pad : '0;
+  assign contiguous = !slice && cfg.stride1 == 32'($unsigned(cfg.elem_bytes)) && elem_pad == '0;
   assign padding = pad_enable && cfg.extent1 != '0;
 
   // VALID PIPE
@@ -82,12 +89,20 @@ module cn_dma_stream_setup
     merge <= slice && !pad_enable && cfg.elem_bytes == 16'd16 && cfg.stride3 == 32'sd16 && !cfg.count3[0];
     elem_bytes <= merge ? 32'd32 : 32'(cfg.elem_bytes);
 
-    // tile products, from a registered copy of the job queue head
+    // The fields behind the multipliers and the 40-bit adders are registered, so the job selection of the store
+    // engine and the stream selection of a load do not add to their paths.
+    dram_base_q <= cfg.dram_base;
+    count1_q <= cfg.count1;
+    elem_bytes_q <= cfg.elem_bytes;
+    stride1_q <= cfg.stride1;
+    tile_stride_q <= cfg.tile_stride;
+
+    // tile products, from registered copies of the job queue head and the strides
     tile_q <= tile;
-    short_tile <= cfg.short_rows != '0 && tile_q[cfg.short_level3 ? 3 : 2] == cfg.pad_value;
+    short_tile <= !pad_enable && cfg.short_rows != '0 && tile_q[cfg.short_level3 ? 3 : 2] == cfg.pad_value;
     count2 <= short_tile ? 16'(cfg.short_rows) : cfg.count2;
     for (int l = 0; l < TILE_LEVELS; l++) begin
-      addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile_q[l]}) * $signed(cfg.tile_stride[l]));
+      addr_product[l]   <= AXI_ADDR_W'($signed({1'b0, tile_q[l]}) * $signed(tile_stride_q[l]));
       coord1_product[l] <= $signed({1'b0, tile_q[l]}) * $signed(cfg.tile_coord1[l]);
       coord2_product[l] <= $signed({1'b0, tile_q[l]}) * $signed(cfg.tile_coord2[l]);
     end
@@ -103,7 +118,7 @@ module cn_dma_stream_setup
     tile_coord2 <= 19'($signed(coord2_pair[0])) + 19'($signed(coord2_pair[1]));
 
     // origins
-    base_addr <= cfg.dram_base + tile_offset;
+    base_addr <= dram_base_q + tile_offset;
     coord1_start <= 20'(cfg.origin1) + 20'(tile_coord1);
     coord2_start <= 20'(cfg.origin2) + 20'(tile_coord2);
 
@@ -120,22 +135,22 @@ module cn_dma_stream_setup
     high_elem <= high_clamped > low_clamped ? high_clamped : low_clamped;
     lead_elems <= low_clamped;
     data_elems <= high_elem - lead_elems;
-    tail_elems <= cfg.count1 - high_elem;
+    tail_elems <= count1_q - high_elem;
 
     // byte counts
-    lead_bytes <= 32'(lead_elems) * 32'(cfg.elem_bytes);
-    data_bytes <= 32'(data_elems) * 32'(cfg.elem_bytes);
-    tail_bytes <= 32'(tail_elems) * 32'(cfg.elem_bytes);
-    run_bytes <= 32'(cfg.count1) * 32'(cfg.elem_bytes);
-    offset_low <= 32'(lead_elems) * 32'(cfg.stride1[15:0]);
-    offset_high <= $signed({1'b0, lead_elems}) * $signed(cfg.stride1[31:16]);
+    lead_bytes <= 32'(lead_elems) * 32'(elem_bytes_q);
+    data_bytes <= 32'(data_elems) * 32'(elem_bytes_q);
+    tail_bytes <= 32'(tail_elems) * 32'(elem_bytes_q);
+    run_bytes <= 32'(count1_q) * 32'(elem_bytes_q);
+    offset_low <= 32'(lead_elems) * 32'(stride1_q[15:0]);
+    offset_high <= $signed({1'b0, lead_elems}) * $signed(stride1_q[31:16]);
 
     // span bounds
     data_offset <= (AXI_ADDR_W'(offset_high) << 16) + AXI_ADDR_W'(offset_low);
     lead_m1 <= lead_bytes - 1'b1;
     tail_m1 <= tail_bytes - 1'b1;
     run_m1 <= (slice ? elem_bytes : run_bytes) - 1'b1;
-    span_m1 <= (contiguous ? data_bytes : elem_bytes) - 1'b1;
+    span_m1 <= contiguous ? data_bytes - 1'b1 : elem_bytes + ~32'(elem_pad);
     start_addr <= base_addr + (slice ? '0 : data_offset);
     stop_addr <= start_addr + AXI_ADDR_W'(span_m1);
     limit_m1 <= cfg.limit - 1'b1;
@@ -194,6 +209,7 @@ module cn_dma_stream_setup
     walk.limit = cfg.limit;
     walk.limit_m1 = limit_m1;
     walk.span_m1 = span_m1;
+    walk.elem_pad = elem_pad;
     walk.pair_step = merge ? GLB_GROW_W'(cfg.glb_stride3) : GLB_GROW_W'(1);
   end
 
