@@ -219,9 +219,6 @@ def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), 
                 for ci, ri, si in reduction_order(channels, r, s, channel_block):
                     if ci not in group_channels or ri not in rows:
                         continue
-                    if ci >= cg:
-                        yield pad_term
-                        continue
                     y0, x0 = ri * dilation[0], si * dilation[1]
                     window = xp[:, y0:y0 + stride[0] * (p - 1) + 1:stride[0],
                                 x0:x0 + stride[1] * (q - 1) + 1:stride[1], ci]

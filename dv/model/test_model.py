@@ -838,8 +838,8 @@ def resume_checks(case_dir):
 
 
 def element_pad_checks(case_dir):
-    """An FP8 layer with element pad bytes and NaN input bytes must give other outputs when its loads read the
-    rounded-up channels from the next pixel, so the case sees the pad bytes."""
+    """An FP8 layer with element pad bytes and NaN input bytes must give the same outputs when its loads read the
+    rounded-up channels from the next pixel, because those bytes meet zero weights, whose products are -0."""
     data = np.load(case_dir / "tensors.npz")
     layers = [json.loads(str(data[key])) for key in data.files if key.endswith(".layer")]
     if not any("nan" in layer.get("quant", {}).get("specials", []) for layer in layers):
@@ -857,8 +857,8 @@ def element_pad_checks(case_dir):
             stream.elem_pad = 0
         neighbours = copy.deepcopy(base)
         cn_hw.run_descriptor(d.pack(), neighbours)
-        checks.append((f"{case_dir.name} layer at {address:x}: the element pad bytes show in the output",
-                       padded.pages != neighbours.pages))
+        checks.append((f"{case_dir.name} layer at {address:x}: the next pixel's bytes in the padded channels "
+                       "leave the output unchanged", padded.pages == neighbours.pages))
     return checks
 
 
