@@ -192,7 +192,9 @@ both circular and filled in arrival order, and a psum file of 16 words of
 eight 32-bit lanes, all in flops. The sequencer reads at offsets from the
 heads and releases entries when a loop level completes. A read of an entry
 that has not arrived stalls the cluster, which serves sliding windows and
-streamed weights alike. Fill follows the multicast controller of Section
+streamed weights alike. A disabled PE takes no entries, so its register
+files are held clear and ignore releases, and a tile can release any number
+of entries without wrapping their counts. Fill follows the multicast controller of Section
 5.7.4: each 64-bit entry carries a row and column tag, and goes to every PE
 whose IDs match.
 

@@ -300,6 +300,9 @@ module cn_cluster
   // The register files latch their read address every cycle and take the
   // registered release of the step issued a cycle earlier, so the issue
   // decision fans out only in the sequencer.
+  // A disabled PE receives no entries but would still take every release,
+  // so its files are held clear. Otherwise a long tile would carry their
+  // signed counts past the negative end and wrap them to full.
   for (genvar p = 0; p < PES; p++) begin : g_pe
     cn_pe #(
         .IACT_DEPTH(IACT_DEPTH),
@@ -309,7 +312,7 @@ module cn_cluster
     ) u_pe (
         .clk         (clk),
         .rst_n       (rst_n),
-        .clear       (tile.start || tile.abort),
+        .clear       (tile.start || tile.abort || !pe_enable[p]),
         .mac_mode    (flags.mac_mode),
         .elementwise (flags.elementwise),
         .iact_write  (iact_write[p]),

@@ -19,6 +19,11 @@ module cn_pe_rf_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) count <= $signed(COUNT_W'(DEPTH)))
   else $error("register file count above its depth");
 
+  // A step issues only when its entries are held, so a single release of at
+  // most 2^RELEASE_W - 1 entries is the deepest the count can fall below zero.
+  assert property (@(posedge clk) disable iff (!rst_n) count >= -$signed(COUNT_W'(2 ** (COUNT_W - 2))))
+  else $error("register file count below its range");
+
   assert property (@(posedge clk) disable iff (!rst_n || clear) (write == 2'b11) |-> room[1])
   else $error("two entries appended without room");
 
