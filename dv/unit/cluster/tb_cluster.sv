@@ -18,6 +18,7 @@ module tb_cluster
   localparam int unsigned TILE_TIMEOUT = 40000;
   localparam int unsigned NORMAL_WATCHDOG = 3000;
   localparam logic [31:0] NEGATIVE_ZERO = 32'h8000_0000;
+  localparam int unsigned LONG_K = 1280;  // releases per file, past the 1,024 of an 11-bit count
 
   import "DPI-C" function int tb_fp8_lane(
     input int e5m2,
@@ -818,6 +819,35 @@ module tb_cluster
     pack_streams(PLANE_W0, wgt_streams);
   endtask
 
+  // Fully connected K tile of 1,280 k in groups of eight, which releases
+  // 1,280 entries of each register file. Iacts are broadcast on both planes,
+  // and weight plane q carries the stream of the PEs with column ID q.
+  task automatic map_long_k(input logic [15:0] pe_mask, input int group_log2);
+    stream_t wgt_streams[2][$];
+    entry_t  iacts      [$];
+    cn_tag_t iact_tags  [$];
+    clear_descriptor();
+    set_header(pe_mask, 1'b0, group_log2, DRAIN_PPU, 1'b0);
+    set_level(0, LONG_K / 8, 0, 0, 0, 8, 8, 1'b1);
+    set_level(1, 8, 8, 1, 0, 0, 0, 1'b1);
+    for (int p = 0; p < PES; p++) set_pe(p, p[1], p[0], 15, 15, 15, p % 2);
+
+    for (int q = 0; q < 2; q++) begin
+      stream_t s;
+      s.tag = '{row: 4'($urandom), col: 4'(q)};
+      for (int n = 0; n < LONG_K; n++) s.entries.push_back(random_entry());
+      wgt_streams[q].push_back(s);
+      pack_streams(PLANE_W0 + q, wgt_streams[q]);
+    end
+
+    for (int n = 0; n < LONG_K; n++) begin
+      iacts.push_back(random_entry());
+      iact_tags.push_back('{row: 4'($urandom), col: 4'($urandom)});
+    end
+    pack_plane(PLANE_I0, iacts, iact_tags);
+    plane_words[PLANE_I1] = plane_words[PLANE_I0];
+  endtask
+
   // ==========================================================================
   // ABORT AND WATCHDOG
   // ==========================================================================
@@ -991,6 +1021,21 @@ module tb_cluster
 
     scenario_name = "fc batch innermost";
     map_fc(16'($urandom | 1), 1'b1, DRAIN_PPU, 1'b0);
+    configure();
+    run_tile(1'b1, 1'b1, 1'b0);
+
+    // long K tiles, where every disabled PE must stay clear of releases
+    scenario_name = "fc k tile 1280, last PE disabled";
+    gap_percent   = 0;
+    ready_percent = 100;
+    map_long_k(16'hFFFF >> (PES_PER_CLUSTER - PES + 1), 4);
+    configure();
+    run_tile(1'b1, 1'b1, 1'b0);
+
+    scenario_name = "fc k tile 1280, random PEs disabled";
+    gap_percent   = 15;
+    ready_percent = 70;
+    map_long_k(16'(($urandom | 1) & ~(1 << (PES - 1))), $urandom_range(0, 4));
     configure();
     run_tile(1'b1, 1'b1, 1'b0);
 
