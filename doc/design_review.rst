@@ -279,10 +279,13 @@ exist yet, the row says so.
        signed 11-bit entry count. The count then reads as full and the
        occupancy assertion fires. Iact releases past 1,024 do the same.
      - serious
-     - Not fixed in the RTL. The mapper chooses K tiles of at most 1,024
-       releases per register file.
-     - Instance cases ``fc_k_tile_1280`` and ``fc_batch12_k1024`` with
-       explicit K tiles, both known issues.
+     - The register files of a disabled PE are held clear, so they ignore
+       releases. The checker also fires when a count falls below -512,
+       which no single release of an enabled PE can reach. The mapper still
+       chooses K tiles of at most 1,024 releases per register file.
+     - ``unit-cluster`` (two fully connected tiles of 1,280 releases per
+       file with disabled PEs). Instance cases ``fc_k_tile_1280`` and
+       ``fc_batch12_k1024`` with explicit K tiles.
    * - S7
      - A padded K tile at batch above 1 moves its padding test by the
        coordinate 2 step of the K tile level, a signed byte, so a tile of
