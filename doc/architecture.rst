@@ -194,9 +194,9 @@ heads and releases entries when a loop level completes. A read of an entry
 that has not arrived stalls the cluster, which serves sliding windows and
 streamed weights alike. A disabled PE takes no entries, so its register
 files are held clear and ignore releases, and a tile can release any number
-of entries without wrapping their counts. Fill follows the multicast controller of Section
-5.7.4: each 64-bit entry carries a row and column tag, and goes to every PE
-whose IDs match.
+of entries without wrapping their counts. Fill follows the multicast
+controller of Section 5.7.4: each 64-bit entry carries a row and column tag,
+and goes to every PE whose IDs match.
 
 A PE has eight lanes. In broadcast mode one iact byte meets a weight word of
 eight output channels; in elementwise mode lane i multiplies byte i of both
