@@ -197,9 +197,9 @@ architecture, section Performance targets.
      - at least 70%
      - not measured. ``cn_pe_rf_checker`` stops the run at cycle 123,145
        (Design review, S13). With every PE enabled
-       (``perf_conv3x3_19_c128_eight_strips``) it reaches 42.0% (123,626
+       (``mapping_conv3x3_19_c128_eight_strips``) it reaches 42.0% (123,626
        cycles), reloading the weights of both output-channel tiles for every
-       tile. With resident weights (``perf_conv3x3_19_c128_resident``) it
+       tile. With resident weights (``mapping_conv3x3_19_c128_resident``) it
        reaches 62.1% (83,733 cycles against 69,120 MAC cycles, 75.2% ideal),
        the best figure, below the target
    * - ``perf_conv3x3_28_c256_maxpool``, INT8 3x3 conv, C = M = 256, 28 x 28
