@@ -58,7 +58,7 @@ package cn_dma_pkg;
     logic [AXI_ADDR_W-1:0] limit_m1;
     logic [31:0] span_m1;  // bytes of a data span, minus one
     logic [3:0] elem_pad;  // pad bytes after the data of every element
-    logic [GLB_GROW_W-1:0] pair_step;  // second row of a store's row pair
+    logic [GLB_GROW_W-1:0] pair_step;  // GLB rows between the two slices of a merged pair
   } cn_walk_t;
 
   typedef struct packed {
@@ -71,6 +71,7 @@ package cn_dma_pkg;
     logic [7:0] pad_value;
     logic [JOB_W-1:0] job;
     logic [RING_ID_W-1:0] ctx;
+    logic [GLB_GROW_W-1:0] row_step_m1;
   } cn_span_t;
 
   typedef struct packed {

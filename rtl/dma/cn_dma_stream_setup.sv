@@ -58,7 +58,7 @@ module cn_dma_stream_setup
   logic padding;
   logic slice;
   logic [AXI_ADDR_W-1:0] limit_m1;
-  logic merge;  // store slices 2j and 2j + 1 as one 32-byte element
+  logic merge;  // slices 2j and 2j + 1 as one 32-byte element
   logic [31:0] elem_bytes;
   logic short_tile;
   logic [15:0] count2;
@@ -84,9 +84,10 @@ module cn_dma_stream_setup
   // ARITHMETIC
   // The stages run freely on held inputs, so only the valid pipe needs a reset.
   always_ff @(posedge clk) begin
-    // Two 16-byte store slices side by side are read with one row-pair request, one row from each node, so a
-    // channel-sliced output leaves at a beat per cycle.
-    merge <= slice && !pad_enable && cfg.elem_bytes == 16'd16 && cfg.stride3 == 32'sd16 && !cfg.count3[0];
+    // Two 16-byte slices side by side in DRAM go as one 32-byte run whose rows lie a slice step apart, one in
+    // each node. A store reads them with one row-pair request and a load writes them in one realigner cycle.
+    // Slices with element pad bytes are never merged, because each slice ends in pad bytes of its own.
+    merge <= slice && elem_pad == '0 && cfg.elem_bytes == 16'd16 && cfg.stride3 == 32'sd16 && !cfg.count3[0];
     elem_bytes <= merge ? 32'd32 : 32'(cfg.elem_bytes);
 
     // The fields behind the multipliers and the 40-bit adders are registered, so the job selection of the store

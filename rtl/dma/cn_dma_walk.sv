@@ -205,6 +205,7 @@ module cn_dma_walk
     span_in.pad_value = desc.pad_value;
     span_in.job = desc.job;
     span_in.ctx = desc.ctx;
+    span_in.row_step_m1 = desc.pair_step - 1'b1;
     span_in.kind = SPAN_PAD;
     run_done = 1'b0;
     next_phase = PHASE_START;
@@ -438,6 +439,7 @@ module cn_dma_walk
     chunk_in.row = span.row;
     chunk_in.pad_value = span.pad_value;
     chunk_in.job = span.job;
+    chunk_in.row_step_m1 = span.row_step_m1;
 
     // same row arithmetic as the realigner
     start_fill = chunk_in.run_first ? '0 : track_fill;
@@ -449,7 +451,8 @@ module cn_dma_walk
     block_in.block = this_block;
     block_in.job = span.job;
     block_in.ctx = span.ctx;
-    block_in.direct = this_offset == '0 && this_bytes == BYTES_W'(AXI_BEAT_BYTES) && start_fill == '0;
+    block_in.direct = this_offset == '0 && this_bytes == BYTES_W'(AXI_BEAT_BYTES) && start_fill == '0 &&
+        span.row_step_m1 == '0;
     block_in.row = start_row;
 
     // The end marker waits one cycle when a block is held, so the held block goes out first.
@@ -545,10 +548,5 @@ module cn_dma_walk
   );
 
   assign block_valid = !block_empty;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_pair_step;
-  assign unused_pair_step = ^desc.pair_step;  // for the store's GLB reader
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
