@@ -1502,6 +1502,50 @@ module tb_dma;
     end
   endtask
 
+  // Slices of 16 bytes side by side in DRAM, which the walker merges in pairs unless they carry element pad
+  // bytes. Padded pixels, padded rows and read limits fall anywhere in a pair.
+  task automatic test_random_pair_loads(int rounds, int pressure);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t jobs[$];
+      string name;
+      name = $sformatf("random pair load %0d", round);
+      clear_expected();
+      set_pressure(pressure);
+      for (int i = 0; i < 3; i++) begin
+        s[i] = random_load(i);
+        s[i].slice = 1;
+        s[i].elem = 16;
+        s[i].elem_pad = $urandom_range(3) == 0 ? range(1, 15) : 0;
+        s[i].count3 = 2 * range(1, 4);
+        s[i].stride3 = 16;
+        s[i].stride1 = $urandom_range(1) ? 16 * s[i].count3 : 16 * s[i].count3 + range(1, 40);
+        s[i].stride2 = s[i].count1 * s[i].stride1 + range(0, 70);
+        if ($urandom_range(2) != 0) s[i].limit = s[i].base + longint'(range(-100, s[i].count2 * s[i].stride2 + 100));
+        s[i].gstride2 = s[i].count1 + range(0, 2);
+        if ($urandom_range(1)) begin
+          s[i].gstride3 = 4096;
+          s[i].glb_base = i * 200 + range(0, 100);
+        end else begin
+          s[i].gstride3 = s[i].count2 * (s[i].count1 + 3) + range(0, 4);
+        end
+      end
+      st = idle_stream();
+      configure(s, st, 1, 0);
+      jobs.push_back(random_job(1, 1));
+      for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 1));
+      foreach (jobs[i]) model_load_job(s, jobs[i]);
+      foreach (jobs[i]) push_load(jobs[i]);
+      wait_loads(jobs.size(), 100000, name);
+      foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
+      wait_idle(5000, name);
+      check_rows(name);
+      check_no_stray_rows(name);
+      check_ars(name);
+    end
+  endtask
+
   // the highest byte any tile read touched
   function automatic longint last_read_byte();
     longint top;
@@ -2201,6 +2245,7 @@ module tb_dma;
     test_random_slice_loads(10, 70);
     test_slice_rate();
     test_random_limit_loads(10, 70);
+    test_random_pair_loads(12, 70);
     test_limit_edge();
     test_element_pad(16, 70);
     test_row_bands();
