@@ -342,9 +342,16 @@ chunk, and both handle one chunk a cycle, so 16-byte slices are written at
 Every chunk carries the GLB row step of its run (``row_step_m1``), and the
 realigner writes row k of a run at row + k * step. A 32-byte run with the
 node step puts its rows in nodes 2j and 2j + 1, which use different write
-ports, so two 16-byte slices merged into one run, as a store merges them,
-are written in one cycle. The walker gives every load a step of one and
-does not merge the slices of a load.
+ports, so two 16-byte slices merged into one run are written in one cycle.
+The stream setup merges slices 2j and 2j + 1 of a load as it does for a
+store, when the slices are 16 bytes, lie side by side in DRAM and come in
+an even count. Such a run carries the slice step as its row step, and its
+blocks never take the direct path of the reorder buffer because their two
+rows are not adjacent. Every other run has a step of one.
+
+Slices with element pad bytes are not merged. Each of them ends in pad
+bytes of its own, which a 32-byte run with one data span and one pad span
+cannot express, so such a load stays at one slice every two cycles.
 
 A store in slice mode walks the same order. The GLB reader steps through the
 slices of each element as runs of their own, one row pair each, and the

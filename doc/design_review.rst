@@ -149,7 +149,7 @@ exist yet, the row says so.
      - Measured over the compute window with data resident; the end-to-end
        figure is reported beside it.
      - ``perf_depthwise3x3_28`` reports both figures: 63.0% over the
-       compute window and 1.3% end to end.
+       compute window and 9.4% end to end (``make top``).
    * - R13
      - Two one-port reorder-buffer banks cannot take a write and a read
        every cycle with interleaved IDs.

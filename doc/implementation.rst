@@ -36,8 +36,10 @@ missing or the worst slack is negative.
 
 We ran the steps of ``make synth`` on this release's RTL as targets of
 their own (``make synth-cn_pe``, ``synth-cn_node`` and so on), two at a
-time on a shared 8-core machine. The node run is of the RTL as released,
-and the DMA run of the RTL with the row step of the realigner.
+time on a shared 8-core machine. The node run is of the RTL as released.
+The DMA run is of the RTL with the merged slice pairs of loads, which left
+the worst slack as it was (into ``limit_m1`` of the store set-up) and
+added 851 cells.
 The other units were synthesized before the last changes to the cluster
 drain, which none of them contains, and to ``cn_fifo``, whose new ``BANKS``
 parameter they leave at its default of one array. ``cn_dma`` and
@@ -66,8 +68,8 @@ ended at -16.2 ps on the store set-up path through the job selection.
      - +62.2
    * - ``make synth-cn_dma``
      - 1
-     - 366,487
-     - 61,303.7
+     - 367,338
+     - 61,486.8
      - +276.8
    * - ``make synth-cn_glb_fabric``
      - 1

@@ -94,25 +94,28 @@ architecture, section Performance targets.
        tiles). BUSY_CYCLES counts only cycles in which a tile computes, so
        the wait for the input of the second band between the tiles is left
        out, as the input is taken as resident. End to end the layer runs at
-       6.4% (13,718 cycles, was 2.0% before slice-mode stores), against a
-       DRAM bound of 7,181 cycles for its 229,792 bytes at 32 bytes per
-       cycle, of which the run reaches 52.3%. Its input load now sets the
-       end-to-end figure
+       9.4% (9,371 cycles, was 6.4% before loads merged slice pairs and
+       2.0% before slice-mode stores), against a DRAM bound of 7,181 cycles
+       for its 229,792 bytes at 32 bytes per cycle, of which the run
+       reaches 76.6%. Seeds 2 and 3 (``SEED=2`` and ``SEED=3``) give 74.2%
+       (9,674 cycles) and 74.4% (9,658 cycles)
    * - ``perf_depthwise3x3_28_c256``, 3x3 depthwise, 256 channels, 28 x
        28, two channel tiles of two bands each, ``"serial_loads": true``
      - at least 60%, the figure of the 128-channel target
      - 63.0% over the compute window (2,800 cycles of BUSY_CYCLES, four
-       tiles), 6.4% end to end (27,350 cycles). With the default mapping,
-       whose next load overlaps the compute tile, the same layer reached
-       57.1% (3,088 cycles) and 7.2% end to end (24,629 cycles), because
-       the load writes both banks of every node while the tile computes
+       tiles), 8.1% end to end (21,797 cycles, 66.4% of the DRAM bound).
+       Before loads merged slice pairs, the default mapping, whose next
+       load overlaps the compute tile, reached 57.1% (3,088 cycles) and
+       7.2% end to end (24,629 cycles), because the load writes both banks
+       of every node while the tile computes
    * - ``perf_depthwise5x5_28``, 5x5 depthwise, 128 channels, 28 x 28, two
        blocks of 16 columns storing 14 each, default mapping
      - none
      - 55.6% over the compute window (4,405 cycles of BUSY_CYCLES, two
-       tiles), 11.3% end to end (21,586 cycles). The blocks compute 32
-       columns for 28, and with ``"serial_loads": true`` the window stays
-       at 4,405 cycles while the layer takes 24,887 cycles
+       tiles), 16.8% end to end (14,552 cycles). The blocks compute 32
+       columns for 28. Before loads merged slice pairs, ``"serial_loads":
+       true`` kept the window at 4,405 cycles while the layer took 24,887
+       cycles
    * - ``perf_fc_bandwidth``, batch-1 fully connected
      - at least 90% of the read bound
      - 90.7% (1,082,144 bytes in 37,275 cycles), with no stall injected on
@@ -174,9 +177,10 @@ architecture, section Performance targets.
      - 132,490 cycles, 5.7% more than ``perf_conv3x3_56``
    * - ``perf_grouped3x3_28``, 3x3 grouped conv, 28 x 28
      - none
-     - 37.7% end to end (18,713 cycles), 68.4% over the compute window
-       (10,318 cycles), with the two iact planes on separate banks (was
-       36.9% and 61.2%)
+     - 46.1% end to end (15,320 cycles), 68.4% over the compute window
+       (10,318 cycles), with the two iact planes on separate banks and
+       merged slice pairs on loads (was 37.7% with single slices, and 36.9%
+       and 61.2% with both planes on one bank)
    * - ``perf_conv3x3_c512_chain``, 3x3 conv, C = 512, M = 8, 14 x 14, one
        psum chain of eight
      - none
@@ -226,12 +230,13 @@ architecture, section Performance targets.
 The known issues of the release that concern performance show in the
 measured cases as follows:
 
-* The input load of ``perf_depthwise3x3_28`` is walked one 16-byte slice
-  a cycle (about 0.46 R beats a cycle), so the layer takes 13,718
-  cycles end to end against the 7,181 cycles of its DRAM traffic. Its
-  stores gather the node slices into full bursts, but only stores of
-  16-byte slices with an even slice count are read as row pairs, and other
-  slice stores form full bursts at one GLB row a cycle.
+* The input load of ``perf_depthwise3x3_28`` is walked two 16-byte slices
+  a cycle as merged pairs, and the slice-rate test of ``unit-dma`` reads
+  the same pattern at 0.892, 0.883 and 0.896 R beats a cycle on seeds 1 to
+  3 (0.46 with single slices). The layer still takes 9,371 cycles end to
+  end against the 7,181 cycles of its DRAM traffic. We have not measured
+  where the remaining cycles go. Slice stores other than 16-byte slices
+  with an even slice count form full bursts at one GLB row a cycle.
 * A depthwise tile computes more slowly while the next tile's load writes
   the GLB. Over the four tiles of ``perf_depthwise3x3_28_c256`` this cost
   288 cycles (3,088 against 2,800) with the default mapping, which is why
@@ -712,11 +717,13 @@ The checks above leave these gaps:
   16 bytes, where the slice walk writes the same GLB rows as the ordinary
   walk, so the instance cases cannot tell the two apart. Other slice sizes
   are checked by ``unit-dma`` only.
-* The walker gives every load chunk a row step of one, so a run with
-  another step reaches a realigner only in ``unit-dma``. It drives a second
-  realigner with random data and padding runs of 1 to 64 bytes at steps of
-  one row, one bank, one node and others, and checks that 32-byte runs for
-  two nodes pass at one chunk a cycle (at least 0.95).
+* The instance cases reach the row step of the realigner only through the
+  merged slice pairs of their mapped loads. ``unit-dma`` drives a second realigner with random data and padding runs
+  of 1 to 64 bytes at steps of one row, one bank, one node and others, and
+  checks that 32-byte runs for two nodes pass at one chunk a cycle (at
+  least 0.95). Its random pair loads walk 16-byte slices side by side with
+  padded pixels, padded rows, read limits and element pad bytes, at slice
+  steps of one node and of other row counts.
 * The own-ring half of ``sem_signal_ring_order`` and
   ``sem_fence_ring_order`` always holds, because a layer completes only
   after its B responses, so only the other-ring half tells per-ring counts
