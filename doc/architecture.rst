@@ -674,7 +674,7 @@ takes the defaults below.
      - nodes, and ``NODES`` of the command processor and GLB fabric
    * - ``PES``
      - 16
-     - 4
+     - 2
      - PEs per cluster
    * - ``IACT_DEPTH``, ``WGT_DEPTH``, ``PSUM_DEPTH``
      - 32, 32, 16

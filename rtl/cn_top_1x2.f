@@ -1,7 +1,7 @@
 -f rtl/cn_top.f
 -GMESH_ROWS=1
 -GMESH_COLS=2
--GPES=4
+-GPES=2
 -GIACT_DEPTH=8
 -GWGT_DEPTH=8
 -GPSUM_DEPTH=4
