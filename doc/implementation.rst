@@ -211,7 +211,7 @@ Layout
 ------
 
 ``make pnr`` first takes the 1 x 2 build (``SYN_LAYOUT_SIZES`` in
-``syn/flow.mk``: two clusters of 4 PEs, register files 8, 8 and 4 deep,
+``syn/flow.mk``: two clusters of 2 PEs, register files 8, 8 and 4 deep,
 drain queues of 2, one word of post-processor lanes, 8 reorder-buffer slots
 and DMA queues of 8) and then the units of ``PNR_UNITS`` one by one.
 ``cn_noc_router``, ``cn_csr`` and ``cn_glb`` keep their shipped sizes. ``cn_pe`` and ``cn_cmd`` take the 1 x 2 values of their
@@ -232,21 +232,123 @@ cells and is placed at 10% so that its die edge has room for the pins.
 1 x 2 build
 ~~~~~~~~~~~
 
-The 1 x 2 build is far above the 60,000-cell limit, so ``make pnr-layout``
-takes it through global route only. It was 1,240,257 cells (``make
-synth-layout``) before the post-processor, drain-queue and DMA sizes were
-reduced. ``make synth-layout`` at the reduced sizes ran for 3 h on this
-release's RTL, at a load average of 9 to 50 on 8 cores, and was still in
-the technology mapping of the PEs in Yosys when it was stopped. The build
-therefore has no cell count at its reduced sizes, and ``make pnr-layout``
-has not reached its floorplan.
+The 1 x 2 build has two PEs per cluster, the smallest cluster that
+``cn_cluster`` accepts. With four PEs per cluster ``make synth-layout`` ran
+for 3 h and was stopped in the technology mapping. The other reduced sizes
+are unchanged, so the PE and the command processor are still routed as
+units at the sizes of the build (below). Smaller DMA queues and drain
+depths were not tried.
 
-The parts that have no size left to cut are larger than the limit on their
-own: ten routers, eight PEs of the reduced depths (39,276 cells each, below),
-the command processor (45,467, below), the registers and the GLB fabric.
-The PE and the command processor are therefore routed as units at the same
-sizes. ``cn_ppu`` and ``cn_dma`` are above the limit even at their reduced
-sizes.
+We ran ``make synth-layout SYN_CORES=4`` on commit aa9c84d (the RTL of
+4848bbf) at a load average of 11 to 42 on 8 cores. It took 57 min 40 s, of
+which Yosys took 51 min 48 s (35 min in ABC, 3.5 GB peak) and the timing
+step the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - area (um2)
+     - worst setup slack (ps, WC)
+   * - ``make synth-layout`` (two PEs per cluster)
+     - 1,563,454
+     - 270,610.5
+     - +84.3
+
+The worst path runs from a register of the DMA store control into the byte
+counts of its set-up (38 cells). Paths from ``rst_n`` have +769.4 ps.
+
+The hierarchy of the netlist shows where the cells go. The two nodes are
+566,412 and 567,565 cells, and their parts differ by less than 2,000 cells,
+so node 0 stands for both below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - instances
+     - cells each
+   * - post-processor
+     - 2
+     - 214,978
+   * - cluster drain
+     - 2
+     - 108,710
+   * - weight, iact and psum network stops
+     - 2
+     - 90,612
+   * - two PEs
+     - 2
+     - 81,280
+   * - cluster fill
+     - 2
+     - 50,020
+   * - cluster configuration, sequencer and glue
+     - 2
+     - 10,835
+   * - GLB slice
+     - 2
+     - 9,977
+   * - DMA
+     - 1
+     - 315,788
+   * - command processor
+     - 1
+     - 46,281
+   * - GLB fabric
+     - 1
+     - 41,950
+   * - registers
+     - 1
+     - 25,241
+
+The post-processor alone is more than three times the 60,000-cell limit of
+detailed routing and has no size parameter left, so the 1 x 2 build can
+only be signed off on its global routes.
+
+We then ran the layout steps of ``make pnr-layout SYN_CORES=4`` on that
+netlist, without repeating its synthesis and timing steps. The build is
+over the cell limit, so the target takes it to global route. It was
+stopped after 1 h 15 min in the first timing-driven pass of global
+placement, because the time set aside for the run had run out. The build
+therefore has no placement, clock tree or global route, and its
+utilization after placement, routing overflow and setup and hold slack at
+both corners are not measured. The steps took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall time
+     - peak memory
+     - result
+   * - netlist read (``1_synth``)
+     - 1 min 8 s
+     - 4.4 GB
+     -
+   * - floorplan (``2_1_floorplan``)
+     - 30 min
+     - 8.0 GB
+     - 77,367 unused cells removed, 1,486,087 instances, core of
+       806 x 806 um at 40%, no setup violation to repair
+   * - macro placement, tap cells and power grid
+     - 2 min 7 s
+     - 3.7 GB
+     - 24 macros placed
+   * - global placement without I/O pins
+     - 13 min 12 s
+     - 5.2 GB
+     - ended at iteration 487
+   * - I/O placement
+     - 17 s
+     - 3.0 GB
+     -
+   * - global placement (stopped)
+     - 27 min
+     - 12.9 GB when stopped
+     - overflow 0.634 at iteration 312, then in the repair of 1,363,450
+       nets of its first timing-driven pass
 
 Unit layouts
 ~~~~~~~~~~~~
