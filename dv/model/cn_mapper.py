@@ -1388,8 +1388,8 @@ FC_MAX_BATCH = 16
 FC_MAX_K_TILE = 2048              # 256 sequencer steps of eight k
 FC_MAX_TILES = 256                # tile count of one tile level
 # The K tiles the mapper chooses release at most 1,024 entries of a register
-# file per tile, because a disabled PE of the RTL wraps its signed entry count
-# past that (known issues fc_k_tile_1280 and fc_batch12_k1024).
+# file per tile. Longer tiles run (fc_k_tile_1280), and the limit is kept so
+# that the measured mappings stay as they are.
 FC_RELEASES = 1024
 
 
@@ -2277,9 +2277,9 @@ def conv_options(shape, mapping, fmt):
             rows_in = (rows - 1) * stride + (r - 1) * dilation + 1
             if r * s * ct // 2 + rows_in * width_in * ct // 16 + rows * strips * strip > BANK_ROWS:
                 continue
-            # The register files of a disabled PE count every release of a
-            # tile, and the RTL wraps that count after 1,023 releases, so
-            # layers with that many keep every PE enabled.
+            # Tiles of 1,024 releases or more keep every PE enabled. This
+            # rule avoided the count wrap of review S6, which is fixed, and it
+            # stays until the seven-strip mappings have been measured.
             releases = max(r * s * ct, r * ct // 8 * ((strip - 1) * stride + (s - 1) * dilation + 1))
             if releases >= 1024 and rows == 1:
                 continue
