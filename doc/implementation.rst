@@ -451,7 +451,13 @@ on the RTL of an earlier release. The runs behind the table were:
   parasitics, as the global-route report of the flow gives them. Its
   detailed route was stopped at 90%, after 72 min at 10.2 GB, with 5,877
   violations still open in that pass, so the sign-off script did not run
-  and the row has no BC figures and no DRC count.
+  and the row has no BC figures and no DRC count. ``make pnr-cn_pe
+  SYN_CORES=4`` ran again on commit 4848bbf, whose PE differs from the
+  release only in the removed ``issue`` input. Synthesis, placement, clock
+  tree and global route took about 15 minutes, and the detailed route was
+  killed by the kernel for lack of memory four times beside layouts and
+  builds of other units, the furthest at 70% of its first iteration with
+  3,780 violations open at 9.5 GB.
 * ``cn_cmd``. ``make pnr-cn_cmd PNR_STAGE=grt`` ran on this release's RTL
   through global route in 1 h 2 min on one core: 48,290 cells with the
   buffers of placement and clock tree, 42.9% utilization, 15.8% routing
@@ -462,3 +468,26 @@ on the RTL of an earlier release. The runs behind the table were:
   first routing iteration took 1 h 42 min and left 11,433 violations at a
   peak of 13 GB, and the run was stopped at 20% of the second, so
   ``cn_cmd`` has no routed figures and no DRC count.
+
+GLB timing
+~~~~~~~~~~
+
+``make pnr-cn_glb PNR_STAGE=grt`` on commit 4848bbf, whose GLB is that of
+the release, gave the same figures as the row above. The worst setup path
+runs from ``port[3].req`` through the bank 1 grant, the write data mux and
+the check-bit encoder into ``wd_in[38]`` of a lane macro and carries about
+25 hold buffers. In that global-route database the clock reaches a lane
+macro 479 ps (WC) and 358 ps (BC) after the clock port, while every input
+has a minimum delay of 104 ps, so each path from an input to a macro pin is
+padded up to the macro insertion delay. The netlist holds 4,061 hold
+buffers in its 18,283 cells. These figures come from OpenSTA queries on the
+database, not from a make target.
+
+We tried encoding the write data and matching the injection and scrub rows
+ahead of arbitration, and decoding the grants apart from the bank mux
+selects. Synthesis gained 193 ps (+931.3 ps, 13,553 cells), but the layout
+of that RTL stopped in clock tree synthesis when its hold repair reached
+the maximum buffer count (RSZ-0060) at -101.6 ps, because shorter input
+paths need more padding. The change was not kept. The options left are a
+lower insertion delay at the macros, input delays that include it, or a
+higher buffer limit, and each changes the flow or the SDC of every unit.
