@@ -1234,8 +1234,6 @@ module tb_dma;
   task automatic test_random_slice_loads(int rounds, int pressure);
     for (int round = 0; round < rounds; round++) begin
       stream_t s[3];
-      stream_t st;
-      job_t jobs[$];
       string name;
       name = $sformatf("random slice load %0d", round);
       clear_expected();
@@ -1250,19 +1248,26 @@ module tb_dma;
           s[i].gstride3 = $urandom_range(1) ? s[i].count2 * (rows + 3) + range(0, 4) : 4096;
         end
       end
-      st = idle_stream();
-      configure(s, st, 1, 0);
-      jobs.push_back(random_job(1, 1));
-      for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 1));
-      foreach (jobs[i]) model_load_job(s, jobs[i]);
-      foreach (jobs[i]) push_load(jobs[i]);
-      wait_loads(jobs.size(), 100000, name);
-      foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
-      wait_idle(5000, name);
-      check_rows(name);
-      check_no_stray_rows(name);
-      check_ars(name);
+      run_load_jobs(s, name);
     end
+  endtask
+
+  // One context-1 job and one or two more on the given streams, checked row by row
+  task automatic run_load_jobs(stream_t s[3], string name);
+    stream_t st;
+    job_t jobs[$];
+    st = idle_stream();
+    configure(s, st, 1, 0);
+    jobs.push_back(random_job(1, 1));
+    for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 1));
+    foreach (jobs[i]) model_load_job(s, jobs[i]);
+    foreach (jobs[i]) push_load(jobs[i]);
+    wait_loads(jobs.size(), 100000, name);
+    foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
+    wait_idle(5000, name);
+    check_rows(name);
+    check_no_stray_rows(name);
+    check_ars(name);
   endtask
 
   // Input rows of a 3 x 3 depthwise layer with 128 channels in 16-byte slices, one slice per node and one padded
@@ -1470,8 +1475,6 @@ module tb_dma;
   task automatic test_random_limit_loads(int rounds, int pressure);
     for (int round = 0; round < rounds; round++) begin
       stream_t s[3];
-      stream_t st;
-      job_t jobs[$];
       string name;
       name = $sformatf("random limit load %0d", round);
       clear_expected();
@@ -1487,18 +1490,7 @@ module tb_dma;
           s[i].gstride3 = s[i].count2 * (rows + 3) + range(0, 4);
         end
       end
-      st = idle_stream();
-      configure(s, st, 1, 0);
-      jobs.push_back(random_job(1, 1));
-      for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 1));
-      foreach (jobs[i]) model_load_job(s, jobs[i]);
-      foreach (jobs[i]) push_load(jobs[i]);
-      wait_loads(jobs.size(), 100000, name);
-      foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
-      wait_idle(5000, name);
-      check_rows(name);
-      check_no_stray_rows(name);
-      check_ars(name);
+      run_load_jobs(s, name);
     end
   endtask
 
@@ -1507,8 +1499,6 @@ module tb_dma;
   task automatic test_random_pair_loads(int rounds, int pressure);
     for (int round = 0; round < rounds; round++) begin
       stream_t s[3];
-      stream_t st;
-      job_t jobs[$];
       string name;
       name = $sformatf("random pair load %0d", round);
       clear_expected();
@@ -1531,18 +1521,7 @@ module tb_dma;
           s[i].gstride3 = s[i].count2 * (s[i].count1 + 3) + range(0, 4);
         end
       end
-      st = idle_stream();
-      configure(s, st, 1, 0);
-      jobs.push_back(random_job(1, 1));
-      for (int n = range(1, 3); n > 0; n--) jobs.push_back(random_job(0, 1));
-      foreach (jobs[i]) model_load_job(s, jobs[i]);
-      foreach (jobs[i]) push_load(jobs[i]);
-      wait_loads(jobs.size(), 100000, name);
-      foreach (done_log[i]) check(done_log[i].ctx == 1 && !done_log[i].error, $sformatf("%s: done fields", name));
-      wait_idle(5000, name);
-      check_rows(name);
-      check_no_stray_rows(name);
-      check_ars(name);
+      run_load_jobs(s, name);
     end
   endtask
 
