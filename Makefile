@@ -212,7 +212,7 @@ cov-top: cases $(COV)/tb/Vtb
 	$(cov_cases)
 
 # The model is built once. cov-cases and cov-report rerun the cases and the
-# merge on the model in place, so that a run can be split across sessions.
+# merge on the model in place, so that a run can be split into several parts.
 define cov_cases
 	@rm -rf $(COV)/tb/logs
 	COVERAGE=1 CASE_JOBS=$(CASE_JOBS) scripts/run_cases.sh $(COV)/tb/Vtb $(SEED) dv/tests/known_issues.txt $(TOP_CASES)
