@@ -199,8 +199,10 @@ architecture, section Performance targets.
    * - ``perf_conv3x3_19_c128``, INT8 3x3 conv, C = M = 128, 19 x 19
        output in 7 strips of 3
      - at least 70%
-     - not measured. ``cn_pe_rf_checker`` stops the run at cycle 123,145
-       (Design review, S13). With every PE enabled
+     - 43.5% (119,577 cycles) in seven strips, on the RTL with disabled
+       PEs holding their register files clear (Design review, S6 and S13).
+       Before that fix ``cn_pe_rf_checker`` stopped the run. With every PE
+       enabled
        (``mapping_conv3x3_19_c128_eight_strips``) it reaches 42.0% (123,626
        cycles), reloading the weights of both output-channel tiles for every
        tile. With resident weights (``mapping_conv3x3_19_c128_resident``) it
@@ -209,8 +211,9 @@ architecture, section Performance targets.
    * - ``perf_conv3x3_28_c256_maxpool``, INT8 3x3 conv, C = M = 256, 28 x 28
        output, 2 x 2 stride-2 max pool, output-channel and channel tiles
      - at least 70%
-     - not measured, stopped by ``cn_pe_rf_checker`` as above (7 strips of
-       4). With every PE enabled (``_eight_strips``) it reaches 61.8%
+     - 64.5% (700,547 cycles) in 7 strips of 4, on the RTL with disabled
+       PEs holding their register files clear. With every PE enabled
+       (``mapping_conv3x3_28_c256_maxpool_eight_strips``) it reaches 61.8%
        (730,790 cycles against 516,096 MAC cycles, 87.5% ideal), below the
        target. Two channel tiles keep the weights out of the GLB, so every
        tile loads its own
