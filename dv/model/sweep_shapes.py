@@ -7,6 +7,7 @@ from pathlib import Path
 import numpy as np
 
 import cn_mapper
+import cn_model
 
 KNOWN = Path(__file__).resolve().parent.parent / "tests" / "known_refusals.txt"
 
@@ -43,9 +44,8 @@ def layer_tensors(layer):
 def conv_output(shape):
     top, bottom, left, right = shape["pads"]
     dilation, stride = shape.get("dilation", 1), shape.get("stride", 1)
-    p_out = (shape["H"] + top + bottom - (shape["R"] - 1) * dilation - 1) // stride + 1
-    q_out = (shape["W"] + left + right - (shape["S"] - 1) * dilation - 1) // stride + 1
-    return p_out, q_out
+    return (cn_model.conv_output_size(shape["H"], shape["R"], stride, dilation, top, bottom),
+            cn_model.conv_output_size(shape["W"], shape["S"], stride, dilation, left, right))
 
 
 def draw_pool(rng, p_out, q_out):
