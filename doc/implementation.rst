@@ -181,7 +181,9 @@ endpoint of that path, the drain stall counter, at +330.8 ps.
 Area
 ~~~~
 
-The DMA is 359,800 cells (``make synth-cn_dma``). It was 346,728 before the
+The DMA is 367,338 cells (``make synth-cn_dma``), after the element pad
+bytes, the realigner row step and the paired slice loads. It was 359,800
+before them, 346,728 before the
 slice stores and read limits and 336,133 before slice mode and the context
 hold. In the 346,728-cell run the parts were:
 
