@@ -1127,100 +1127,258 @@ def map_conv(name, shape, mapping, tensors, dram):
 
 # CONVOLUTION, ROW STATIONARY
 
-RS_ROWS = 4                       # output rows per tile, one per PE row
+RS_PES = 16
 RS_PIXELS = 16                    # input pixels of a strip, two iact entries each
+RS_ROW_IDS = 15                   # iact row IDs 0 to 14, ID 15 matches every tag
+RS_SHORT_ROWS = 7                 # largest short count of a store
+RS_GROUPS = (1, 2, 4, 8)
+RS_POOLING = "the row-stationary mapping runs without pooling"
 
 
-def rs_strip(q_out, stride, span, mapping):
-    """Output pixels per strip: the mapping's, or the largest divisor of Q whose input fits the iact file."""
-    if "strip" in mapping:
-        return mapping["strip"]
-    fits = [k for k in range(1, cn_hw.PSUM_DEPTH + 1) if q_out % k == 0 and (k - 1) * stride + span <= RS_PIXELS]
-    if not fits:
+def rs_cover(total, most):
+    """Size, step and count of equal tiles that cover total, none larger than most.
+
+    When total does not split evenly the last tile starts early and overlaps
+    the one before, so the overlapped outputs are computed and stored twice.
+    """
+    for count in range(-(-total // most), total + 1):
+        if count == 1:
+            return total, 0, 1
+        size = -(-total // count)
+        step = -(-(total - size) // (count - 1))
+        size = total - (count - 1) * step
+        if 1 <= step <= size <= most:
+            return size, step, count
+    raise MappingError(f"{total} outputs do not split into tiles of at most {most}")
+
+
+def rs_shares(m_total, width, nodes, m_tiles=None):
+    """Output-channel tiles, channels per node and the channel step from one node's share to the next."""
+    if nodes == 1 and m_total <= width:
+        return 1, m_total, width
+    first = m_tiles or -(-m_total // (width * nodes))
+    for tiles in range(first, (m_tiles or 256) + 1):
+        units = nodes * tiles
+        if units == 1:
+            continue
+        for share in range(-(-m_total // units), width + 1):
+            step, rest = divmod(m_total - share, units - 1)
+            if not rest and 1 <= step <= share:
+                return tiles, share, step
+    raise MappingError(f"{m_total} output channels do not split into equal shares of at most {width} "
+                       f"over {nodes} nodes")
+
+
+@dataclass
+class RsPlan:
+    """Geometry of a row-stationary convolution (map_conv_rows)."""
+    lanes: int
+    nodes: int
+    group: int                    # PEs of a reduction group
+    pass_rows: int                # kernel rows of a pass
+    passes: int
+    blocks: int                   # output blocks of lanes channels per node
+    rows: int                     # output rows of a band
+    bands: int
+    short_rows: int
+    strip: int
+    strip_step: int
+    strips: int
+    split: int
+    c_pad: int
+    m_tiles: int
+    share: int
+    share_step: int
+    p_out: int
+    q_out: int
+    span: int
+    stride: int
+    dilation: int
+
+    @property
+    def ct(self):
+        return self.c_pad // self.split
+
+    @property
+    def pixels(self):
+        return (self.strip - 1) * self.stride + self.span
+
+    @property
+    def tiles(self):
+        return self.split * self.passes * self.m_tiles * self.strips * self.bands
+
+
+def rs_plan(shape, mapping, fmt):
+    """Kernel-row passes, replication and folding of a row-stationary convolution, without any tensor."""
+    c, m_total, r, s = shape["C"], shape["M"], shape["R"], shape["S"]
+    stride, dilation = shape.get("stride", 1), shape.get("dilation", 1)
+    top, bottom, left, right = shape["pads"]
+    p_out = (shape["H"] + top + bottom - (r - 1) * dilation - 1) // stride + 1
+    q_out = (shape["W"] + left + right - (s - 1) * dilation - 1) // stride + 1
+    if p_out < 1 or q_out < 1:
+        raise MappingError("the padded input is smaller than the kernel")
+    if not 1 <= dilation <= 7:
+        raise MappingError("the tap step of 16 * dilation bytes must fit the signed sequencer stride")
+    nodes = mapping.get("nodes", 1)
+    split = mapping.get("c_split", 1)
+    lanes = 16 if fmt == "int4" else 8
+
+    # PASSES AND REPLICATION
+    group = mapping.get("group", 4 if r > 2 else r)
+    if group not in RS_GROUPS:
+        raise MappingError(f"a reduction group of {group} PEs is not a power of two up to 8")
+    pass_rows = min(r, group)
+    passes = -(-r // pass_rows)
+    most_blocks = min(RS_PES // group, 64 // lanes)
+    blocks = mapping.get("blocks", min(most_blocks, -(-m_total // (lanes * nodes))))
+    if not 1 <= blocks <= most_blocks:
+        raise MappingError(f"{blocks} output blocks do not fit reduction groups of {group} PEs "
+                           f"and 64 parameter channels")
+    m_tiles, share, share_step = rs_shares(m_total, lanes * blocks, nodes, mapping.get("m_tiles"))
+    blocks = -(-share // lanes)
+    row_fit = (RS_ROW_IDS - 1 - (pass_rows - 1) * dilation) // stride + 1
+    if row_fit < 1:
+        raise MappingError("input rows of a pass must leave iact row ID 15, which matches every tag, unused")
+    rows = min(RS_PES // (group * blocks), row_fit, p_out, mapping.get("rows", RS_PES))
+    while p_out % rows > RS_SHORT_ROWS:
+        rows -= 1
+    bands = -(-p_out // rows)
+
+    # STRIPS
+    span = (s - 1) * dilation + 1
+    most = min(cn_hw.PSUM_DEPTH // 2 if lanes == 16 else cn_hw.PSUM_DEPTH, (RS_PIXELS - span) // stride + 1)
+    if most < 1:
         raise MappingError("no strip of the output row fits the register files")
-    return max(fits)
+    if "strip" in mapping:
+        if mapping["strip"] > most:
+            raise MappingError("a strip must fit the register files")
+        most = mapping["strip"]
+    strip, strip_step, strips = rs_cover(q_out, most)
+
+    c_pad = -(-c // (16 * split)) * 16 * split
+    if max(bands, strips, passes, split, m_tiles) > 256:
+        raise MappingError("more than 256 tiles on a tile level")
+    plan = RsPlan(lanes, nodes, group, pass_rows, passes, blocks, rows, bands, p_out % rows if bands > 1 else 0,
+                  strip, strip_step, strips, split, c_pad, m_tiles, share, share_step, p_out, q_out, span,
+                  stride, dilation)
+    return plan
+
+
+def rs_levels(counts, level3, short, rank):
+    """Tile level of each loop: the reductions innermost, a loop on level 3 only when level3 allows it.
+
+    counts maps loop names to counts, reductions first. A short loop takes
+    level 2 or 3, and with rank the free loops stay off levels 0 and 1.
+    """
+    reductions = [n for n in ("split", "passes") if counts[n] > 1 or rank]
+    free = [n for n in ("m", "strips", "bands") if counts[n] > 1]
+    if len(reductions) + len(free) > 4:
+        raise MappingError("channel tiles, kernel-row passes, output-channel tiles, strips and bands need more "
+                           "than four tile levels")
+    spare = [level for level in range(len(reductions), 4)]
+    for order in itertools.permutations(spare, len(free)):
+        placed = dict(zip(free, order))
+        if any(level == 3 and not level3(n) for n, level in placed.items()):
+            continue
+        if short in placed and placed[short] < 2:
+            continue
+        levels = dict(zip(reductions, range(len(reductions))), **placed)
+        names = [None] * 4
+        for n, level in levels.items():
+            names[level] = n
+        return names
+    raise MappingError("the loop on tile level 3 needs a tile stride of whole 256-byte units")
 
 
 def map_conv_rows(name, shape, mapping, tensors, dram):
-    """Row-stationary convolution: PE 4q + G*b + r convolves kernel row r of the pass with input row q*stride + r.
+    """Row-stationary convolution: PE pitch*q + G*b + r convolves kernel row r of the pass with input row
+    q*stride + r*dilation.
 
-    A reduction group of G PEs adds the kernel rows of output row q and block
-    b in the drain. Small kernels leave room for several output blocks in
-    one group of four PEs (replication), and strips, passes of four kernel
-    rows and channel tiles fold the rest of the layer over the tile loop.
+    A reduction group of G PEs adds the kernel rows of output row q and
+    block b in the drain. Small kernels leave room for several output blocks
+    or rows (replication), and passes of G kernel rows, channel tiles,
+    output-channel tiles, strips and bands fold the rest over the tile loop.
     """
+    if mapping.get("pool"):
+        raise MappingError(RS_POOLING)
+    fmt = layer_format(tensors)
+    plan = rs_plan(shape, mapping, fmt)
     h, w, c, m_total = shape["H"], shape["W"], shape["C"], shape["M"]
     r, s = shape["R"], shape["S"]
-    stride = shape.get("stride", 1)
-    dilation = shape.get("dilation", 1)
+    stride, dilation = plan.stride, plan.dilation
     top, bottom, left, right = shape["pads"]
-    nodes = mapping.get("nodes", 1)
-    split = mapping.get("c_split", 1)
-    lanes = 8
-    fp8 = layer_format(tensors) in FP8_FORMATS
-    if layer_format(tensors) != "int8" and not fp8:
-        raise MappingError("the row-stationary mapping runs INT8 and FP8 only")
-    if shape.get("groups", 1) != 1 or mapping.get("pool"):
-        raise MappingError("the row-stationary mapping runs without groups or pooling")
-    if not 1 <= dilation <= 7:
-        raise MappingError("the tap step of 16 * dilation bytes must fit the signed sequencer stride")
-
-    # REPLICATION AND FOLDING
-    passes = -(-r // RS_ROWS)
-    pass_rows = r if passes == 1 else RS_ROWS
-    group = RS_ROWS if pass_rows > 2 else pass_rows
-    blocks = mapping.get("blocks", -(-m_total // (lanes * nodes)))
-    if not 1 <= blocks <= RS_ROWS // group:
-        raise MappingError(f"{blocks} output blocks do not fit reduction groups of {group} PEs")
-    if m_total != lanes * blocks * nodes and not (nodes == 1 and blocks == 1 and m_total <= lanes):
-        raise MappingError("M must be 8 times the blocks per node times the nodes, or at most 8 on one node")
-    span = (s - 1) * dilation + 1
-    p_out = (h + top + bottom - (r - 1) * dilation - 1) // stride + 1
-    q_out = (w + left + right - span) // stride + 1
-    strip = rs_strip(q_out, stride, span, mapping)
-    strips = q_out // strip
-    pixels = (strip - 1) * stride + span
-    rows_in = (RS_ROWS - 1) * stride + (pass_rows - 1) * dilation + 1
-    bands = -(-p_out // RS_ROWS)
-    short_rows = p_out % RS_ROWS
-    if q_out % strip or strip > cn_hw.PSUM_DEPTH or pixels > RS_PIXELS:
-        raise MappingError("a strip must divide Q and fit the register files")
-    if (RS_ROWS - 1) * stride + (group - 1) * dilation + 1 > 15:
-        raise MappingError("input rows of a pass must leave iact row ID 15, which matches every tag, unused")
-    if max(bands, strips, passes, split) > 256:
-        raise MappingError("more than 256 tiles on a tile level")
-    c_pad = -(-c // 16) * 16 if split == 1 else c
-    if c_pad % (16 * split):
-        raise MappingError("input channels of each channel tile must be a multiple of 16")
-    ct = c_pad // split
+    groups = shape.get("groups", 1)
+    lanes, nodes, group, blocks, rows = plan.lanes, plan.nodes, plan.group, plan.blocks, plan.rows
+    pass_rows, passes, split, m_tiles = plan.pass_rows, plan.passes, plan.split, plan.m_tiles
+    strip, strips, bands, p_out, q_out = plan.strip, plan.strips, plan.bands, plan.p_out, plan.q_out
+    int4 = lanes == 16
+    width = lanes * blocks                        # output channels of a node
+    ct, c_pad = plan.ct, plan.c_pad
     cpairs = ct // 16
+    pixels = plan.pixels
+    rows_in = (rows - 1) * stride + (pass_rows - 1) * dilation + 1
     pixel_rows = cpairs
     row_rows = pixels * pixel_rows
-    tags = blocks * pass_rows                     # weight tag rows G*b + r, contiguous
+    tags = blocks * pass_rows
     reduce = split > 1 or passes > 1
     reductions = split * passes
-    tile_weight_rows = blocks * lanes * ct * pass_rows * s // 16
-    record_bytes = 8 * lanes * blocks
-    packed_output = m_total >= lanes
-    row_units = strip * blocks + (strip * blocks) % 2 if packed_output else 2 * strip
-    words = strip * RS_ROWS * blocks
+    node_bytes = width // lanes * 8 * ct * pass_rows * s
+    tile_weight_rows = node_bytes // 16
+    record_bytes = 8 * width
+    whole = (plan.share, plan.share_step) == (width, width) and m_total == width * nodes * m_tiles
+    units = width // 8                            # output units of a pixel
+    pixel_units = units if whole else 2 * -(-units // 2)
+    row_units = strip * pixel_units + strip * pixel_units % 2
+    words = strip * rows * blocks * (2 if int4 else 1)
+
+    # The static load of the whole region holds back the first tile, so by default the weights stay
+    # resident only when a tile that reloads them would spend at least half its MAC cycles loading.
+    reload_cycles = (nodes * tile_weight_rows * 16 + rows_in * pixels * ct) // BEAT_BYTES
+    exposed = 2 * reload_cycles >= cpairs * s * 16 * strip
+    resident = reduce and m_tiles == 1 and mapping.get("resident_weights", exposed) and reductions <= 256
+
+    # TILE LEVELS
+    # DRAM tile strides of every loop for the weights, iacts, params and store
+    m_weight_bytes = -(-passes * split * nodes * node_bytes // 256) * 256
+    m_param_bytes = -(-nodes * record_bytes // 256) * 256
+    strides = {
+        "split": (nodes * node_bytes, ct, 0, 0),
+        "passes": (split * nodes * node_bytes, pass_rows * dilation * w * c, 0, 0),
+        "m": (m_weight_bytes, 0, m_param_bytes, nodes * plan.share_step),
+        "strips": (0, plan.strip_step * stride * c, 0, plan.strip_step * m_total),
+        "bands": (0, rows * stride * w * c, 0, rows * q_out * m_total),
+    }
+    coords = {"split": (0, 0), "passes": (0, pass_rows * dilation), "m": (0, 0),
+              "strips": (plan.strip_step * stride, 0), "bands": (0, rows * stride)}
+    counts = {"split": split, "passes": passes, "m": m_tiles, "strips": strips, "bands": bands}
+
+    def levels(rank):
+        return rs_levels(counts, lambda n: all(x % 256 == 0 for x in strides[n]),
+                         "bands" if plan.short_rows else None, rank)
+
+    # A resident weight source finds its tile's part by the rank of levels 0 and 1, so they hold the reductions.
+    try:
+        names = levels(resident)
+    except MappingError:
+        if not resident:
+            raise
+        resident = False
+        names = levels(False)
+
+    def per_level(stream):
+        return [strides[n][stream] if n else 0 for n in names]
 
     def place(resident):
         glb = GlbAllocator()
         if resident:
             weights = glb.take("weights", reductions * tile_weight_rows, False)
         else:
-            weights = glb.take("weights", tile_weight_rows, reduce)
-        bases = [weights, glb.take("params", record_bytes // 16, False), glb.take("iacts", rows_in * row_rows, True),
-                 glb.take("output", RS_ROWS * row_units // 2, True)]
+            weights = glb.take("weights", tile_weight_rows, reduce or m_tiles > 1)
+        bases = [weights, glb.take("params", record_bytes // 16, m_tiles > 1),
+                 glb.take("iacts", rows_in * row_rows, True), glb.take("output", rows * row_units // 2, True)]
         bases.append(glb.take("psums", words, True) if reduce else None)
         return glb, bases
 
-    # The static load of the whole region holds back the first tile, so by default the weights stay
-    # resident only when a tile that reloads them would spend at least half its MAC cycles loading.
-    reload_cycles = (nodes * tile_weight_rows * 16 + rows_in * pixels * ct) // BEAT_BYTES
-    exposed = 2 * reload_cycles >= cpairs * s * 16 * strip
-    resident = reduce and mapping.get("resident_weights", exposed) and reductions <= 256
     if resident:
         try:
             glb, bases = place(True)
@@ -1231,43 +1389,45 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     w_base, p_base, i_base, o_base, psum_base = bases
 
     # DRAM
+    weights = np.asarray(tensors["w"])
+    if groups > 1:
+        # zero weights outside each group's input channels
+        weights = dense_group_weights(weights, groups, c)
+    if not whole:
+        weights, tensors = share_blocks(weights, tensors, nodes * m_tiles, width, plan.share, plan.share_step)
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
-    padded = np.zeros((nodes * blocks * lanes, c_pad, passes * pass_rows, s), dtype=np.int8)
-    padded[:m_total, :c, :r] = tensors["w"]
-    # entry (c, r, s) of block b in node n holds W[8(n*blocks+b)+i][c][r][s] in byte i, rows in
-    # (pass, channel tile, node, channel pair block, s, channel pair, b, r) order, or node first with
-    # resident weights
-    parts = padded.reshape(nodes, blocks, lanes, split, cpairs, 8, 2, passes, pass_rows, s)
-    order = (0, 7, 3, 4, 9, 5, 1, 8, 6, 2) if resident else (7, 3, 0, 4, 9, 5, 1, 8, 6, 2)
-    w_bytes = np.ascontiguousarray(parts.transpose(order)).tobytes()
-    node_bytes = len(w_bytes) // (nodes * reductions)
+    padded = np.zeros((m_tiles * nodes * width, c_pad, passes * pass_rows, s), dtype=np.int8)
+    padded[:len(weights), :c, :r] = weights
+    # entry (c, r, s) of block b holds W[width*(t*nodes+n)+lanes*b+i][c][r][s] as lane i, rows in
+    # (output-channel tile, pass, channel tile, node, channel pair block, s, channel pair, b, r) order, or
+    # node first with resident weights
+    parts = padded.reshape(m_tiles, nodes, blocks, lanes, split, cpairs, 8, 2, passes, pass_rows, s)
+    order = (0, 1, 8, 4, 5, 10, 6, 2, 9, 7, 3) if resident else (0, 8, 4, 1, 5, 10, 6, 2, 9, 7, 3)
+    entries = np.ascontiguousarray(parts.transpose(order))
+    # INT4 entries hold the 16 lanes two per byte
+    w_bytes = (cn_model.pack_int4(entries) if int4 else entries).tobytes()
+    if m_tiles > 1:
+        tile_bytes = len(w_bytes) // m_tiles
+        w_bytes = b"".join(w_bytes[k * tile_bytes:(k + 1) * tile_bytes].ljust(m_weight_bytes, b"\0")
+                           for k in range(m_tiles))
     w_addr = dram.take(len(w_bytes))
-    p_bytes = layer_params(tensors, lanes * blocks * nodes)
+    p_bytes = layer_params(tensors, m_tiles * nodes * width)
+    if m_tiles > 1:
+        tile_bytes = nodes * record_bytes
+        p_bytes = b"".join(p_bytes[k * tile_bytes:(k + 1) * tile_bytes].ljust(m_param_bytes, b"\0")
+                           for k in range(m_tiles))
     p_addr = dram.take(len(p_bytes))
     y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
     mp = new_mapping(name, tensors,
                      {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
                       "params": (p_addr, len(p_bytes)), "output": (y_addr, p_out * q_out * m_total)},
                      [(w_addr, w_bytes), (p_addr, p_bytes)])
-
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
     d.node_mask = (1 << nodes) - 1
-    # Level 3 strides are whole 256-byte units, so the outer of strips and bands goes there only when it allows.
-    band_strides = (RS_ROWS * stride * w * c, RS_ROWS * q_out * m_total) if bands > 1 else (0, 0)
-    strip_strides = (strip * stride * c, strip * m_total) if strips > 1 else (0, 0)
-    if bands == 1 or (strips > 1 and all(x % 256 == 0 for x in band_strides)):
-        outer = (bands, (0, RS_ROWS * stride), band_strides, strips, (strip * stride, 0), strip_strides)
-        band_level = 3
-    elif strips == 1 or all(x % 256 == 0 for x in strip_strides):
-        outer = (strips, (strip * stride, 0), strip_strides, bands, (0, RS_ROWS * stride), band_strides)
-        band_level = 2
-    else:
-        raise MappingError("strips and bands both folded need a tile stride of whole 256-byte units")
-    level3, coord3, strides3, level2, coord2, strides2 = outer
-    d.tile_counts = [split, passes, level2, level3]
-    d.tile_reduce_mask = 0b11 if reduce else 0
+    d.tile_counts = [counts[n] if n else 1 for n in names]
+    d.tile_reduce_mask = sum(1 << k for k, n in enumerate(names) if n in ("split", "passes"))
     d.group_log2 = group.bit_length() - 1
     for n in range(nodes):
         d.routes[cn_desc.PLANE_WEIGHT0][n] = n
@@ -1282,13 +1442,14 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
         wl.count3, wl.stride3, wl.glb_stride3 = nodes, reductions * node_bytes, NODE_ROW_STEP
     else:
         wl.elem_bytes = node_bytes
-        wl.static, wl.streaming = not reduce, reduce
+        wl.streaming = reduce or m_tiles > 1
+        wl.static = not wl.streaming
         wl.count3, wl.stride3, wl.glb_stride3 = nodes, node_bytes, NODE_ROW_STEP
-        wl.tile_stride = [nodes * node_bytes, split * nodes * node_bytes, 0, 0]
+        wl.tile_stride = per_level(0)
 
     il = d.loads[1]
     il.enable, il.streaming, il.elem_bytes = True, True, ct
-    il.elem_pad = c_pad - c
+    il.elem_pad = c_pad - c if split == 1 else 0
     il.pad_value = tensors["pad_value"] & 0xFF
     il.dram_base = (x_addr - left * c - top * w * c) & cn_hw.ADDR_MASK
     il.limit = x_addr + h * w * c
@@ -1296,39 +1457,43 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     il.count1, il.stride1, il.origin1, il.extent1 = pixels, c, -left, w
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
     il.origin2, il.extent2 = -top, h
-    il.coord1 = [0, 0, coord2[0], coord3[0]]
-    il.coord2 = [0, RS_ROWS * dilation, coord2[1], coord3[1]]
-    il.tile_stride = [ct, RS_ROWS * dilation * w * c, strides2[0], strides3[0]]
+    il.coord1 = [coords[n][0] if n else 0 for n in names]
+    il.coord2 = [coords[n][1] if n else 0 for n in names]
+    il.tile_stride = per_level(1)
 
     pl = d.loads[2]
-    pl.enable, pl.static, pl.elem_bytes = True, True, record_bytes
+    pl.enable, pl.elem_bytes = True, record_bytes
+    pl.static, pl.streaming = m_tiles == 1, m_tiles > 1
     pl.dram_base, pl.glb_base = p_addr, p_base
     pl.count3, pl.stride3, pl.glb_stride3 = nodes, record_bytes, NODE_ROW_STEP
+    pl.tile_stride = per_level(2) if m_tiles > 1 else [0] * 4
 
     st = d.store
     st.enable, st.streaming = True, True
     st.glb_base, st.dram_base = o_base, y_addr
-    if packed_output:
-        st.elem_bytes = lanes * blocks
-        st.count1, st.stride1 = strip, m_total
-        st.count2, st.stride2, st.glb_stride2 = RS_ROWS, q_out * m_total, row_units // 2
-        st.count3, st.stride3, st.glb_stride3 = nodes, lanes * blocks, NODE_ROW_STEP
+    st.count1, st.stride1 = strip, m_total
+    st.count2, st.stride2, st.glb_stride2 = rows, q_out * m_total, row_units // 2
+    if whole:
+        st.elem_bytes = width
+        st.count3, st.stride3, st.glb_stride3 = nodes, width, NODE_ROW_STEP
     else:
-        st.elem_bytes = m_total
-        st.count2, st.stride2, st.glb_stride2 = RS_ROWS, q_out * m_total, strip
-        st.count3, st.stride3, st.glb_stride3 = strip, m_total, 1
-    st.tile_stride = [0, 0, strides2[1], strides3[1]]
-    if short_rows:
-        st.short_rows, st.short_level, st.short_index = short_rows, band_level, bands - 1
+        # Every pixel of a node starts a GLB row, so that its share can start a store element.
+        st.slice, st.elem_bytes = True, plan.share
+        st.count3, st.stride3, st.glb_stride3 = nodes, plan.share_step, NODE_ROW_STEP
+    st.tile_stride = per_level(3)
+    if plan.short_rows:
+        st.short_rows, st.short_level, st.short_index = plan.short_rows, names.index("bands"), bands - 1
 
     # CLUSTER
+    pitch = group * blocks
     pe_mask = 0
-    for q in range(RS_ROWS):
+    for q in range(rows):
         for b in range(blocks):
             for kernel_row in range(pass_rows):
-                pe = RS_ROWS * q + group * b + kernel_row
+                pe = pitch * q + group * b + kernel_row
                 pe_mask |= 1 << pe
-                d.pe_ids[pe] = PeIds(iact_row=q * stride + kernel_row * dilation, weight_row=group * b + kernel_row)
+                d.pe_ids[pe] = PeIds(iact_row=q * stride + kernel_row * dilation, weight_row=kernel_row,
+                                     weight_col=b)
     d.pe_mask = pe_mask
     d.levels = [
         SeqLevel(count=cpairs, iact_release=2 * pixels, reduce=True),
@@ -1340,12 +1505,14 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     ]
 
     # NETWORK SOURCES
+    # weight tags carry the kernel row in the row and the block in the column
     ws = d.sources[cn_desc.PLANE_WEIGHT0]
     ws.enable, ws.base = True, w_base
-    ws.streaming, ws.resident = reduce and not resident, resident
-    ws.counts = [cpairs, s, 8, tags]
-    ws.strides = [s * 8 * tags, 8 * tags, tags, 1]
+    ws.streaming, ws.resident = wl.streaming, resident
+    ws.counts = [cpairs, s * 8, blocks, pass_rows]
+    ws.strides = [s * 8 * tags, tags, pass_rows, 1]
     ws.row_steps = [0, 0, 0, 1]
+    ws.col_steps = [0, 0, 1, 0]
     src = d.sources[cn_desc.PLANE_IACT0]
     src.enable, src.streaming, src.base = True, True, i_base
     src.counts = [cpairs, rows_in, pixels, 1]
@@ -1356,28 +1523,70 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     if reduce:
         for nest in (d.psum_read, d.psum_write):
             nest.enable, nest.base = True, psum_base
-            nest.counts = [strip, RS_ROWS * blocks, 1, 1]
-            nest.strides = [RS_ROWS * blocks, 1, 0, 0]
+            nest.counts = [strip, words // strip, 1, 1]
+            nest.strides = [words // strip, 1, 0, 0]
 
     # POST-PROCESSOR
+    # A drain step gives the words of one pixel, q outer and b inner, and with INT4 weights
+    # accumulators 0-7 of every group before accumulators 8-15.
     ppu = d.ppu
     ppu.enable, ppu.out_streaming, ppu.out_base = True, True, o_base * 2
-    if packed_output:
-        ppu.counts = [strip, RS_ROWS, blocks, 1]
-        ppu.out_strides = [blocks, row_units, 1, 0]
-        ppu.chan_steps = [0, 0, lanes, 0]
+    if int4:
+        ppu.counts = [strip, 2, rows, blocks]
+        ppu.out_strides = [pixel_units, 1, row_units, 2]
+        ppu.chan_steps = [0, 8, 0, 16]
     else:
-        ppu.counts = [strip, RS_ROWS, 1, 1]
-        ppu.out_strides = [2, row_units, 0, 0]
-    ppu.param_base, ppu.param_channels = p_base, lanes * blocks
+        ppu.counts = [strip, rows, blocks, 1]
+        ppu.out_strides = [pixel_units, row_units, 1, 0]
+        ppu.chan_steps = [0, 0, lanes, 0]
+    ppu.param_base, ppu.param_streaming, ppu.param_channels = p_base, m_tiles > 1, width
     set_output_format(d, tensors)
 
-    mp.tiles = reductions * strips * bands
-    mp.macs = p_out * q_out * m_total * c * r * s
+    mp.tiles = plan.tiles
+    mp.macs = p_out * q_out * m_total * c // groups * r * s
     check_mapping(mp, list(range(nodes)), mapping.get("tile_limit", 0))
     mp.fill_per_tile = cpairs * max(rows_in * pixels, s * 8 * tags)
     count_traffic(mp)
     return mp
+
+
+def rs_estimate(plan, fmt):
+    """MAC cycles of a row-stationary plan: the larger of its sequencer steps and network words per tile."""
+    cpairs = plan.ct // 16
+    s = (plan.span - 1) // plan.dilation + 1
+    steps = cpairs * s * 16 * plan.strip * (2 if fmt in FP8_FORMATS else 1)
+    rows_in = (plan.rows - 1) * plan.stride + (plan.pass_rows - 1) * plan.dilation + 1
+    fill = cpairs * max(rows_in * plan.pixels, s * 8 * plan.blocks * plan.pass_rows)
+    return plan.tiles * (max(steps, fill) + cn_hw.TILE_OVERHEAD)
+
+
+def rs_options(shape, mapping, fmt):
+    """Row-stationary mappings of a convolution with their estimated MAC cycles, best first."""
+    fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool", "dataflow")}
+    c, r = shape["C"], shape["R"]
+    groups = [fixed["group"]] if "group" in fixed else [4 if r > 2 else r] + ([8] if r > 4 else [])
+    options = []
+    for nodes, split, group, blocks in itertools.product(
+            [fixed["nodes"]] if "nodes" in fixed else [8, 4, 2, 1],
+            [fixed["c_split"]] if "c_split" in fixed else [1, 2, 4, 8, 16, 32, 64, 128],
+            groups, [fixed["blocks"]] if "blocks" in fixed else range(1, 9)):
+        if split > 1 and 16 * split > c + 15 * split:
+            continue
+        option = dict(fixed, nodes=nodes, c_split=split, group=group, blocks=blocks)
+        try:
+            plan = rs_plan(shape, option, fmt)
+        except MappingError:
+            continue
+        if plan.blocks != blocks:
+            continue
+        # GLB rows of the weights and iacts of a tile, to skip what cannot fit
+        rows_in = (plan.rows - 1) * plan.stride + (plan.pass_rows - 1) * plan.dilation + 1
+        weight_rows = plan.blocks * plan.ct * plan.pass_rows * (shape["S"]) // 2
+        if weight_rows + rows_in * plan.pixels * plan.ct // 16 > BANK_ROWS:
+            continue
+        options.append((rs_estimate(plan, fmt), plan.tiles, -nodes, option))
+    options.sort(key=lambda item: item[:3])
+    return [(item[0], item[3]) for item in options]
 
 
 # FULLY CONNECTED
@@ -2190,12 +2399,10 @@ def reduction_plan(layer):
     split = mapping.get("c_split", 1)
     if mapping.get("dataflow") == "row stationary":
         # passes of kernel rows outside channel tiles, and the rows past R of the last pass give -0
-        ct = c // split
-        passes = -(-r // RS_ROWS)
-        pass_rows = r if passes == 1 else RS_ROWS
-        return [[[(range(t * ct, (t + 1) * ct), range(row, row + 1))
-                  for row in range(k * pass_rows, (k + 1) * pass_rows)]]
-                for k in range(passes) for t in range(split)]
+        plan = rs_plan(shape, mapping, layer["format"])
+        return [[[(range(t * plan.ct, (t + 1) * plan.ct), range(row, row + 1))
+                  for row in range(k * plan.pass_rows, (k + 1) * plan.pass_rows)]]
+                for k in range(plan.passes) for t in range(plan.split)]
     chain = mapping.get("chain", 1)
     groups = shape.get("groups", 1)
     lanes = 16 if layer.get("format") == "int4" else 8
@@ -2314,19 +2521,19 @@ def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
     error when none maps.
     """
     if mapping.get("dataflow") == "row stationary":
+        if "pool" in mapping:
+            raise MappingError(RS_POOLING)
         reasons = {}
-        splits = [mapping["c_split"]] if "c_split" in mapping else [1, 2, 4, 8, 16, 32, 64, 128]
-        for nodes, split in itertools.product([mapping["nodes"]] if "nodes" in mapping else [8, 4, 2, 1], splits):
-            if split > 1 and shape["C"] % (16 * split):
-                continue
-            option = {key: value for key, value in mapping.items() if key not in ("plan", "pool")}
-            option.update(nodes=nodes, c_split=split)
+        for _, option in rs_options(shape, mapping, layer_format(tensors))[:attempts]:
             try:
-                mp = map_conv_rows(name, shape, option, tensors, dram)
+                mp = map_conv_rows(name, shape, dict(option, pool=mapping["pool"]) if "pool" in mapping else option,
+                                   tensors, dram)
                 mp.chosen = option
                 return mp
             except MappingError as error:
                 reasons[str(error)] = reasons.get(str(error), 0) + 1
+        if not reasons:
+            raise MappingError("no row-stationary option fits the register files and the GLB")
         raise MappingError("no row-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))
     reasons = {}
     options = conv_options(shape, mapping, layer_format(tensors))
