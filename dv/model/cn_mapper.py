@@ -1179,8 +1179,10 @@ class RsPlan:
     passes: int
     blocks: int                   # output blocks of lanes channels per node
     rows: int                     # output rows of a band
+    band_step: int
     bands: int
-    short_rows: int
+    short: str                    # "bands" or "strips", the loop whose last tile the store trims
+    short_count: int
     strip: int
     strip_step: int
     strips: int
@@ -1239,26 +1241,44 @@ def rs_plan(shape, mapping, fmt):
     row_fit = (RS_ROW_IDS - 1 - (pass_rows - 1) * dilation) // stride + 1
     if row_fit < 1:
         raise MappingError("input rows of a pass must leave iact row ID 15, which matches every tag, unused")
-    rows = min(RS_PES // (group * blocks), row_fit, p_out, mapping.get("rows", RS_PES))
-    while p_out % rows > RS_SHORT_ROWS:
-        rows -= 1
-    bands = -(-p_out // rows)
-
-    # STRIPS
+    rows_most = min(RS_PES // (group * blocks), row_fit, p_out, mapping.get("rows", RS_PES))
     span = (s - 1) * dilation + 1
-    most = min(cn_hw.PSUM_DEPTH // 2 if lanes == 16 else cn_hw.PSUM_DEPTH, (RS_PIXELS - span) // stride + 1)
-    if most < 1:
+    strip_most = min(cn_hw.PSUM_DEPTH // 2 if lanes == 16 else cn_hw.PSUM_DEPTH, (RS_PIXELS - span) // stride + 1)
+    if strip_most < 1:
         raise MappingError("no strip of the output row fits the register files")
     if "strip" in mapping:
-        if mapping["strip"] > most:
+        if mapping["strip"] > strip_most:
             raise MappingError("a strip must fit the register files")
-        most = mapping["strip"]
-    strip, strip_step, strips = rs_cover(q_out, most)
+        strip_most = mapping["strip"]
+
+    # SHORT BANDS OR STRIPS
+    # The store trims one of the two at the layer's edge with its short count, and the other one covers
+    # the output with equal tiles, the last overlapping the one before.
+    def trimmed(most, total):
+        size = most
+        while total % size > RS_SHORT_ROWS and total > size:
+            size -= 1
+        count = -(-total // size)
+        return min(size, total), size, count, total % size if count > 1 else 0
+
+    choices = {}
+    for short in ("bands", "strips"):
+        if mapping.get("short", short) != short:
+            continue
+        if short == "bands":
+            rows, band_step, bands, short_count = trimmed(rows_most, p_out)
+            strip, strip_step, strips = rs_cover(q_out, strip_most)
+        else:
+            strip, strip_step, strips, short_count = trimmed(strip_most, q_out)
+            rows, band_step, bands = rs_cover(p_out, rows_most)
+        choices[short] = (strips * bands, rows, band_step, bands, strip, strip_step, strips, short_count)
+    short = min(choices, key=lambda k: choices[k][0])
+    _, rows, band_step, bands, strip, strip_step, strips, short_count = choices[short]
 
     c_pad = -(-c // (16 * split)) * 16 * split
     if max(bands, strips, passes, split, m_tiles) > 256:
         raise MappingError("more than 256 tiles on a tile level")
-    plan = RsPlan(lanes, nodes, group, pass_rows, passes, blocks, rows, bands, p_out % rows if bands > 1 else 0,
+    plan = RsPlan(lanes, nodes, group, pass_rows, passes, blocks, rows, band_step, bands, short, short_count,
                   strip, strip_step, strips, split, c_pad, m_tiles, share, share_step, p_out, q_out, span,
                   stride, dilation)
     return plan
@@ -1327,7 +1347,8 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     record_bytes = 8 * width
     whole = (plan.share, plan.share_step) == (width, width) and m_total == width * nodes * m_tiles
     units = width // 8                            # output units of a pixel
-    pixel_units = units if whole else 2 * -(-units // 2)
+    by_rows = plan.short == "bands"               # output block in rows of pixels, else in columns
+    pixel_units = units if whole and by_rows else 2 * -(-units // 2)
     row_units = strip * pixel_units + strip * pixel_units % 2
     words = strip * rows * blocks * (2 if int4 else 1)
 
@@ -1346,15 +1367,15 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
         "passes": (split * nodes * node_bytes, pass_rows * dilation * w * c, 0, 0),
         "m": (m_weight_bytes, 0, m_param_bytes, nodes * plan.share_step),
         "strips": (0, plan.strip_step * stride * c, 0, plan.strip_step * m_total),
-        "bands": (0, rows * stride * w * c, 0, rows * q_out * m_total),
+        "bands": (0, plan.band_step * stride * w * c, 0, plan.band_step * q_out * m_total),
     }
     coords = {"split": (0, 0), "passes": (0, pass_rows * dilation), "m": (0, 0),
-              "strips": (plan.strip_step * stride, 0), "bands": (0, rows * stride)}
+              "strips": (plan.strip_step * stride, 0), "bands": (0, plan.band_step * stride)}
     counts = {"split": split, "passes": passes, "m": m_tiles, "strips": strips, "bands": bands}
 
     def levels(rank):
         return rs_levels(counts, lambda n: all(x % 256 == 0 for x in strides[n]),
-                         "bands" if plan.short_rows else None, rank)
+                         plan.short if plan.short_count else None, rank)
 
     # A resident weight source finds its tile's part by the rank of levels 0 and 1, so they hold the reductions.
     try:
@@ -1468,12 +1489,17 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     pl.count3, pl.stride3, pl.glb_stride3 = nodes, record_bytes, NODE_ROW_STEP
     pl.tile_stride = per_level(2) if m_tiles > 1 else [0] * 4
 
+    # The store's count2 walks the loop it trims, the rows of a band or the columns of a strip.
     st = d.store
     st.enable, st.streaming = True, True
     st.glb_base, st.dram_base = o_base, y_addr
-    st.count1, st.stride1 = strip, m_total
-    st.count2, st.stride2, st.glb_stride2 = rows, q_out * m_total, row_units // 2
-    if whole:
+    if by_rows:
+        st.count1, st.stride1 = strip, m_total
+        st.count2, st.stride2, st.glb_stride2 = rows, q_out * m_total, row_units // 2
+    else:
+        st.count1, st.stride1 = rows, q_out * m_total
+        st.count2, st.stride2, st.glb_stride2 = strip, m_total, rows * pixel_units // 2
+    if whole and by_rows:
         st.elem_bytes = width
         st.count3, st.stride3, st.glb_stride3 = nodes, width, NODE_ROW_STEP
     else:
@@ -1481,8 +1507,9 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
         st.slice, st.elem_bytes = True, plan.share
         st.count3, st.stride3, st.glb_stride3 = nodes, plan.share_step, NODE_ROW_STEP
     st.tile_stride = per_level(3)
-    if plan.short_rows:
-        st.short_rows, st.short_level, st.short_index = plan.short_rows, names.index("bands"), bands - 1
+    if plan.short_count:
+        last = bands if plan.short == "bands" else strips
+        st.short_rows, st.short_level, st.short_index = plan.short_count, names.index(plan.short), last - 1
 
     # CLUSTER
     pitch = group * blocks
@@ -1531,13 +1558,14 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     # accumulators 0-7 of every group before accumulators 8-15.
     ppu = d.ppu
     ppu.enable, ppu.out_streaming, ppu.out_base = True, True, o_base * 2
+    pixel_step, row_step = (pixel_units, row_units) if by_rows else (rows * pixel_units, pixel_units)
     if int4:
         ppu.counts = [strip, 2, rows, blocks]
-        ppu.out_strides = [pixel_units, 1, row_units, 2]
+        ppu.out_strides = [pixel_step, 1, row_step, 2]
         ppu.chan_steps = [0, 8, 0, 16]
     else:
         ppu.counts = [strip, rows, blocks, 1]
-        ppu.out_strides = [pixel_units, row_units, 1, 0]
+        ppu.out_strides = [pixel_step, row_step, 1, 0]
         ppu.chan_steps = [0, 0, lanes, 0]
     ppu.param_base, ppu.param_streaming, ppu.param_channels = p_base, m_tiles > 1, width
     set_output_format(d, tensors)
@@ -1563,28 +1591,38 @@ def rs_estimate(plan, fmt):
 def rs_options(shape, mapping, fmt):
     """Row-stationary mappings of a convolution with their estimated MAC cycles, best first."""
     fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool", "dataflow")}
-    c, r = shape["C"], shape["R"]
-    groups = [fixed["group"]] if "group" in fixed else [4 if r > 2 else r] + ([8] if r > 4 else [])
+    c, r, s = shape["C"], shape["R"], shape["S"]
     options = []
-    for nodes, split, group, blocks in itertools.product(
+    for nodes, split, group, blocks, halved in itertools.product(
             [fixed["nodes"]] if "nodes" in fixed else [8, 4, 2, 1],
             [fixed["c_split"]] if "c_split" in fixed else [1, 2, 4, 8, 16, 32, 64, 128],
-            groups, [fixed["blocks"]] if "blocks" in fixed else range(1, 9)):
-        if split > 1 and 16 * split > c + 15 * split:
+            [fixed["group"]] if "group" in fixed else RS_GROUPS,
+            [fixed["blocks"]] if "blocks" in fixed else range(1, 9), (0, 1)):
+        if split > 1 and 16 * (split - 1) >= c or group >= 2 * r:
             continue
         option = dict(fixed, nodes=nodes, c_split=split, group=group, blocks=blocks)
         try:
             plan = rs_plan(shape, option, fmt)
+            if halved:
+                # a shorter strip, for layers whose input rows only fit the GLB that way
+                if plan.strip < 2 or "strip" in fixed:
+                    continue
+                option["strip"] = plan.strip // 2
+                plan = rs_plan(shape, option, fmt)
         except MappingError:
             continue
         if plan.blocks != blocks:
             continue
         # GLB rows of the weights and iacts of a tile, to skip what cannot fit
         rows_in = (plan.rows - 1) * plan.stride + (plan.pass_rows - 1) * plan.dilation + 1
-        weight_rows = plan.blocks * plan.ct * plan.pass_rows * (shape["S"]) // 2
+        weight_rows = plan.blocks * plan.ct * plan.pass_rows * s // 2
         if weight_rows + rows_in * plan.pixels * plan.ct // 16 > BANK_ROWS:
             continue
         options.append((rs_estimate(plan, fmt), plan.tiles, -nodes, option))
+    if not options:
+        # the reason of the default mapping, or else the GLB
+        rs_plan(shape, fixed, fmt)
+        raise MappingError("no row-stationary option fits the register files and the GLB")
     options.sort(key=lambda item: item[:3])
     return [(item[0], item[3]) for item in options]
 
@@ -2532,8 +2570,6 @@ def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
                 return mp
             except MappingError as error:
                 reasons[str(error)] = reasons.get(str(error), 0) + 1
-        if not reasons:
-            raise MappingError("no row-stationary option fits the register files and the GLB")
         raise MappingError("no row-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))
     reasons = {}
     options = conv_options(shape, mapping, layer_format(tensors))
