@@ -1227,11 +1227,12 @@ fields the descriptor already has:
 Inside the bounds the mapper still refuses the following shapes. The shape
 sweep (``make shapes``) lists them as known refusals:
 
-* FP8 layers with C not a multiple of 16, FP8 groups smaller than a block
-  and FP8 row-stationary layers of more than one pass, whose zero weights
-  meet input bytes that may be NaN.
-* Row-stationary layers with INT4 weights, groups or pooling, or with M
-  not a whole number of blocks per node.
+* FP8 layers with C not a multiple of 16 and FP8 groups smaller than a
+  block, whose zero weights meet input bytes that may be NaN.
+* Row-stationary layers with fused pooling, and row-stationary layers
+  that need five tile loops or whose only candidate for tile level 3 has
+  DRAM tile strides that are not whole 256-byte units (Row-stationary
+  mapping).
 * A fused pool with stride 3 (the descriptor holds strides 1 and 2), a
   fused pool over a short last row tile or over width tiles, and pooling
   across row tiles with channel tiles.
@@ -1292,13 +1293,12 @@ channel shares each can waste more than half of the MACs.
      - any group count that divides C and M, in one of the forms of the
        Grouped mapping section
    * - convolution, row stationary
-     - INT8 or FP8, without
-       groups or pooling, dilation at most 7, a strip of at most 16 output
-       pixels and ``(strip - 1) * stride + (S - 1) * dilation + 1`` at most
-       16 input pixels, ``3 * stride + (G - 1) * dilation + 1`` at most 15
-       input rows per pass, and M equal to 8 times the blocks per node
-       times the nodes (or at most 8 on one node). Input channels per
-       channel tile are a multiple of 16, rounded up without channel tiles
+     - every number format, groups as a dense layer, any M as partial
+       channel shares, without pooling, dilation at most 7, a strip of at
+       most 16 output pixels (8 with INT4 weights) and ``(strip - 1) *
+       stride + (S - 1) * dilation + 1`` at most 16 input pixels, at most
+       15 input rows per band and pass, and at most four tile loops
+       (Row-stationary mapping)
    * - depthwise
      - INT8, INT4 weights, E4M3 and E5M2, C from 1 to 1,024, R and S from 1
        to 5, stride 1 or 2 and at most R, no dilation, H and W from 1 to
@@ -1318,83 +1318,123 @@ Row-stationary mapping
 
 With ``"dataflow": "row stationary"`` a convolution follows the row-stationary
 dataflow (Efficient Processing of Deep Neural Networks, section 5.7.4). Each
-node computes one or more blocks of 8 output channels for 4 output rows and
-one strip of output pixels per tile, and node 0 broadcasts the input rows to
-every node.
+node computes one or more blocks of output channels for a band of output
+rows and one strip of output pixels per tile, and node 0 broadcasts the
+input rows to every node. A block is 8 output channels, or 16 with INT4
+weights, which the MAC updates in one step (MAC arithmetic).
 
-A reduction group of G PEs holds the kernel rows of one pass. G is R
-rounded up to 1, 2 or 4 when R is at most 4, and 4 otherwise. The layer is
-replicated over the PEs a small kernel leaves free, and folded over tiles
-where it exceeds the array (section 5.6 of the same book):
+A reduction group of G PEs (1, 2, 4 or 8) holds the kernel rows of one
+pass, ``min(R, G)`` of them, and the layer runs ``ceil(R / G)`` passes. By
+default G is R rounded up to 1, 2 or 4, and 4 when R is above 4. The layer
+is replicated over the PEs a small kernel leaves free, and folded over
+tiles where it exceeds the array (section 5.6 of the same book):
 
-* PE ``4q + G*b + r`` convolves kernel row r of the pass with input row
-  ``q * stride + r * dilation`` of the tile for output row q and output
-  block b of the node, over the channels of the tile and the S taps, which
-  lie ``dilation`` pixels apart. PEs with ``G*b + r`` at or above ``blocks
-  * G``, and PEs with r at or above R on a single pass, are disabled.
+* PE ``G*B*q + G*b + r`` convolves kernel row r of the pass with input row
+  ``q * stride + r * dilation`` of the tile for output row q of the band
+  and output block b of the node's B blocks, over the channels of the tile
+  and the S taps, which lie ``dilation`` pixels apart. PEs with r at or
+  above R on a single pass are disabled.
 * The reduction group size is G, so the drain adds the kernel rows of each
   output row and block. A drain step hands one word per output row and
-  block, q outer and b inner.
+  block, q outer and b inner. With INT4 weights it hands accumulators 0 to
+  7 of every group and then accumulators 8 to 15.
 * Iact words carry tag row ``q * stride + r * dilation`` and go to every PE
-  with that iact row ID (column ID 15), whatever its block. Weight words
-  carry tag row ``G*b + r`` and go to the PEs with that weight row ID.
+  with that iact row ID (column ID 15). Weight words carry tag row r and
+  tag column b.
 * Both networks send one block of 16 channels at a time, all input rows or
   kernel rows and blocks of it before the next, so that no PE runs ahead of
   another by more than a block.
 
-The mapping keys are ``nodes``, ``blocks`` (output blocks per node, 1 to
-``4 / G``, by default the fewest that hold M), ``strip`` (output pixels per
-strip, by default the largest divisor of Q that fits) and ``c_split``
-(channel tiles, default 1). The tile levels, level 0 innermost, are:
+The limits of a node are:
+
+* B is at most ``16 / G`` and ``64 / 8`` (``64 / 16`` with INT4 weights),
+  the parameter channels of the post-processor.
+* A band has at most ``16 / (G * B)`` output rows, and its
+  ``(rows - 1) * stride + (min(R, G) - 1) * dilation + 1`` input rows must
+  be at most 15, so that iact row ID 15, which matches every tag, stays
+  unused.
+* A strip has at most 16 output pixels (8 with INT4 weights), and its
+  ``(strip - 1) * stride + (S - 1) * dilation + 1`` input pixels at most 16,
+  two iact entries each.
+
+Output channels are spread over the nodes as partial channel shares (Layer
+shapes). Node n of output-channel tile t stores ``share`` channels from
+``(t * nodes + n) * step`` on, at most 8B (16B) of them, and the lanes past
+the share get zero weights and zero parameter records. A grouped layer runs
+as a dense one with zero weights outside each group's input channels, so
+its estimated utilization counts only the group's MACs. C is rounded up to
+16 times the channel tiles. With one channel tile the load writes the
+rounded-up channels as element pad bytes, and otherwise the last tile reads
+into the next pixel, whose bytes meet zero weights. In FP8 the products of
+these zero weights are -0, so the padding is exact whatever bytes it meets.
+
+The store trims either the last band or the last strip of the layer with
+its short count, which holds at most 7 rows or pixels. The other of the two
+covers the output with tiles of equal size, and when it does not split
+evenly the last tile starts early and overlaps the one before, so that the
+overlapped outputs are computed and stored twice with equal values.
+``"short"`` (``"bands"`` or ``"strips"``) chooses, and by default the
+mapper takes the one with fewer tiles.
+
+The mapping keys are ``nodes``, ``group``, ``blocks`` (B, by default the
+fewest that hold M on the nodes), ``strip`` (the largest strip, by default
+the longest that fits), ``rows`` (the largest band), ``c_split`` (channel
+tiles), ``m_tiles``, ``short`` and ``resident_weights``. With ``"plan":
+"auto"`` the mapper estimates the MAC cycles of every node count, channel
+split, group and block count, with the longest strip and band and with
+strips of a half and a quarter and bands of half that length, and maps the
+best in turn until one passes every check. The loops of the tile loop are:
 
 .. list-table::
    :header-rows: 1
 
-   * - level
+   * - loop
      - count
      - reduction
-   * - 0
-     - channel tiles (C folded)
+   * - channel tiles
+     - ``c_split``
      - yes
-   * - 1
-     - passes of G kernel rows, ``ceil(R / 4)`` when R is above 4 (R
-       folded)
+   * - passes
+     - ``ceil(R / G)``
      - yes
-   * - 2
-     - strips (Q / strip) or bands of 4 output rows (``ceil(P / 4)``)
+   * - output-channel tiles
+     - ``m_tiles``
      - no
-   * - 3
-     - the other of the two
+   * - strips
+     - strips of the output width
+     - no
+   * - bands
+     - bands of the output height
      - no
 
-A level with a count of one goes on level 3. With several strips and
-several bands, bands go on level 3 when their tile strides (``4 * stride *
-W * C`` input bytes, ``4 * Q * M`` output bytes) are multiples of 256 bytes,
-the unit of the level-3 DRAM tile stride, and strips go there when theirs
-(``strip * stride * C``, ``strip * M``) are. The mapper refuses the layer
-otherwise.
+The reductions take the innermost levels, channel tiles inside passes, and
+the other loops follow. A loop with a count of one takes no level. Level 3
+takes a loop only when its DRAM tile strides are multiples of 256 bytes, the
+unit of the level-3 stride, and the trimmed loop goes on level 2 or 3, the
+levels of the short count. The mapper refuses a layer that needs five loops
+or has no such order.
 
-* A tile loads the ``3 * stride + (G - 1) * dilation + 1`` input rows of
-  its band and pass and the strip's ``(strip - 1) * stride + (S - 1) *
-  dilation + 1`` pixels into a streaming region. Pass p starts ``4 * p *
-  dilation`` rows below the band. Kernel rows of the last pass at or above R
-  have zero weights.
-* Weights are static with one pass and one channel tile. A folded layer
-  either keeps the weights of all its passes and channel tiles resident
-  (below) or has each tile load the weights of its pass and channel tile
-  into a streaming region.
+* A tile loads the input rows of its band and pass and the strip's input
+  pixels into a streaming region. Pass p starts ``G * p * dilation`` rows
+  below the band. Kernel rows of the last pass at or above R have zero
+  weights.
+* Weights are static with one pass, one channel tile and one
+  output-channel tile. A folded layer either keeps the weights of all its
+  passes and channel tiles resident (below) or has each tile load the
+  weights of its pass, channel tile and output-channel tile into a
+  streaming region. The weights and parameter records of an output-channel
+  tile start on a 256-byte boundary in DRAM.
 * Tiles that are not the last of their reduction write their psums to the
-  psum region (``strip * 4 * blocks`` words, in drain order), and the next
-  tile of the reduction adds them back.
-* The post-processor packs the output pixels of each row of the strip
-  without gaps, ``8 * blocks`` bytes per pixel, and the store writes the
-  strip's columns of the 4 output rows. With M below 8 every pixel takes a
-  GLB row of its own, because a store element of M bytes starts a run.
-
-When P is not a multiple of 4 the last band is short. It runs like the
-others, with the input rows below the tensor loaded as padding, and its
-store carries a short count of ``P mod 4`` rows on the band's tile level,
-so the rows past the tensor are computed but never written.
+  psum region (one word per pixel, output row and block, two with INT4
+  weights, in drain order), and the next tile of the reduction adds them
+  back.
+* With a trimmed band the post-processor packs the output pixels of each
+  row of the strip, 8B bytes per pixel when the shares fill the blocks of
+  every node, and the store writes the strip's columns of the band's rows.
+  Otherwise every pixel takes GLB rows of its own, because a share that
+  does not fill the blocks must start a store run, and with a trimmed
+  strip the block is laid out column by column, so that the store's count2
+  walks the pixels of a row.
 
 With resident weights the prologue loads every pass and channel tile of a
 node's weights into one static region, in tile order (pass outer, channel
@@ -1411,8 +1451,10 @@ a per-tile weight load is hidden behind the previous tile when it is short.
 The mapper therefore keeps the weights resident when a tile that reloads
 them would need at least half of its MAC cycles for its load at 32 bytes a
 cycle, and ``"resident_weights"`` (true or false) overrides that choice. It
-falls back to per-tile weights when the region does not fit the GLB or a
-reduction has more than 256 tiles, the range of the rank.
+falls back to per-tile weights when the region does not fit the GLB, a
+reduction has more than 256 tiles, the layer has output-channel tiles (the
+rank counts levels 0 and 1 only) or the passes and channel tiles cannot
+keep levels 0 and 1.
 
 Weight interleaved multicast
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

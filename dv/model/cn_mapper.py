@@ -1593,21 +1593,21 @@ def rs_options(shape, mapping, fmt):
     fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool", "dataflow")}
     c, r, s = shape["C"], shape["R"], shape["S"]
     options = []
-    for nodes, split, group, blocks, halved in itertools.product(
+    for nodes, split, group, blocks, shorter in itertools.product(
             [fixed["nodes"]] if "nodes" in fixed else [8, 4, 2, 1],
             [fixed["c_split"]] if "c_split" in fixed else [1, 2, 4, 8, 16, 32, 64, 128],
             [fixed["group"]] if "group" in fixed else RS_GROUPS,
-            [fixed["blocks"]] if "blocks" in fixed else range(1, 9), (0, 1)):
+            [fixed["blocks"]] if "blocks" in fixed else range(1, 9), ((1, 1), (2, 1), (4, 1), (1, 2), (2, 2))):
         if split > 1 and 16 * (split - 1) >= c or group >= 2 * r:
             continue
         option = dict(fixed, nodes=nodes, c_split=split, group=group, blocks=blocks)
         try:
             plan = rs_plan(shape, option, fmt)
-            if halved:
-                # a shorter strip, for layers whose input rows only fit the GLB that way
-                if plan.strip < 2 or "strip" in fixed:
+            # shorter strips and bands, for layers whose input only fits the GLB that way
+            if shorter != (1, 1):
+                if plan.strip < shorter[0] or plan.rows < shorter[1] or {"strip", "rows"} & set(fixed):
                     continue
-                option["strip"] = plan.strip // 2
+                option.update(strip=plan.strip // shorter[0], rows=plan.rows // shorter[1])
                 plan = rs_plan(shape, option, fmt)
         except MappingError:
             continue

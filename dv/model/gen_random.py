@@ -441,6 +441,32 @@ def draw_any_shape(rng, number_format, pooling=False):
     return with_format(layer, rng, number_format)
 
 
+def draw_row_stationary_any(rng, number_format):
+    """A row-stationary convolution of odd size, any channel counts, groups and asymmetric pads."""
+    r, s = int(rng.integers(1, 8)), int(rng.integers(1, 6))
+    window = {"R": r, "S": s, "stride": int(rng.integers(1, 4)), "dilation": int(rng.choice([1, 1, 2])),
+              "pads": [int(rng.integers(0, r)), int(rng.integers(0, r)), int(rng.integers(0, s)),
+                       int(rng.integers(0, s))]}
+    h, w = int(rng.integers(1, 24)), int(rng.integers(1, 40))
+    p_out, q_out = conv_output(h, w, window)
+    if p_out < 1 or q_out < 1:
+        return None
+    groups = int(rng.choice([1, 1, 2, 4]))
+    c = groups * int(rng.integers(1, 41 // groups + 1))
+    m = groups * int(rng.integers(1, 81 // groups + 1))
+    shape = {"H": h, "W": w, "C": c, "M": m, **window}
+    if groups > 1:
+        shape["groups"] = groups
+    mapping = {"dataflow": "row stationary", "nodes": int(rng.choice([1, 2, 4, 8])),
+               "short": str(rng.choice(["bands", "strips"]))}
+    if rng.random() < 0.3:
+        mapping["c_split"] = 2
+    if r > 4 and rng.random() < 0.5:
+        mapping["group"] = 8
+    layer = {"kind": "conv", "shape": shape, "quant": draw_quant(rng, True), "mapping": mapping}
+    return with_format(layer, rng, number_format)
+
+
 # MAPPING KINDS
 # One entry per mapping the mapper takes: name, layer drawer and formats.
 # A pending entry is drawn only once the mapper accepts it.
@@ -480,7 +506,7 @@ MAPPING_KINDS = [
     MappingKind("row stationary dilation", draw_row_stationary_dilated, INT_AND_FP8),
     MappingKind("conv any shape", draw_any_shape, EVERY_FORMAT),
     MappingKind("conv any shape pooled", lambda rng, number_format: draw_any_shape(rng, number_format, True),
-                EVERY_FORMAT),
+                EVERY_FORMAT),    MappingKind("row stationary any shape", draw_row_stationary_any, EVERY_FORMAT),
 ]
 
 
