@@ -391,3 +391,22 @@ exist yet, the row says so.
      - minor
      - Open. The end-to-end perf cases measure the chosen mapping.
      - Perf cases of the layer shapes in ``make top``.
+   * - S16
+     - A row-stationary band now holds up to 15 output rows (one kernel
+       row and one block per group). With 25 output rows in bands of 15,
+       the last band has 10 rows, which the store's 3-bit short count
+       cannot express, so the rows past the tensor would be written.
+     - serious
+     - The mapper lowers the band until the last one is at most 7 rows
+       short (bands of 12 for 25 rows), or trims the strips instead.
+     - The mapper check of ``make model-check``, and the instance case
+       conv1x1_row_stationary_25rows of make top.
+   * - S17
+     - A channel share that does not fill a node's blocks (M = 40 with
+       INT4 weights on two nodes, 20 channels in two blocks of 16) cannot
+       be stored from pixels packed 32 bytes apart, because every store
+       element of 20 bytes starts at byte 0 of a GLB row.
+     - serious
+     - Each pixel of such a block takes whole GLB rows, and the store
+       walks it in slice mode, one element per pixel and node.
+     - Instance case ``int4_conv3x3_row_stationary_m40``.

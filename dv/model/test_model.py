@@ -297,6 +297,12 @@ def mapper_refusals():
                   not refused(cn_mapper.map_conv, "c", dict(shape, M=16), pooled, tensors, take)))
     cases.append(("convolution pooling of a short last row tile",
                   refused(cn_mapper.map_conv, "c", dict(shape, H=5), pooled, tensors, take)))
+    # a band of 12 rows over 25 output rows, whose last band of one row the store's short count holds
+    tall = dict(shape, H=25, R=1, S=1, pads=[0, 0, 0, 0])
+    store = cn_mapper.map_conv_rows("c", tall, {"dataflow": "row stationary", "short": "bands"},
+                                    dict(tensors, w=np.zeros((8, 16, 1, 1), np.int8)), take).descriptor.store
+    cases.append(("row-stationary bands above 8 rows leave a short band of at most 7 rows",
+                  store.count2 > 8 and 1 <= store.short_rows <= 7))
     fc_shape, fc_tensors = small_fc()
     cases.append(("INT4 fully connected with eight PEs", refused(cn_mapper.map_fc, "fc", fc_shape, {"pes": 8},
                                                                  dict(fc_tensors, format="int4"), take)))
