@@ -1284,12 +1284,37 @@ def rs_plan(shape, mapping, fmt):
     return plan
 
 
-def rs_levels(counts, level3, short, rank):
-    """Tile level of each loop: the reductions innermost, a loop on level 3 only when level3 allows it.
+def rs_loops(plan, shape):
+    """DRAM tile strides (weights, iacts, params, store), iact coordinate steps and counts of the tile loops."""
+    w, c, m_total, s = shape["W"], shape["C"], shape["M"], shape["S"]
+    nodes, stride, dilation = plan.nodes, plan.stride, plan.dilation
+    node_bytes = plan.blocks * 8 * plan.ct * plan.pass_rows * s
+    m_weight_bytes = -(-plan.passes * plan.split * nodes * node_bytes // 256) * 256
+    m_param_bytes = -(-nodes * 8 * plan.lanes * plan.blocks // 256) * 256
+    strides = {
+        "split": (nodes * node_bytes, plan.ct, 0, 0),
+        "passes": (plan.split * nodes * node_bytes, plan.pass_rows * dilation * w * c, 0, 0),
+        "m": (m_weight_bytes, 0, m_param_bytes, nodes * plan.share_step),
+        "strips": (0, plan.strip_step * stride * c, 0, plan.strip_step * m_total),
+        "bands": (0, plan.band_step * stride * w * c, 0, plan.band_step * plan.q_out * m_total),
+    }
+    coords = {"split": (0, 0), "passes": (0, plan.pass_rows * dilation), "m": (0, 0),
+              "strips": (plan.strip_step * stride, 0), "bands": (0, plan.band_step * stride)}
+    counts = {"split": plan.split, "passes": plan.passes, "m": plan.m_tiles, "strips": plan.strips,
+              "bands": plan.bands}
+    return strides, coords, counts
 
-    counts maps loop names to counts, reductions first. A short loop takes
-    level 2 or 3, and with rank the free loops stay off levels 0 and 1.
+
+def rs_levels(plan, strides, counts, rank):
+    """Tile level of each loop: the reductions innermost, and on level 3 only a loop whose strides allow it.
+
+    A trimmed loop takes level 2 or 3, and with rank the other loops stay off levels 0 and 1.
     """
+    short = plan.short if plan.short_count else None
+
+    def level3(n):
+        return all(x % 256 == 0 for x in strides[n])
+
     reductions = [n for n in ("split", "passes") if counts[n] > 1 or rank]
     free = [n for n in ("m", "strips", "bands") if counts[n] > 1]
     if len(reductions) + len(free) > 4:
@@ -1359,23 +1384,10 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     resident = reduce and m_tiles == 1 and mapping.get("resident_weights", exposed) and reductions <= 256
 
     # TILE LEVELS
-    # DRAM tile strides of every loop for the weights, iacts, params and store
-    m_weight_bytes = -(-passes * split * nodes * node_bytes // 256) * 256
-    m_param_bytes = -(-nodes * record_bytes // 256) * 256
-    strides = {
-        "split": (nodes * node_bytes, ct, 0, 0),
-        "passes": (split * nodes * node_bytes, pass_rows * dilation * w * c, 0, 0),
-        "m": (m_weight_bytes, 0, m_param_bytes, nodes * plan.share_step),
-        "strips": (0, plan.strip_step * stride * c, 0, plan.strip_step * m_total),
-        "bands": (0, plan.band_step * stride * w * c, 0, plan.band_step * q_out * m_total),
-    }
-    coords = {"split": (0, 0), "passes": (0, pass_rows * dilation), "m": (0, 0),
-              "strips": (plan.strip_step * stride, 0), "bands": (0, plan.band_step * stride)}
-    counts = {"split": split, "passes": passes, "m": m_tiles, "strips": strips, "bands": bands}
+    strides, coords, counts = rs_loops(plan, shape)
 
     def levels(rank):
-        return rs_levels(counts, lambda n: all(x % 256 == 0 for x in strides[n]),
-                         plan.short if plan.short_count else None, rank)
+        return rs_levels(plan, strides, counts, rank)
 
     # A resident weight source finds its tile's part by the rank of levels 0 and 1, so they hold the reductions.
     try:
@@ -1427,6 +1439,7 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     entries = np.ascontiguousarray(parts.transpose(order))
     # INT4 entries hold the 16 lanes two per byte
     w_bytes = (cn_model.pack_int4(entries) if int4 else entries).tobytes()
+    m_weight_bytes, m_param_bytes = strides["m"][0], strides["m"][2]
     if m_tiles > 1:
         tile_bytes = len(w_bytes) // m_tiles
         w_bytes = b"".join(w_bytes[k * tile_bytes:(k + 1) * tile_bytes].ljust(m_weight_bytes, b"\0")
@@ -1593,6 +1606,7 @@ def rs_options(shape, mapping, fmt):
     fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool", "dataflow")}
     c, r, s = shape["C"], shape["R"], shape["S"]
     options = []
+    level_error = None
     for nodes, split, group, blocks, shorter in itertools.product(
             [fixed["nodes"]] if "nodes" in fixed else [8, 4, 2, 1],
             [fixed["c_split"]] if "c_split" in fixed else [1, 2, 4, 8, 16, 32, 64, 128],
@@ -1618,9 +1632,16 @@ def rs_options(shape, mapping, fmt):
         weight_rows = plan.blocks * plan.ct * plan.pass_rows * s // 2
         if weight_rows + rows_in * plan.pixels * plan.ct // 16 > BANK_ROWS:
             continue
+        try:
+            rs_levels(plan, *rs_loops(plan, shape)[::2], False)
+        except MappingError as error:
+            level_error = error
+            continue
         options.append((rs_estimate(plan, fmt), plan.tiles, -nodes, option))
     if not options:
-        # the reason of the default mapping, or else the GLB
+        # the reason of the tile levels or of the default mapping, or else the GLB
+        if level_error:
+            raise level_error
         rs_plan(shape, fixed, fmt)
         raise MappingError("no row-stationary option fits the register files and the GLB")
     options.sort(key=lambda item: item[:3])
@@ -2421,6 +2442,15 @@ def chain_slices(placement):
     return orders[0]
 
 
+def rs_chosen(layer):
+    """The options the planner takes for a row-stationary layer, found on zero tensors at the same sizes."""
+    shape, fmt = layer["shape"], layer["format"]
+    m, c = shape["M"], shape["C"] // shape.get("groups", 1)
+    tensors = {"format": fmt, "w": np.zeros((m, c, shape["R"], shape["S"]), np.int8), "bias": np.zeros(m),
+               "scale": np.ones(m), "clamp": [0, 0], "pad_value": 0, "x_addr": 1 << 32, "y_addr": 1 << 36}
+    return plan_conv(layer.get("name", "layer"), shape, layer["mapping"], tensors, DramAllocator(1 << 40)).chosen
+
+
 def reduction_plan(layer):
     """How the mapping splits each FP8 sum over tiles, chain clusters and drain-group PEs (cn_model.planned_sum).
 
@@ -2437,6 +2467,8 @@ def reduction_plan(layer):
     split = mapping.get("c_split", 1)
     if mapping.get("dataflow") == "row stationary":
         # passes of kernel rows outside channel tiles, and the rows past R of the last pass give -0
+        if mapping.get("plan") == "auto":
+            mapping = rs_chosen(layer)
         plan = rs_plan(shape, mapping, layer["format"])
         return [[[(range(t * plan.ct, (t + 1) * plan.ct), range(row, row + 1))
                   for row in range(k * plan.pass_rows, (k + 1) * plan.pass_rows)]]
