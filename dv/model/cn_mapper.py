@@ -1,4 +1,5 @@
 import dataclasses
+import functools
 import itertools
 import math
 from dataclasses import dataclass, field
@@ -1154,6 +1155,15 @@ def rs_cover(total, most):
 
 def rs_shares(m_total, width, nodes, m_tiles=None):
     """Output-channel tiles, channels per node and the channel step from one node's share to the next."""
+    shares = rs_share_search(m_total, width, nodes, m_tiles)
+    if shares is None:
+        raise MappingError(f"{m_total} output channels do not split into equal shares of at most {width} "
+                           f"over {nodes} nodes")
+    return shares
+
+
+@functools.lru_cache(maxsize=4096)
+def rs_share_search(m_total, width, nodes, m_tiles):
     if nodes == 1 and m_total <= width:
         return 1, m_total, width
     first = m_tiles or -(-m_total // (width * nodes))
@@ -1165,8 +1175,7 @@ def rs_shares(m_total, width, nodes, m_tiles=None):
             step, rest = divmod(m_total - share, units - 1)
             if not rest and 1 <= step <= share:
                 return tiles, share, step
-    raise MappingError(f"{m_total} output channels do not split into equal shares of at most {width} "
-                       f"over {nodes} nodes")
+    return None
 
 
 @dataclass
