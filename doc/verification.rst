@@ -276,10 +276,15 @@ measured cases as follows:
   output channels, so half or more of its MACs meet zero weights
   (``conv3x3_groups32`` at 3.0% and ``conv3x3_groups16`` at 6.0% end to
   end).
-* Row stationary runs a kernel taller than 4 rows in passes of 4 with zero
-  weights in the rows past R, and a short last band (P not a multiple of 4)
-  computes all four rows and stores only its own, so its PEs spend the
-  cycles of the missing rows on padding. Resident weights are read from the
+* Row stationary runs a kernel taller than its group in passes with zero
+  weights in the rows past R. A trimmed last band or strip computes its
+  whole size and stores only its own rows or pixels, and the other loop's
+  last tile overlaps the one before, so its PEs spend cycles on padding or
+  on outputs computed twice. A grouped layer runs dense with zero weights
+  outside each group, so its utilization falls with the group count
+  (``conv3x3_row_stationary_groups32`` at an estimated 1.8% in the mapping
+  report of ``make cases``), and a channel share that does not fill its
+  blocks leaves their other lanes idle. Resident weights are read from the
   GLB for every tile, so only the DRAM reload is saved, and a folded layer
   whose weights do not fit the GLB still reloads them for every strip and
   band. The static load of resident weights holds back the first tile, so
