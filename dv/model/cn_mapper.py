@@ -1270,6 +1270,8 @@ def rs_plan(shape, mapping, fmt):
         count = -(-total // size)
         return min(size, total), size, count, total % size if count > 1 else 0
 
+    if mapping.get("short", "bands") not in ("bands", "strips"):
+        raise MappingError("the trimmed loop is the bands or the strips")
     choices = {}
     for short in ("bands", "strips"):
         if mapping.get("short", short) != short:
@@ -1287,10 +1289,9 @@ def rs_plan(shape, mapping, fmt):
     c_pad = -(-c // (16 * split)) * 16 * split
     if max(bands, strips, passes, split, m_tiles) > 256:
         raise MappingError("more than 256 tiles on a tile level")
-    plan = RsPlan(lanes, nodes, group, pass_rows, passes, blocks, rows, band_step, bands, short, short_count,
+    return RsPlan(lanes, nodes, group, pass_rows, passes, blocks, rows, band_step, bands, short, short_count,
                   strip, strip_step, strips, split, c_pad, m_tiles, share, share_step, p_out, q_out, span,
                   stride, dilation)
-    return plan
 
 
 def rs_loops(plan, shape):
