@@ -148,7 +148,7 @@ class Ppu:
 class Pool:
     average: bool = False
     window: int = 2               # 2 or 3
-    stride: int = 1               # 1 or 2
+    stride: int = 1               # 1 to 3
     count_padded: bool = False
     top: int = 0
     left: int = 0
@@ -161,6 +161,8 @@ class Pool:
     in_height: int = 1
     out_width: int = 1
     out_height: int = 1
+    cut_columns: int = 0          # block columns past the valid width
+    cut_rows: int = 0             # block rows past the valid height of the last row tile
 
 
 @dataclass
@@ -327,8 +329,9 @@ def pack_pool(p, w):
     w[0] |= (field_bits(p.groups - 1, 3) << 8 | int(p.sparse) << 11 | field_bits(p.skip_first, 2) << 12
              | field_bits(p.extra_last, 2) << 14)
     w[1] |= (int(p.average) << 4 | field_bits(p.window - 2, 1) << 5 | field_bits(p.stride - 1, 1) << 6
-             | int(p.count_padded) << 7 | int(p.cross) << 23 | field_bits(p.top, 2) << 28
-             | field_bits(p.left, 2) << 30)
+             | int(p.count_padded) << 7 | int(p.cross) << 23 | field_bits(p.stride - 1 >> 1, 1) << 26
+             | field_bits(p.top, 2) << 28 | field_bits(p.left, 2) << 30)
+    w[W_PSUM_READ] |= field_bits(p.cut_columns, 8) << 16 | field_bits(p.cut_rows, 8) << 24
     w[W_CLUSTER + 1] = (field_bits(p.in_width - 1, 8) | field_bits(p.in_height - 1, 8) << 8
                         | field_bits(p.out_width - 1, 8) << 16 | field_bits(p.out_height - 1, 8) << 24)
 
@@ -342,12 +345,14 @@ def unpack_pool(w):
     p.cross = bool(w[1] >> 23 & 1)
     p.average = bool(w[1] >> 4 & 1)
     p.window = get_bits(w[1], 5, 1) + 2
-    p.stride = get_bits(w[1], 6, 1) + 1
+    p.stride = (get_bits(w[1], 26, 1) << 1 | get_bits(w[1], 6, 1)) + 1
     p.count_padded = bool(w[1] >> 7 & 1)
     p.top = get_bits(w[1], 28, 2)
     p.left = get_bits(w[1], 30, 2)
     geometry = w[W_CLUSTER + 1]
     p.in_width, p.in_height, p.out_width, p.out_height = (get_bits(geometry, 8 * k, 8) + 1 for k in range(4))
+    p.cut_columns = get_bits(w[W_PSUM_READ], 16, 8)
+    p.cut_rows = get_bits(w[W_PSUM_READ], 24, 8)
     return p
 
 

@@ -183,6 +183,9 @@ def check_descriptor(d):
         return FAULT_DESC_INVALID
     if d.store.enable and d.store.static:
         return FAULT_DESC_INVALID
+    pool = d.pool
+    if d.pooling and (pool.stride > 3 or pool.cut_columns >= pool.in_width or pool.cut_rows >= pool.in_height):
+        return FAULT_DESC_INVALID
     for level in d.levels:
         if level.iact_release > IACT_DEPTH or level.weight_release > WEIGHT_DEPTH:
             return FAULT_DESC_INVALID
@@ -773,7 +776,8 @@ def pool_run(d, node, half, glb, row_first=True, row_last=True):
 
     Across row tiles, rows above the block are the last rows of the previous
     row tile's block in the other half, and only the first and last row tiles
-    pad the top and bottom.
+    pad the top and bottom. Columns past the valid width, and rows past the
+    valid height at the last row tile, are padding.
     """
     p, ppu = d.pool, d.ppu
     fp8 = d.mac_mode in (MODE_E4M3, MODE_E5M2)
@@ -787,10 +791,13 @@ def pool_run(d, node, half, glb, row_first=True, row_last=True):
     def address(unit, other=False):
         return (node << 16) + output_unit(ppu, half ^ other, ppu.out_base + unit) * 8
 
+    height = p.in_height - p.cut_rows if row_last else p.in_height
+    width = p.in_width - p.cut_columns
+
     def inside(y):
         if not p.cross:
-            return 0 <= y < p.in_height
-        return (y >= 0 or not row_first) and (y < p.in_height or not row_last)
+            return 0 <= y < height
+        return (y >= 0 or not row_first) and (y < height or not row_last)
 
     for yo in range(first_row, rows):
         for xo in range(p.out_width):
@@ -798,7 +805,7 @@ def pool_run(d, node, half, glb, row_first=True, row_last=True):
             for r in range(p.window):
                 for c in range(p.window):
                     y, x = yo * p.stride - p.top + r, xo * p.stride - p.left + c
-                    if inside(y) and 0 <= x < p.in_width:
+                    if inside(y) and 0 <= x < width:
                         cells.append((y, x))
             for g in range(p.groups):
                 units = [glb[address(((y + p.in_height if y < 0 else y) * p.in_width + x) * pitch + g, y < 0):][:8]
@@ -972,8 +979,12 @@ class LayerRun:
                         raise LayerFault(FAULT_WATCHDOG)
                     ppu_run(d, node, half, self.glb, words)
                     if d.pooling:
-                        # the row tile is the tile's index on level 1, sent as its rank
-                        pool_run(d, node, half, self.glb, t[1] == 0, t[1] == d.tile_counts[1] - 1)
+                        # The row tile comes from the rank. The pass runs at the last
+                        # tile of a reduction, so channel tiles on level 0 end at count0 - 1.
+                        count0 = d.tile_counts[0]
+                        rank = (t[0] + count0 * t[1]) & 0xFF
+                        pool_run(d, node, half, self.glb, rank == count0 - 1,
+                                 rank == (count0 * d.tile_counts[1] - 1) & 0xFF)
         self.tiles += 1
         return last
 

@@ -189,6 +189,13 @@ module cn_cmd_front
     if (clamp_inverted(desc[DW_PPU][31:24], desc[DW_PPU+5][31:24], flags.mac_mode)) desc_invalid = 1'b1;
     if (desc[DW_PPU+5][22:16] > 7'd64) desc_invalid = 1'b1;
 
+    // pooling stride of 1 to 3 and a valid extent of at least one pixel
+    if (desc[DW_FLAGS][3]) begin
+      if (desc[DW_FLAGS][26] && desc[DW_FLAGS][6]) desc_invalid = 1'b1;
+      if (desc[DW_PSUM_RD][23:16] > desc[DW_CLUSTER+1][7:0]) desc_invalid = 1'b1;
+      if (desc[DW_PSUM_RD][31:24] > desc[DW_CLUSTER+1][15:8]) desc_invalid = 1'b1;
+    end
+
     // streams
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (stream_head[s][0]) begin

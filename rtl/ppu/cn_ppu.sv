@@ -56,9 +56,9 @@ module cn_ppu
   assign tile_active = tile.start && !tile.abort && active.tile_enable && tile.last;
 
   // ROW TILES
-  // The row tile is the tile's index on level 1. A layer that pools across
-  // row tiles has one tile on level 0, so that index is the tile rank, also
-  // for the first tile of a resume.
+  // The row tile is the tile's index on level 1, found from the rank of the
+  // tile start, so the first tile of a resume knows it too. Level 0 holds
+  // one tile or the channel tiles, whose last tile runs the pass.
   logic row_first;
   logic row_last;
 
@@ -67,8 +67,8 @@ module cn_ppu
       row_first <= 1'b0;
       row_last  <= 1'b0;
     end else if (tile_active && state == ST_IDLE) begin
-      row_first <= tile.rank == '0;
-      row_last  <= tile.rank == active.pool.row_tiles_m1;
+      row_first <= tile.rank == active.pool.first_rank;
+      row_last  <= tile.rank == active.pool.last_rank;
     end
   end
 

@@ -21,6 +21,7 @@ module cn_ppu_cfg
   logic [31:0] header_word;
   logic [31:0] flags_word;
   logic [31:0] pool_word;
+  logic [31:0] extent_word;
   logic [31:0] tiles_word;
   logic [31:0] psum_route_word;
   logic [PPU_WORDS-1:0][31:0] ppu_words;
@@ -35,6 +36,7 @@ module cn_ppu_cfg
       header_word <= '0;
       flags_word <= '0;
       pool_word <= '0;
+      extent_word <= '0;
       tiles_word <= '0;
       psum_route_word <= '0;
       ppu_words <= '0;
@@ -42,6 +44,7 @@ module cn_ppu_cfg
       if (cfg.addr == CFG_ADDR_W'(DW_HEADER)) header_word <= cfg.data;
       if (cfg.addr == CFG_ADDR_W'(DW_FLAGS)) flags_word <= cfg.data;
       if (cfg.addr == CFG_ADDR_W'(DW_POOL)) pool_word <= cfg.data;
+      if (cfg.addr == CFG_ADDR_W'(DW_POOL_EXTENT)) extent_word <= cfg.data;
       if (cfg.addr == CFG_ADDR_W'(DW_TILES)) tiles_word <= cfg.data;
       if (cfg.addr == CFG_ADDR_W'(DW_PSUM_ROUTE)) psum_route_word <= cfg.data;
       if (cfg.addr >= CFG_ADDR_W'(DW_PPU) && cfg.addr < CFG_ADDR_W'(DW_PPU + PPU_WORDS)) begin
@@ -115,17 +118,28 @@ module cn_ppu_cfg
   logic [OUT_ADDR_W-1:0] pitch;  // units of one pixel
   logic [OUT_ADDR_W-1:0] row_stride;
   logic [OUT_ADDR_W-1:0] block_units;
+  logic [           1:0] stride;
+  logic [           8:0] level0_tiles;
+  logic [           8:0] level1_tiles;
+  logic [          17:0] row_ranks;
 
   assign groups = OUT_ADDR_W'(header_word[10:8]) + 1'b1;
   assign pitch = header_word[11] ? groups << 1 : groups;
   assign row_stride = (OUT_ADDR_W'(pool_word[7:0]) + 1'b1) * pitch;
   assign block_units = (OUT_ADDR_W'(pool_word[15:8]) + 1'b1) * row_stride;
+  assign stride = {flags_word[26], flags_word[6]} + 1'b1;
+
+  // The pass runs at the last tile of a reduction, so with channel tiles on
+  // level 0 a row tile's pass sees rank count0 - 1 + count0 * t1.
+  assign level0_tiles = 9'(tiles_word[7:0]) + 1'b1;
+  assign level1_tiles = 9'(tiles_word[15:8]) + 1'b1;
+  assign row_ranks = level0_tiles * level1_tiles;
 
   always_comb begin
     decoded.pool.enable = flags_word[3];
     decoded.pool.average = flags_word[4];
     decoded.pool.window3 = flags_word[5];
-    decoded.pool.stride2 = flags_word[6];
+    decoded.pool.stride = stride;
     decoded.pool.count_pad = flags_word[7];
     decoded.pool.pad_top = flags_word[29:28];
     decoded.pool.pad_left = flags_word[31:30];
@@ -133,19 +147,22 @@ module cn_ppu_cfg
     decoded.pool.in_height_m1 = pool_word[15:8];
     decoded.pool.out_width_m1 = pool_word[23:16];
     decoded.pool.out_height_m1 = pool_word[31:24];
+    decoded.pool.valid_width_m1 = pool_word[7:0] - extent_word[23:16];
+    decoded.pool.valid_height_m1 = pool_word[15:8] - extent_word[31:24];
     decoded.pool.groups_m1 = header_word[10:8];
     decoded.pool.sparse = header_word[11];
     decoded.pool.across = flags_word[23];
     decoded.pool.skip_first = flags_word[23] ? header_word[13:12] : 2'd0;
     decoded.pool.extra_last = flags_word[23] ? header_word[15:14] : 2'd0;
-    decoded.pool.row_tiles_m1 = tiles_word[15:8];
+    decoded.pool.first_rank = tiles_word[7:0];
+    decoded.pool.last_rank = 8'(row_ranks - 1'b1);
     decoded.pool.pitch = pitch;
     decoded.pool.row_stride = row_stride;
     decoded.pool.first_addr = ppu.out_base - OUT_ADDR_W'(flags_word[29:28]) * row_stride
         - OUT_ADDR_W'(flags_word[31:30]) * pitch;
     decoded.pool.pool_base = ppu.out_base + block_units;
-    decoded.pool.column_step = flags_word[6] ? pitch << 1 : pitch;
-    decoded.pool.line_step = flags_word[6] ? row_stride << 1 : row_stride;
+    decoded.pool.column_step = OUT_ADDR_W'(stride) * pitch;
+    decoded.pool.line_step = OUT_ADDR_W'(stride) * row_stride;
     decoded.pool.block_units = block_units;
     decoded.pool.pool_line = (OUT_ADDR_W'(pool_word[23:16]) + 1'b1) * pitch;
     decoded.pool.float_mode = decoded.float_mode;

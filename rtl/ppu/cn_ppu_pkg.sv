@@ -22,6 +22,7 @@ package cn_ppu_pkg;
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned NEST_COUNT_W = 8;  // nest counts minus one
   localparam int unsigned DW_POOL = DW_CLUSTER + 1;  // pooling geometry
+  localparam int unsigned DW_POOL_EXTENT = DW_PSUM_RD;  // bits [31:16], columns and rows cut from the block
 
   // ==========================================================================
   // RECORDS
@@ -64,7 +65,7 @@ package cn_ppu_pkg;
     logic                  enable;
     logic                  average;
     logic                  window3;
-    logic                  stride2;
+    logic [1:0]            stride;         // 1 to 3
     logic                  count_pad;
     logic [1:0]            pad_top;
     logic [1:0]            pad_left;
@@ -72,12 +73,15 @@ package cn_ppu_pkg;
     logic [7:0]            in_height_m1;
     logic [7:0]            out_width_m1;
     logic [7:0]            out_height_m1;
+    logic [7:0]            valid_width_m1;  // columns the store keeps
+    logic [7:0]            valid_height_m1; // rows the store keeps at the last row tile
     logic [2:0]            groups_m1;
     logic                  sparse;         // a pixel spans twice its pooled groups
     logic                  across;         // windows reach into the previous row tile
     logic [1:0]            skip_first;     // pooled rows left out at the first row tile
     logic [1:0]            extra_last;     // pooled rows added at the last row tile
-    logic [7:0]            row_tiles_m1;
+    logic [7:0]            first_rank;     // rank of the first row tile's final tile
+    logic [7:0]            last_rank;
     logic [OUT_ADDR_W-1:0] first_addr;     // unit of the first window's top-left element
     logic [OUT_ADDR_W-1:0] pool_base;
     logic [OUT_ADDR_W-1:0] pitch;          // one input column

@@ -17,7 +17,7 @@ module cn_ppu_pool
            cn_glb_port_if.requester port
 );
 
-  localparam int unsigned COORD_W = 10;  // signed input coordinates
+  localparam int unsigned COORD_W = 11;  // signed input coordinates
   localparam int unsigned WRITE_DEPTH = 8;  // pooled units between the lanes and the port
   localparam int unsigned OPEN_W = $clog2(WRITE_DEPTH + 1);
 
@@ -57,6 +57,8 @@ module cn_ppu_pool
   logic                    last_window;
   logic   [           1:0] window_last;
   logic   [           7:0] out_y_last;
+  logic   [           7:0] height_last;  // last row before the bottom padding
+  logic   [   COORD_W-1:0] stride;
   logic   [           1:0] skip_rows;
   logic   [OUT_ADDR_W-1:0] skip_lines;  // skipped pooled rows in input units
   logic   [OUT_ADDR_W-1:0] skip_writes;  // and in pooled units
@@ -72,15 +74,18 @@ module cn_ppu_pool
   logic                    element_step;
 
   assign window_last = cfg.window3 ? 2'd2 : 2'd1;
+  assign stride = COORD_W'(cfg.stride);
   assign element_y = start_y + COORD_W'(window_row);
   assign element_x = start_x + COORD_W'(window_col);
-  assign row_outside = $signed(element_y) < 0 || $signed(element_y) > $signed({2'b00, cfg.in_height_m1});
+  assign row_outside = $signed(element_y) < 0 || $signed(element_y) > $signed({3'b000, height_last});
 
   // Across row tiles the block's top and bottom are padded only at the edges
   // of the layer, and rows above the block come from the previous row tile.
+  // Columns past the valid width and, at the last row tile, rows past the
+  // valid height hold partial sums of pad input, so they count as padding.
   assign previous_row = cfg.across && !row_first && $signed(element_y) < 0;
   assign row_padded = row_outside && (!cfg.across || ($signed(element_y) < 0 ? row_first : row_last));
-  assign column_outside = $signed(element_x) < 0 || $signed(element_x) > $signed({2'b00, cfg.in_width_m1});
+  assign column_outside = $signed(element_x) < 0 || $signed(element_x) > $signed({3'b000, cfg.valid_width_m1});
   assign padded = row_padded || column_outside;
   assign last_col = window_col == window_last;
   assign last_row = window_row == window_last;
@@ -93,7 +98,10 @@ module cn_ppu_pool
   assign skip_writes = (skip_rows[0] ? cfg.pool_line : '0) + (skip_rows[1] ? cfg.pool_line << 1 : '0);
 
   always_ff @(posedge clk) begin
-    if (state == ST_IDLE && start) out_y_last <= cfg.out_height_m1 + (row_last ? 8'(cfg.extra_last) : 8'd0);
+    if (state == ST_IDLE && start) begin
+      out_y_last  <= cfg.out_height_m1 + (row_last ? 8'(cfg.extra_last) : 8'd0);
+      height_last <= row_last ? cfg.valid_height_m1 : cfg.in_height_m1;
+    end
   end
   assign room = open_windows < OPEN_W'(WRITE_DEPTH);
 
@@ -143,7 +151,7 @@ module cn_ppu_pool
       group <= '0;
       window_row <= '0;
       window_col <= '0;
-      start_y <= (COORD_W'(skip_rows) << cfg.stride2) - COORD_W'(cfg.pad_top);
+      start_y <= COORD_W'(skip_rows) * stride - COORD_W'(cfg.pad_top);
       start_x <= -COORD_W'(cfg.pad_left);
       line_addr <= cfg.first_addr + skip_lines;
       column_addr <= cfg.first_addr + skip_lines;
@@ -168,7 +176,7 @@ module cn_ppu_pool
       end else if (out_x != cfg.out_width_m1) begin
         group <= '0;
         out_x <= out_x + 1'b1;
-        start_x <= start_x + (cfg.stride2 ? COORD_W'(2) : COORD_W'(1));
+        start_x <= start_x + stride;
         column_addr <= column_addr + cfg.column_step;
         row_addr <= column_addr + cfg.column_step;
         element_addr <= column_addr + cfg.column_step;
@@ -177,7 +185,7 @@ module cn_ppu_pool
         out_x <= '0;
         out_y <= out_y + 1'b1;
         start_x <= -COORD_W'(cfg.pad_left);
-        start_y <= start_y + (cfg.stride2 ? COORD_W'(2) : COORD_W'(1));
+        start_y <= start_y + stride;
         line_addr <= line_addr + cfg.line_step;
         column_addr <= line_addr + cfg.line_step;
         row_addr <= line_addr + cfg.line_step;
@@ -345,6 +353,6 @@ module cn_ppu_pool
   // The enable is decided by the post-processor that starts the pass, and
   // the queue never fills because open windows are limited to its depth.
   logic unused_pool;
-  assign unused_pool = cfg.enable ^ write_full ^ (|write_count) ^ (|cfg.row_tiles_m1);
+  assign unused_pool = cfg.enable ^ write_full ^ (|write_count) ^ (|cfg.first_rank) ^ (|cfg.last_rank);
 
 endmodule

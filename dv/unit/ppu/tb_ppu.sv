@@ -239,14 +239,16 @@ module tb_ppu #(
   endtask
 
   task automatic commit_cfg();
-    bit [31:0] words[11];
-    int        addrs[11];
+    bit [31:0] words[12];
+    int        addrs[12];
     addrs = '{DW_FLAGS, DW_ROUTE + PLANE_PSUM, DW_PPU, DW_PPU + 1, DW_PPU + 2, DW_PPU + 3, DW_PPU + 4, DW_PPU + 5,
-              DW_HEADER, DW_CLUSTER + 1, DW_TILES};
-    words[0] = {tc.pad_left, tc.pad_top, 2'd0, tc.drain_dest, tc.pool_across, 7'd0, tc.node_mask, tc.pool_count_pad,
-                tc.pool_stride2, tc.pool_window3, tc.pool_average, tc.pool_enable, 1'b0, tc.mac_mode};
+              DW_HEADER, DW_CLUSTER + 1, DW_TILES, DW_PSUM_RD};
+    words[0] = {tc.pad_left, tc.pad_top, 1'b0, tc.pool_stride_m1[1], tc.drain_dest, tc.pool_across,
+                7'd0, tc.node_mask, tc.pool_count_pad, tc.pool_stride_m1[0], tc.pool_window3, tc.pool_average,
+                tc.pool_enable, 1'b0, tc.mac_mode};
     words[8] = {16'($urandom), tc.extra_last, tc.skip_first, tc.pool_sparse, tc.groups_m1, 8'd1};
-    words[10] = {16'($urandom), tc.row_tiles_m1, 8'($urandom)};
+    words[10] = {16'($urandom), tc.row_tiles_m1, tc.level0_m1};
+    words[11] = {tc.cut_rows, tc.cut_columns, 16'($urandom)};
     words[9] = {tc.out_height_m1, tc.out_width_m1, tc.in_height_m1, tc.in_width_m1};
     words[1] = tc.psum_route;
     words[2] = {tc.clamp_min, tc.zero_point, tc.enable, 1'b0, tc.out_streaming, tc.out_base};
@@ -255,7 +257,7 @@ module tb_ppu #(
     words[5] = {tc.out_stride[3], tc.out_stride[2]};
     words[6] = {2'd0, tc.chan_step, tc.chan_base};
     words[7] = {tc.clamp_max, 1'b0, tc.param_channels, 3'd0, tc.param_streaming, tc.param_base};
-    for (int w = 0; w < 11; w++) begin
+    for (int w = 0; w < 12; w++) begin
       cfg.valid <= 1'b1;
       cfg.addr  <= 8'(addrs[w]);
       cfg.data  <= words[w];
@@ -290,6 +292,8 @@ module tb_ppu #(
     if (!nan && neg_inf && !pos_inf) neg_inf_windows++;
   endfunction
 
+  int cut_elements = 0;  // window elements past the valid extent, taken as padding
+
   // The block is read from a copy of the buffer with this tile's outputs applied.
   task automatic expect_pool(input bit half);
     logic [127:0] image[int];
@@ -300,7 +304,8 @@ module tb_ppu #(
     int width;
     int height;
     int block;
-    int row_tile;
+    int valid_width;
+    int valid_height;
     bit row_first;
     bit row_last;
     int first_row;
@@ -312,15 +317,19 @@ module tb_ppu #(
       for (int l = 0; l < 4; l++) if (w.lanes[l]) image[w.row][32*l+:32] = w.data[32*l+:32];
     end
     k = tc.pool_window3 ? 3 : 2;
-    s = tc.pool_stride2 ? 2 : 1;
+    s = int'(tc.pool_stride_m1) + 1;
     groups = int'(tc.groups_m1) + 1;
     pitch = tc.pool_sparse ? 2 * groups : groups;
     width = int'(tc.in_width_m1) + 1;
     height = int'(tc.in_height_m1) + 1;
     block = width * height * pitch;
-    row_tile = int'(tile_rank);
-    row_first = !tc.pool_across || row_tile == 0;
-    row_last = !tc.pool_across || row_tile == int'(tc.row_tiles_m1);
+
+    // The pass runs at the last tile of level 0, so the row tiles have ranks
+    // count0 - 1 + count0 * t1, and the valid height applies at the last.
+    row_first = tile_rank == tc.level0_m1;
+    row_last = tile_rank == 8'((int'(tc.level0_m1) + 1) * (int'(tc.row_tiles_m1) + 1) - 1);
+    valid_width = width - int'(tc.cut_columns);
+    valid_height = row_last ? height - int'(tc.cut_rows) : height;
     first_row = tc.pool_across && row_first ? int'(tc.skip_first) : 0;
     last_row = int'(tc.out_height_m1) + (tc.pool_across && row_last ? int'(tc.extra_last) : 0);
     for (int yo = first_row; yo <= last_row; yo++) begin
@@ -336,7 +345,9 @@ module tb_ppu #(
               int x;
               y = yo * s - int'(tc.pad_top) + r;
               x = xo * s - int'(tc.pad_left) + c;
-              if ((y >= 0 || !row_first) && (y < height || !row_last) && x >= 0 && x < width) begin
+              if (x >= valid_width && x < width || y >= valid_height && y < height) cut_elements++;
+              if ((y >= 0 || (tc.pool_across && !row_first)) && (y < valid_height || (tc.pool_across && !row_last)) &&
+                  x >= 0 && x < valid_width) begin
                 logic [127:0] row_data;
                 bit previous;
                 previous = y < 0;
@@ -532,6 +543,45 @@ module tb_ppu #(
       commit_cfg();
       run_tile(tc.mac_mode[1] ? 3 : 0, -1, 1'b0);
     end
+  endtask
+
+  // Every stride, window and kind with columns and rows cut from the block.
+  // Level 0 holds up to three tiles, so the last row tile has rank
+  // count0 * count1 - 1, and a middle row tile keeps its full height.
+  task automatic scenario_pool_extent();
+    int cut_before;
+    cut_before = cut_elements;
+    for (int variant = 0; variant < 24; variant++) begin
+      repeat (3) begin
+        int rows;
+        tc = (variant % 3 == 0) ? random_float_cfg(TB_NODE) : random_cfg(TB_NODE);
+        tc = random_pool_cfg(tc);
+        tc.pool_stride_m1 = 2'(variant % 3);
+        tc.pool_window3 = 1'(variant / 3 % 2);
+        tc.pool_average = 1'(variant / 6 % 2);
+        tc.pool_count_pad = 1'(variant / 12);
+        tc.pad_top = 2'($urandom % (tc.pool_window3 ? 3 : 2));
+        tc.pad_left = 2'($urandom % (tc.pool_window3 ? 3 : 2));
+        tc.out_width_m1 = 8'((int'(tc.in_width_m1) + int'(tc.pad_left)) / (int'(tc.pool_stride_m1) + 1));
+        tc.out_height_m1 = 8'((int'(tc.in_height_m1) + int'(tc.pad_top)) / (int'(tc.pool_stride_m1) + 1));
+        tc.cut_columns = tc.in_width_m1 == 0 ? 8'd0 : 8'(1 + $urandom % int'(tc.in_width_m1));
+        tc.cut_rows = tc.in_height_m1 == 0 ? 8'd0 : 8'(1 + $urandom % int'(tc.in_height_m1));
+        tc.level0_m1 = 8'($urandom % 3);
+        tc.row_tiles_m1 = 8'($urandom % 3);
+        rows = int'(tc.row_tiles_m1) + 1;
+        randomize_channels();
+        tile_last = 1'b1;
+        commit_cfg();
+        for (int t = rows - 2; t < rows; t++) begin
+          if (t < 0) continue;
+          tile_rank = 8'(int'(tc.level0_m1) + (int'(tc.level0_m1) + 1) * t);
+          tile_half = 1'($urandom);
+          run_tile(tc.mac_mode[1] ? 3 : 0, -1, 1'b0);
+        end
+        tile_rank = '0;
+      end
+    end
+    check(cut_elements > cut_before, "no pooling window met a column or row past the valid extent");
   endtask
 
   // Row tiles of one layer in alternate halves, over two sweeps, so that
@@ -848,7 +898,7 @@ module tb_ppu #(
     tc = random_pool_cfg(float_mode ? random_float_cfg(TB_NODE) : random_cfg(TB_NODE));
     randomize_channels();
     tc.pool_window3 = 1'b1;
-    tc.pool_stride2 = 1'b1;
+    tc.pool_stride_m1 = 2'd1;
     tc.pad_top = 2'd1;
     tc.pad_left = 2'd1;
     tc.in_width_m1 = 8'd9;
@@ -1099,6 +1149,9 @@ module tb_ppu #(
     scenario_pool_rows_resume(40);
     scenario_float_carry(4);
     scenario_pool_infinities(8);
+    scenario_pool_extent();
+    out_grant_percent = 40;
+    scenario_pool_extent();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
