@@ -328,7 +328,7 @@ def pack(d):
 def pack_pool(p, w):
     w[0] |= (field_bits(p.groups - 1, 3) << 8 | int(p.sparse) << 11 | field_bits(p.skip_first, 2) << 12
              | field_bits(p.extra_last, 2) << 14)
-    w[1] |= (int(p.average) << 4 | field_bits(p.window - 2, 1) << 5 | field_bits(p.stride - 1, 1) << 6
+    w[1] |= (int(p.average) << 4 | field_bits(p.window - 2, 1) << 5 | (p.stride - 1 & 1) << 6
              | int(p.count_padded) << 7 | int(p.cross) << 23 | field_bits(p.stride - 1 >> 1, 1) << 26
              | field_bits(p.top, 2) << 28 | field_bits(p.left, 2) << 30)
     w[W_PSUM_READ] |= field_bits(p.cut_columns, 8) << 16 | field_bits(p.cut_rows, 8) << 24

@@ -146,14 +146,16 @@ def set_output_format(d, tensors):
 
 # POOLING
 
-def set_pooling(d, pool, block, out, groups, sparse=False, rows=None):
+def set_pooling(d, pool, block, out, groups, sparse=False, rows=None, valid=None):
     """Pooling fields for a block of (height, width) pixels of groups units each, from a case's pooling record.
 
     rows, when given, is the (origin, skip, extra) of windows that cross the
-    row tiles on tile level 1 (pooled_rows).
+    row tiles on tile level 1 (pooled_rows). valid, when given, is the
+    (height, width) of the block that the store keeps, the height at the last
+    row tile and the width at every tile. The pass takes the rest as padding.
     """
-    if pool["window"] not in (2, 3) or pool["stride"] not in (1, 2):
-        raise MappingError("the pooling fields hold windows of 2 or 3 and strides of 1 or 2")
+    if pool["window"] not in (2, 3) or pool["stride"] not in (1, 2, 3):
+        raise MappingError("the pooling fields hold windows of 2 or 3 and strides of 1 to 3")
     d.pooling = True
     p = d.pool
     p.average = pool["kind"] == "avg"
@@ -164,6 +166,10 @@ def set_pooling(d, pool, block, out, groups, sparse=False, rows=None):
     p.sparse = sparse
     p.in_height, p.in_width = block
     p.out_height, p.out_width = out
+    if valid:
+        p.cut_rows, p.cut_columns = block[0] - valid[0], block[1] - valid[1]
+        if not (0 <= p.cut_rows < block[0] and 0 <= p.cut_columns < block[1]):
+            raise MappingError("the valid extent of a pooled block must hold at least one pixel")
     if rows:
         p.cross = True
         p.top, p.skip_first, p.extra_last = rows
@@ -183,6 +189,9 @@ def pooled_rows(pool, rows_per_tile, tiles):
     window, stride = pool["window"], pool["stride"]
     top = tuple(pool.get("pads", (0, 0)))[0]
     out_rows = pool["out"][0]
+    if tiles == 1 and rows_per_tile % stride:
+        # one row tile pads its block on every side, as the layer does
+        return out_rows, None
     if rows_per_tile % stride:
         raise MappingError("pooled rows per tile must be whole: rows per tile a multiple of the pooling stride")
     per_tile = rows_per_tile // stride
@@ -765,31 +774,32 @@ def map_conv(name, shape, mapping, tensors, dram):
     width_in = (q_comp - 1) * stride + (s - 1) * dilation + 1
     pixel_rows = ct // 16
     row_rows = width_in * pixel_rows
-    tiles = -(-p_out // (rows_per_tile * row_split))
-    short_rows = p_out - (tiles - 1) * rows_per_tile if p_out % rows_per_tile else 0
+    # A pooled layer computes only the rows its windows read.
+    p_rows = p_out
+    pool = mapping.get("pool")
+    if pool and row_split == 1:
+        pool_top = tuple(pool.get("pads", (0, 0)))[0]
+        p_rows = max(1, min(p_out, (pool["out"][0] - 1) * pool["stride"] - pool_top + pool["window"]))
+    tiles = -(-p_rows // (rows_per_tile * row_split))
+    short_rows = p_rows - (tiles - 1) * rows_per_tile if p_rows % rows_per_tile else 0
     band = p_out // row_split
     if tiles > 256 or split > 256 or m_tiles > 256 or width_tiles > 256:
         raise MappingError("more than 256 tiles")
 
-    pool = mapping.get("pool")
     out_rows, out_cols = p_out, q_out
     if pool:
         # The previous row tile's block is the other half of the output
-        # region, so every tile must be a final one and follow its row.
+        # region, so every tile must be a final one and follow its row. The
+        # pass pads the columns of a short last strip and the rows of a short
+        # last row tile, which it finds by the rank of the tile start.
         if row_split > 1 or width_tiles > 1:
             raise MappingError("pooling runs without a row split or width tiles, whose windows would cross "
                                "the bands or width tiles")
-        if short_rows:
-            raise MappingError("a pooled layer needs whole row tiles, because the pooling pass reads the "
-                               "rows of a short row tile past the layer's edge")
         out_rows, out_cols = pool["out"]
         pool_rows, pool_cross = pooled_rows(pool, rows_per_tile, tiles)
         if pool_cross and split > 1:
             raise MappingError("pooling across row tiles needs one tile on level 0, so no channel tiles")
         pool_left = tuple(pool.get("pads", (0, 0)))[1]
-        reach = (out_cols - 1) * pool["stride"] - pool_left + pool["window"] - 1
-        if q_comp > q_out and reach >= q_out:
-            raise MappingError("a pooling window reads columns of the short last strip past the layer's edge")
         if (out_cols - 1) * pool["stride"] - pool_left >= q_out or out_cols < 1:
             raise MappingError("pooled output width does not match the output row")
 
@@ -815,11 +825,11 @@ def map_conv(name, shape, mapping, tensors, dram):
     # which the weight source reads at rank * (rows of one tile). The rank
     # counts levels 0 and 1 only, so the tiles go on level 1.
     resident = (mapping.get("resident_weights", False) and m_tiles > 1 and split == 1 and row_split == 1
-                and not own_banks and width_tiles == 1 and not (pool and pooled_rows(pool, rows_per_tile, tiles)[1])
+                and not own_banks and width_tiles == 1 and not (pool and (pool_cross or short_rows))
                 and node_grid(weight_place.nodes)[2][0] == 1)
     if mapping.get("resident_weights", False) and not resident:
         raise MappingError("resident weights need output-channel tiles without channel tiles, width tiles, "
-                           "a row split, a chain, groups or pooling across row tiles")
+                           "a row split, a chain, groups, pooling across row tiles or a pooled short row tile")
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
@@ -885,7 +895,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     # A short last row tile needs its rows on level 2, the level of the
     # store's short count. Width tiles take level 0 when there are no
     # channel tiles, because level 3 steps in whole 256-byte units only.
-    level_names = ["split", "m", "rows", "width"] if short_rows or resident else ["split", "rows", "m", "width"]
+    # A pooled layer keeps its rows on level 1, where the rank finds its last row tile.
+    level_names = ["split", "m", "rows", "width"] if (short_rows and not pool) or resident else ["split", "rows", "m", "width"]
     if width_tiles > 1 and split == 1:
         level_names = ["width"] + [n for n in level_names if n not in ("split", "width")] + ["split"]
     level = {n: k for k, n in enumerate(level_names)}
@@ -1113,7 +1124,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         # a pixel of eight channels leaves the second unit of its GLB row empty
         sparse = out_units_per_pixel == 2 and lanes == 8
         set_pooling(d, pool, (rows_per_tile, q_comp), (pool_rows, out_cols), 1 if sparse else out_units_per_pixel,
-                    sparse, pool_cross)
+                    sparse, pool_cross, (short_rows or rows_per_tile, q_valid))
 
     mp.tiles = tiles * split * m_tiles * width_tiles
     mp.macs = p_out * q_out * m_total * c // layer_groups * r * s
@@ -2250,7 +2261,7 @@ def conv_options(shape, mapping, fmt):
             [8, 4, 2, 1], [1, 2, 4, 8], [2, 1], [1, 2, 4, 8, 16, 32, 64, 128], widths):
         if row_split > nodes or (row_split > 1 and (width_tiles > 1 or p_out % (rows * row_split))):
             continue
-        if pooled and (row_split > 1 or width_tiles > 1 or p_out % rows):
+        if pooled and (row_split > 1 or width_tiles > 1):
             continue
         try:
             q_valid, _ = width_split(q_out, width_tiles)
@@ -2265,11 +2276,7 @@ def conv_options(shape, mapping, fmt):
                 continue
             strips = -(-q_valid // strip)
             steps = [strip]
-            if pooled and strips > 1 and strips * strip != q_valid:
-                steps = [step for step in range(1, strip) if (strips - 1) * step + strip == q_valid] + steps
             if row_split > 1 and strips * strip != q_out:
-                continue
-            if pooled and steps[0] == strip and strips * strip != q_valid:
                 continue
             # GLB rows of the weights, the iact rows of a tile and the output block, to skip what cannot fit
             ct = -(-c // 16) * 16 // split

@@ -233,6 +233,19 @@ def decode_faults():
     variant("E4M3 average pooling decodes", 0,
             lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True) or setattr(d.pool, "average", True))
     variant("E4M3 max pooling decodes", 0, lambda d: setattr(d, "mac_mode", 2) or setattr(d, "pooling", True))
+    def pool_fields(**fields):
+        def change(d):
+            d.pooling = True
+            d.pool.in_width, d.pool.in_height = 6, 4
+            for key, value in fields.items():
+                setattr(d.pool, key, value)
+        return change
+    variant("pooling at stride 3 with one column and one row left decodes", 0,
+            pool_fields(stride=3, cut_columns=5, cut_rows=3))
+    variant("pooling stride field 3", 2, pool_fields(stride=4))
+    variant("every pooled column cut", 2, pool_fields(cut_columns=6))
+    variant("every pooled row cut", 2, pool_fields(cut_rows=9))
+    variant("cut fields without pooling decode", 0, lambda d: pool_fields(cut_columns=255)(d) or setattr(d, "pooling", False))
     variant("group of 32", 2, lambda d: setattr(d, "group_log2", 5))
     variant("drain destination 1", 2, lambda d: setattr(d, "drain_dest", 1))
     variant("route outside the node mask", 2, lambda d: d.routes[0].__setitem__(2, 2))
@@ -295,8 +308,14 @@ def mapper_refusals():
                   refused(cn_mapper.map_conv, "c", shape, reach, tensors, take)))
     cases.append(("convolution pooling across row tiles with output-channel tiles maps",
                   not refused(cn_mapper.map_conv, "c", dict(shape, M=16), pooled, tensors, take)))
-    cases.append(("convolution pooling of a short last row tile",
-                  refused(cn_mapper.map_conv, "c", dict(shape, H=5), pooled, tensors, take)))
+    short = {"strip": 1, "pool": dict(pooled["pool"], out=[3, 4])}
+    mapped = cn_mapper.map_conv("c", dict(shape, H=5), short, tensors, take).descriptor
+    cases.append(("convolution pooling of a short last row tile maps with its second row cut from the block",
+                  mapped.pool.cut_rows == 1 and mapped.pool.in_height == 2 and mapped.tile_counts[1] == 3))
+    trimmed = {"strip": 1, "pool": dict(pooled["pool"], out=[2, 4])}
+    mapped = cn_mapper.map_conv("c", dict(shape, H=5), trimmed, tensors, take).descriptor
+    cases.append(("convolution pooling leaves out the row tile that no window reads",
+                  mapped.pool.cut_rows == 0 and mapped.tile_counts[1] == 2))
     fc_shape, fc_tensors = small_fc()
     cases.append(("INT4 fully connected with eight PEs", refused(cn_mapper.map_fc, "fc", fc_shape, {"pes": 8},
                                                                  dict(fc_tensors, format="int4"), take)))

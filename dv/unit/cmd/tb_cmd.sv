@@ -885,7 +885,7 @@ module tb_cmd;
     check(csr.ring_tail[1] == head[1] && csr.ring_state[1] == RING_IDLE, "cleared ring served again");
 
     // more checks at decode
-    for (int c = 0; c < 14; c++) begin
+    for (int c = 0; c < 17; c++) begin
       start_test($sformatf("descriptor check %0d", c));
       d = base_desc(8'h0F, 4'h0, 32'h0);
       case (c)
@@ -919,6 +919,20 @@ module tb_cmd;
         11: d[DW_ROUTE+PLANE_PSUM] = {24'b0, 4'b1_001, 4'b0};  // node 1 its own source
         12: d[DW_LOAD_I][7:4] = 4'd4;  // element pad bytes equal to the element
         13: d[DW_LOAD_W][7:4] = 4'd15;  // and above it
+        14: begin  // pooling stride field 3
+          d[DW_FLAGS][3] = 1'b1;
+          {d[DW_FLAGS][26], d[DW_FLAGS][6]} = 2'b11;
+        end
+        15: begin  // every column of a block of 6 cut
+          d[DW_FLAGS][3] = 1'b1;
+          d[DW_CLUSTER+1][7:0] = 8'd5;
+          d[DW_PSUM_RD][23:16] = 8'd6;
+        end
+        16: begin  // 9 rows cut from a block of 4
+          d[DW_FLAGS][3] = 1'b1;
+          d[DW_CLUSTER+1][15:8] = 8'd3;
+          d[DW_PSUM_RD][31:24] = 8'd9;
+        end
         default: ;
       endcase
       run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
@@ -949,6 +963,19 @@ module tb_cmd;
       endcase
       run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
       check(fault_log.size() == 0 && layers_done == 1, $sformatf("FP8 descriptor %0d accepted", c));
+    end
+
+    // pooling at stride 3 with one column and one row left of the block, and the
+    // same fields ignored while pooling is off
+    for (int c = 0; c < 2; c++) begin
+      start_test($sformatf("pooling extent accepted %0d", c));
+      d = base_desc(8'h0F, 4'h0, 32'h0);
+      d[DW_FLAGS][3] = c == 0;
+      {d[DW_FLAGS][26], d[DW_FLAGS][6]} = c == 0 ? 2'b10 : 2'b11;
+      d[DW_CLUSTER+1][15:0] = 16'h0506;
+      d[DW_PSUM_RD][31:16] = c == 0 ? 16'h0506 : 16'hFFFF;
+      run_layer(0, d, DESC_AREA + 40'h400, 1'b0, 2000);
+      check(fault_log.size() == 0 && layers_done == 1, $sformatf("pooling extent descriptor %0d accepted", c));
     end
 
     // element pad bytes below the element size, and a store's short count in the same bits
