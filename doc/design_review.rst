@@ -203,17 +203,18 @@ exist yet, the row says so.
        so pooled column 9 takes the maximum over a partial sum that is not
        padding. A short last row tile does the same at the bottom.
      - serious
-     - The descriptor has no field for the valid extent of the pooling
-       block, so the mapper keeps invalid pixels out of every pooled block
-       instead. Under a fused pool the strips overlap (7, 7 and 7 starting
-       at columns 0, 6 and 12), and a pooled layer with a short last row
-       tile or width tiles is refused until the pooling pass takes a valid
-       width and height.
+     - The pooling pass takes the valid width and height of the block,
+       the extent the store keeps (descriptor word 114, Post-processor),
+       and treats the columns and rows past it as pool padding. The strips
+       run 7, 7 and 5, and the last row tile of one row is cut the same way.
      - Instance cases ``conv_maxpool3x3_s2_q19_strips`` and
-       ``conv_avgpool3x3_s1_q19_strips`` (19 columns, 18 rows, padded
-       3 x 3 pools at strides 2 and 1), and the refusal of a pooled short
-       last row tile in ``make model-check``. The 19 x 19 output of the
-       row is refused.
+       ``conv_avgpool3x3_s1_q19_strips`` (19 x 19 output in strips of 7,
+       7 and 5, ten row tiles with a short last one, padded 3 x 3 pools at
+       strides 2 and 1), ``conv_maxpool2x2_s2_short_rows``,
+       ``conv_avgpool2x2_s2_c_tiles_short_rows`` and
+       ``conv_avgpool3x3_s1_one_short_row``, the valid-extent scenario of
+       the post-processor testbench (``make unit-ppu``) and the mapping
+       checks of ``make model-check``.
    * - R22
      - An FP8 zero weight meets a NaN or infinite iact. IEEE 754 gives NaN
        (0 x NaN), so the byte that a padded channel, lane or group reads

@@ -672,9 +672,12 @@ Header
      - [3]
      - pooling enable
    * - 1
-     - [4], [5], [6], [7]
-     - pooling kind (0 max, 1 average), window (0 2 x 2, 1 3 x 3), stride
-       (0 one, 1 two), average counts padded elements
+     - [4], [5], [7]
+     - pooling kind (0 max, 1 average), window (0 2 x 2, 1 3 x 3), average
+       counts padded elements
+   * - 1
+     - [26], [6]
+     - pooling stride minus one, 0 to 2 (bit 26 the high bit)
    * - 1
      - [15:8]
      - node mask, bit n enables node n
@@ -970,7 +973,8 @@ Psum region
 
 Words 114 (reader) and 118 (writer), four words each: word 0 [10:0] base row,
 [15] enable; word 1 counts minus one; words 2 and 3 row strides, laid out as
-for a source. Row addresses wrap at 11 bits. A psum word at row r of the region is lanes 0 to 3 at row r of
+for a source. Row addresses wrap at 11 bits. Word 114 bits [23:16] and
+[31:24] belong to the post-processor (Pooling). A psum word at row r of the region is lanes 0 to 3 at row r of
 bank 0 and lanes 4 to 7 at row r of bank 1 of the node.
 
 Post-processor
@@ -1005,6 +1009,10 @@ Post-processor
      - [22:16], [31:24]
      - parameter channels (0 to 64), clamp maximum (signed, or an FP8
        value in the FP8 modes)
+   * - 114
+     - [23:16], [31:24]
+     - pooling columns cut from the right of the block, and rows cut from
+       the bottom of the last row tile's block (Pooling)
 
 Checks at decode
 ~~~~~~~~~~~~~~~~
@@ -1020,7 +1028,9 @@ NaN bound is never out of order); parameter channels exceed 64; an enabled
 stream has a zero count or element size; a load stream has element pad
 bytes P of E or more; the store stream is static; or a
 sequencer release exceeds the register-file depth; the psum writer is
-enabled and its save rows wrap past row 2,047; or the save bound of the
+enabled and its save rows wrap past row 2,047; pooling is enabled with a
+stride field of 3, or with columns or rows cut that leave no column or row
+of the block; or the save bound of the
 Preemption section is exceeded. It fails with
 ROUTE_CONFLICT when two different source nodes of one plane need the same
 router output.
@@ -1216,13 +1226,12 @@ fields the descriptor already has:
 * **Channel tiles.** C is rounded up to whole tiles of a multiple of 16
   channels. The last tile reads into the next pixel, whose bytes meet zero
   weights, and the read limit pads the bytes past the tensor.
-* **Pooling.** The pooling pass reads the whole computed block of a tile,
-  including columns and rows past the layer's edge. A fused pool therefore
-  needs whole row tiles and no width tiles, and when the strips overrun the
-  output width the mapper makes them overlap instead (``strip_step`` below
-  ``strip``), so that the block is exactly Q wide. Pooling runs with
-  output-channel tiles, and with channel tiles when its windows stay
-  inside a row tile.
+* **Pooling.** The pooling pass reads only the valid extent of a tile's
+  block, so a fused pool runs over short last strips and a short last row
+  tile, with the cut columns and rows in word 114 (Post-processor). The
+  pooled rows stay on tile level 1, so the rank finds the last row tile.
+  Pooling runs with output-channel tiles, and with channel tiles when its
+  windows stay inside a row tile or the layer has one row tile.
 
 Inside the bounds the mapper still refuses the following shapes. The shape
 sweep (``make shapes``) lists them as known refusals:
@@ -1232,9 +1241,12 @@ sweep (``make shapes``) lists them as known refusals:
   meet input bytes that may be NaN.
 * Row-stationary layers with INT4 weights, groups or pooling, or with M
   not a whole number of blocks per node.
-* A fused pool with stride 3 (the descriptor holds strides 1 and 2), a
-  fused pool over a short last row tile or over width tiles, and pooling
-  across row tiles with channel tiles.
+* A fused pool over width tiles or a row split, a fused pool of stride 3
+  over more than one row tile (rows per tile are not a multiple of 3), a
+  short last row tile whose windows would need fewer pooled rows than a
+  middle row tile (b below 0), and pooling across row tiles with channel
+  tiles, whose resume would have to recompute every channel tile of the
+  previous row tile.
 * A strip whose single output pixel needs more than 16 input pixels
   (``(S - 1) * dilation + 1`` above 16).
 * More than 256 tiles on a tile level (P above 512 with two rows per tile),
@@ -1284,10 +1296,10 @@ channel shares each can waste more than half of the MACs.
        ``"weight_mode": "interleaved multicast"`` the two blocks run on
        alternate nodes instead (below)
    * - convolution, pooling
-     - rows per tile a multiple of the pooling stride, and windows that
-       reach back at most one row tile, with at most 3 pooled rows left out
-       at the first row tile or added at the last (Post-processor). A node
-       of eight channels pools one unit of its two per pixel
+     - one row tile, or rows per tile a multiple of the pooling stride and
+       windows that reach back at most one row tile, with 0 to 3 pooled rows
+       left out at the first row tile or added at the last (Post-processor).
+       A node of eight channels pools one unit of its two per pixel
    * - grouped convolution
      - any group count that divides C and M, in one of the forms of the
        Grouped mapping section
@@ -1938,14 +1950,30 @@ its bank bit flipped for half 1 when the output is streaming, as for the
 output nest.
 
 Byte lane i of a pooled unit pools byte lane i of the window's units. With
-window k (2 or 3), stride s (1 or 2), top pad pt and left pad pl, the window
+window k (2 or 3), stride s (1 to 3), top pad pt and left pad pl, the window
 of (yo, xo) holds the rows ``yo*s - pt + r`` and columns ``xo*s - pl + c``
-for r and c from 0 to k - 1, in that order with c innermost. A row outside
-0 to H - 1 or a column outside 0 to W - 1 is a padded element, so without
-word 1 bit 23 a window never reads outside the tile's own block and padding
-applies at the edges of every tile's block. The mapper then uses pooling
-only for windows that tile the rows of a tile (k equal to s, no top pad).
-Windows that cross row tiles are described below.
+for r and c from 0 to k - 1, in that order with c innermost.
+
+The pass reads only the valid extent of the block, the pixels that the
+store keeps. The valid width is Wv = W - word 114 [23:16] at every tile.
+The valid height Hv is H - word 114 [31:24] at the last row tile and H at
+every other tile. A row outside 0 to Hv - 1 or a column outside 0 to
+Wv - 1 is a padded element, so without word 1 bit 23 a window never reads
+outside the tile's own block and padding applies at the edges of every
+tile's valid extent. The columns of a short last strip and the rows of a
+short last row tile hold partial sums of pad input, and the pass treats them
+exactly as layer padding. The mapper then uses pooling without crossing row
+tiles for windows that tile the rows of a tile (k equal to s, no top pad)
+and for a layer of one row tile. Windows that cross row tiles are described
+below.
+
+The post-processor finds the row tile of a tile from the rank
+``t0 + count0 * t1`` that comes with the tile start (Networks), so a resumed
+layer finds the row tile of its first tile too. The pass runs at the last
+tile of a reduction, so level 0 must hold one tile or tiles that reduce
+(channel tiles). The first row tile is then the tile of rank count0 - 1 and
+the last row tile the tile of rank ``count0 * count1 - 1``, both taken
+modulo 256.
 
 * Max ignores padded elements. The int8 result is the largest element. In
   the FP8 modes elements compare by value, the first element in window
@@ -1995,10 +2023,7 @@ Special elements decide the result before any sum:
 
 **Pooling across row tiles.** With word 1 bit 23 also set, a tile pools
 the windows whose last row lies in its block, and rows above the block come
-from the previous row tile. A tile's row tile is its index t1 on tile level
-1. The layer must have one tile on level 0, and the post-processor takes t1
-from the rank ``t0 + count0 * t1`` that comes with the tile start
-(Networks), so a resumed layer finds the row tile of its first tile too. The
+from the previous row tile. The layer must have one tile on level 0. The
 output region must be streaming and every tile must drain to the
 post-processor, so the previous row tile's block is the other half of the
 region. Its rows are rows -H to -1 of the current block. The unit of a row y
@@ -2010,7 +2035,7 @@ and the window of pooled row j holds the rows ``j*s - pt + r``. Rows are
 padded only at the edges of the layer:
 
 * at the first row tile, rows below 0 are padded elements;
-* at the last row tile, rows above H - 1 are padded elements;
+* at the last row tile, rows above Hv - 1 are padded elements;
 * elsewhere every row from -H to H - 1 is read, and the mapper keeps every
   window inside them.
 
@@ -2025,20 +2050,26 @@ first row tile (tile index 0 at level 1) the store leaves out the first
 glb_stride3`` and ``dram_base + a*Q * stride3`` on, and at the last row
 tile it walks ``b*Q`` more pixels. A layer of one row tile does both.
 
-The mapper pools a layer of R output rows in row tiles of Hr rows as
-follows, with pad pt of the layer and ``c = k - 1 - pt``:
+The mapper computes only the R output rows that the pooled windows read,
+at most ``(P_out - 1) * s - pt + k``, where P_out is the pooled height of
+the layer. It pools them in row tiles of Hr rows as follows, with pad pt of
+the layer and ``c = k - 1 - pt``:
 
 * a middle row tile pools ``P = Hr / s`` rows, so Hr must be a multiple of
   s, and its first window starts ``floor(c / s) * s + pt`` rows above the
   block, at most Hr;
 * the first row tile leaves out ``a = floor(c / s)`` rows, whose windows
   lie above the layer;
-* the last row tile adds ``b = P_out - tiles * P + a`` rows, where P_out is
-  the pooled height of the layer, and both a and b are at most 3.
+* the last row tile adds ``b = P_out - tiles * P + a`` rows, and both a
+  and b are 0 to 3;
+* when Hr does not divide R, the last row tile is short, and word 114
+  [31:24] gives the ``Hr - (R mod Hr)`` rows cut from its block.
 
 A 3 x 3 stride-2 window with pt = 1 over row tiles of two rows gives P = 1,
 an origin of 1 and a = b = 0 when R is even. A 3 x 3 stride-1 window with
-pt = 1 gives P = 2, an origin of 2, a = 1 and b = 1.
+pt = 1 gives P = 2, an origin of 2, a = 1 and b = 1. Over 19 rows the
+3 x 3 stride-2 window with pt = 1 and a bottom pad gives ten row tiles, a
+last one of one row and b = 0.
 
 A layer that pools across row tiles is preempted at tile boundaries like
 any other layer. The layers that run while it is preempted may overwrite the
