@@ -212,6 +212,21 @@ def pooled_rows(pool, rows_per_tile, tiles):
     return per_tile, (origin, lag, extra)
 
 
+def pooled_extent(pool, out_rows):
+    """Output rows of a pooled layer that its windows read."""
+    top = tuple(pool.get("pads", (0, 0)))[0]
+    return max(1, min(out_rows, (pool["out"][0] - 1) * pool["stride"] - top + pool["window"]))
+
+
+def pool_fits(pool, out_rows, rows_per_tile):
+    """Whether the windows of a pooled layer fit row tiles of rows_per_tile rows."""
+    try:
+        pooled_rows(pool, rows_per_tile, -(-pooled_extent(pool, out_rows) // rows_per_tile))
+    except MappingError:
+        return False
+    return True
+
+
 # MAPPING RESULT
 
 @dataclass
@@ -778,8 +793,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     p_rows = p_out
     pool = mapping.get("pool")
     if pool and row_split == 1:
-        pool_top = tuple(pool.get("pads", (0, 0)))[0]
-        p_rows = max(1, min(p_out, (pool["out"][0] - 1) * pool["stride"] - pool_top + pool["window"]))
+        p_rows = pooled_extent(pool, p_out)
     tiles = -(-p_rows // (rows_per_tile * row_split))
     short_rows = p_rows - (tiles - 1) * rows_per_tile if p_rows % rows_per_tile else 0
     band = p_out // row_split
@@ -2261,7 +2275,7 @@ def conv_options(shape, mapping, fmt):
             [8, 4, 2, 1], [1, 2, 4, 8], [2, 1], [1, 2, 4, 8, 16, 32, 64, 128], widths):
         if row_split > nodes or (row_split > 1 and (width_tiles > 1 or p_out % (rows * row_split))):
             continue
-        if pooled and (row_split > 1 or width_tiles > 1):
+        if pooled and (row_split > 1 or width_tiles > 1 or not pool_fits(mapping["pool"], p_out, rows)):
             continue
         try:
             q_valid, _ = width_split(q_out, width_tiles)
