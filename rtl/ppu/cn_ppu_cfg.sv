@@ -143,7 +143,6 @@ module cn_ppu_cfg
     decoded.pool.count_pad = flags_word[7];
     decoded.pool.pad_top = flags_word[29:28];
     decoded.pool.pad_left = flags_word[31:30];
-    decoded.pool.in_width_m1 = pool_word[7:0];
     decoded.pool.in_height_m1 = pool_word[15:8];
     decoded.pool.out_width_m1 = pool_word[23:16];
     decoded.pool.out_height_m1 = pool_word[31:24];

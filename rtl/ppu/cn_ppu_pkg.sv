@@ -69,7 +69,6 @@ package cn_ppu_pkg;
     logic                  count_pad;
     logic [1:0]            pad_top;
     logic [1:0]            pad_left;
-    logic [7:0]            in_width_m1;
     logic [7:0]            in_height_m1;
     logic [7:0]            out_width_m1;
     logic [7:0]            out_height_m1;
