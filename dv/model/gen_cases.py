@@ -76,6 +76,10 @@ DESCRIPTOR_FIELDS = {
     "pool_rows_left_out": (0, 12, 2, 0),
     "pool_rows_added": (0, 14, 2, 0),
     "row_tiles": (2, 8, 8, 1),
+    "pool_stride": (1, 6, 1, 1),
+    "pool_stride_high": (1, 26, 1, 0),
+    "pool_columns_cut": (114, 16, 8, 0),
+    "pool_rows_cut": (114, 24, 8, 0),
 }
 
 
