@@ -59,7 +59,7 @@ class cn_tb_cover;
     for (int high = 0; high < 4; high++) for (int low = high + 1; low < 4; low++) counts[$sformatf("priority.ring%0d_over_ring%0d", high, low)] = 0;
     for (int average = 0; average < 2; average++)
       for (int window = 2; window <= 3; window++)
-        for (int stride = 1; stride <= 2; stride++)
+        for (int stride = 1; stride <= 3; stride++)
           counts[$sformatf("pool.%s.%0dx%0d.stride%0d", pick(average != 0, "avg", "max"), window, window, stride)] = 0;
     counts["resume.pool_rows.max"] = 0;
     counts["resume.pool_rows.avg"] = 0;
@@ -256,7 +256,7 @@ class cn_tb_cover;
     // pooling
     if (mode_word[3])
       hit($sformatf("pool.%s.%0dx%0d.stride%0d", pick(mode_word[4], "avg", "max"), mode_word[5] ? 3 : 2,
-                    mode_word[5] ? 3 : 2, mode_word[6] ? 2 : 1));
+                    mode_word[5] ? 3 : 2, {mode_word[26], mode_word[6]} + 1));
   endfunction
 
   // ==========================================================================
