@@ -813,6 +813,9 @@ def map_conv(name, shape, mapping, tensors, dram):
         pool_rows, pool_cross = pooled_rows(pool, rows_per_tile, tiles)
         if pool_cross and split > 1:
             raise MappingError("pooling across row tiles needs one tile on level 0, so no channel tiles")
+        if short_rows and split * tiles > 256:
+            # the 8-bit rank of a later row tile would match the last one
+            raise MappingError("a pooled short last row tile needs fewer than 257 tiles on levels 0 and 1")
         pool_left = tuple(pool.get("pads", (0, 0)))[1]
         if (out_cols - 1) * pool["stride"] - pool_left >= q_out or out_cols < 1:
             raise MappingError("pooled output width does not match the output row")
