@@ -1244,9 +1244,10 @@ sweep (``make shapes``) lists them as known refusals:
 * A fused pool over width tiles or a row split, a fused pool of stride 3
   over more than one row tile (rows per tile are not a multiple of 3), a
   short last row tile whose windows would need fewer pooled rows than a
-  middle row tile (b below 0), and pooling across row tiles with channel
-  tiles, whose resume would have to recompute every channel tile of the
-  previous row tile.
+  middle row tile (b below 0), a pooled short last row tile with more than
+  256 tiles on levels 0 and 1, whose rank wraps, and pooling across row
+  tiles with channel tiles, whose resume would have to recompute every
+  channel tile of the previous row tile.
 * A strip whose single output pixel needs more than 16 input pixels
   (``(S - 1) * dilation + 1`` above 16).
 * More than 256 tiles on a tile level (P above 512 with two rows per tile),
