@@ -1856,6 +1856,25 @@ def depthwise_strip(q_out, mapping, strip_max=cn_hw.PSUM_DEPTH):
     return strip_max, 8
 
 
+def depthwise_overlap(q_out, strip_max):
+    """(strip, strips, strip step) of up to eight overlapping strips that end exactly at Q, the narrowest
+    strip first, or None."""
+    for strip in range(-(-q_out // 8), strip_max + 1):
+        for strips in range(8, 1, -1):
+            if (q_out - strip) % (strips - 1) == 0 and 0 < (q_out - strip) // (strips - 1) <= strip:
+                return strip, strips, (q_out - strip) // (strips - 1)
+    return None
+
+
+def depthwise_node_bands(total, nodes, band_max, step_max):
+    """(band, node step) of nodes bands of one size that cover total rows, the last ending at total, or None."""
+    for band in range(-(-total // nodes), min(band_max, total) + 1):
+        rest = total - band
+        if rest % (nodes - 1) == 0 and 1 <= rest // (nodes - 1) <= min(band, step_max):
+            return band, rest // (nodes - 1)
+    return None
+
+
 def depthwise_split(rows_in, widths, strips, pixels, out_rows):
     """Strips on iact plane 0, keeping the busier bank of a tile as idle as possible.
 
@@ -1897,7 +1916,8 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     slices of one channel tile, and loads its input band twice, one copy per
     iact plane, in different banks. Bands, column blocks and channel tiles
     that do not divide the layer overlap their neighbours, whose outputs
-    they write again with the same bytes.
+    they write again with the same bytes. A layer of at most 16 channels
+    gives every node its own bands instead of its own channels.
     """
     h_in, w_in, c = shape["H"], shape["W"], shape["C"]
     r, s = shape["R"], shape["S"]
@@ -1923,85 +1943,183 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     if p_out < 1 or q_out < 1:
         raise MappingError("the padded input is smaller than the kernel")
 
-    # CHANNEL SLICES
-    c_tiles, nodes, slice_step, c_step = depthwise_slices(c)
-    elem = min(c, SLICE_CHANNELS)
-
-    # STRIPS AND COLUMN TILES
-    strip_max = depthwise_strip_max(r, s, stride)
+    # POOLING
+    # Windows that tile the plane (window equal to stride, no pad) let every
+    # band and column block pool on its own, so these overlap in whole
+    # windows. Other windows pool across row tiles of exactly P / tiles rows
+    # and need the output row in one column tile.
     out_rows, out_cols = pool["out"] if pool else (p_out, q_out)
+    unit = 1
+    if pool:
+        window, pool_stride = pool["window"], pool["stride"]
+        pool_top, pool_left = tuple(pool.get("pads", (0, 0)))
+        if window not in (2, 3) or pool_stride not in (1, 2):
+            raise MappingError("the pooling fields hold windows of 2 or 3 and strides of 1 or 2")
+        if out_rows < 1 or out_cols < 1 or (out_rows - 1) * pool_stride - pool_top >= p_out \
+                or (out_cols - 1) * pool_stride - pool_left >= q_out:
+            raise MappingError("pooled output size does not match the output plane")
+        if window == pool_stride and pool_top == pool_left == 0:
+            unit = pool_stride
+    tiled = unit > 1 or not pool
+    rows_needed = out_rows * unit if pool and tiled else p_out
+    cols_needed = out_cols * unit if pool and tiled else q_out
+    if rows_needed > p_out or cols_needed > q_out:
+        raise MappingError("pooled output size does not match the output plane")
+
+    # CHANNEL SLICES
+    c_tiles, slice_nodes, slice_step, c_step = depthwise_slices(c)
+    elem = min(c, SLICE_CHANNELS)
+    fp8 = layer_format(tensors) in FP8_FORMATS
+
+    strip_max = depthwise_strip_max(r, s, stride)
     record_rows = r * s + 8
     record_bytes = record_rows * 16
 
-    def tiling(strip, strips):
-        """Columns, bands and tile levels for one strip width, as a dict of the names below."""
+    def tiling(strip, strips, strip_step, row_nodes):
+        """Columns, bands and tile levels for one strip width and node split, as a dict of the names below."""
         pixels = (strip - 1) * stride + s
         if r * pixels > cn_hw.IACT_DEPTH or 8 * pixels > 127 or r * s > cn_hw.WEIGHT_DEPTH:
             raise MappingError("the window does not fit the register files")
         if strip > cn_hw.PSUM_DEPTH:
             raise MappingError("a strip needs more psum entries than the register file holds")
-        cols = strip * strips
-        col_size, col_levels = depthwise_cover(q_out, cols, COORD_STEP_MAX // stride)
+        nodes = row_nodes or slice_nodes
+        cols = (strips - 1) * strip_step + strip
         width_in = (cols - 1) * stride + s
-        if pool and (col_levels or cols != q_out):
-            raise MappingError("a pooled depthwise layer must fit one column tile of whole strips")
+
+        # COLUMN TILES
+        if not tiled:
+            if cols < q_out:
+                raise MappingError("a pooled depthwise layer whose windows overlap or are padded needs its output "
+                                   "rows in one column tile")
+            if cols > q_out and (out_cols - 1) * pool_stride - pool_left + window > q_out:
+                raise MappingError("a pooling window reads the columns of the last strip past the layer's edge")
+            col_size, col_levels = q_out, []
+        else:
+            if cols < unit:
+                raise MappingError("a column block is narrower than a pooling window")
+            size, levels = depthwise_cover(cols_needed // unit, cols // unit, COORD_STEP_MAX // stride // unit)
+            col_size, col_levels = size * unit, [(count, step * unit) for count, step in levels]
 
         # BANDS
-        band_max = p_out if pool else min(p_out, TILE_COUNT_MAX, mapping.get("band", p_out))
+        def pooled_pixels(band, row_tiles):
+            if not pool:
+                return 0
+            if tiled:
+                return band // unit * (cols // unit)
+            if row_tiles == 1:
+                return out_rows * out_cols
+            per_tile, cross = pooled_rows(pool, band, row_tiles)
+            return (per_tile + cross[2]) * out_cols
+
+        def fits(band, row_tiles):
+            rows_in = (band - 1) * stride + r
+            first = depthwise_split(rows_in, width_in, strips, pixels, band * cols)
+            width1 = width_in - first * strip_step * stride
+            pooled = pooled_pixels(band, row_tiles)
+            store_bytes = elem * nodes * (pooled if pool else band * col_size)
+            glb_rows = (rows_in * width_in + (rows_in * width1 if first < strips else 0) + band * cols + pooled
+                        + record_rows)
+            return store_bytes <= SAVE_BOUND and glb_rows <= BANK_ROWS and rows_in <= TILE_COUNT_MAX
+
+        band_cap = min(rows_needed, TILE_COUNT_MAX, mapping.get("band", rows_needed))
         if mapping.get("tile_limit"):
             # the tile estimate of check_mapping: MAC steps, drain words of every PE, fixed overhead
-            row_cycles = r * s * strip * (2 if layer_format(tensors) in FP8_FORMATS else 1) + strip * strips
-            band_max = min(band_max, max(1, (mapping["tile_limit"] - cn_hw.TILE_OVERHEAD) // row_cycles))
-        while band_max:
-            rows_in = (band_max - 1) * stride + r
-            first = depthwise_split(rows_in, width_in, strips, pixels, band_max * cols)
-            width1 = width_in - first * strip * stride
-            block = band_max * cols + (out_rows * out_cols if pool else 0)
-            store_bytes = elem * nodes * (out_rows * out_cols if pool else band_max * col_size)
-            glb_rows = rows_in * width_in + (rows_in * width1 if first < strips else 0) + block + record_rows
-            if store_bytes <= SAVE_BOUND and glb_rows <= BANK_ROWS and rows_in <= TILE_COUNT_MAX:
-                break
-            if pool:
-                raise MappingError("a pooled depthwise layer must fit one band")
-            band_max -= 1
-        if not band_max:
-            raise MappingError("no band of output rows fits the save bound and the GLB")
-        band, row_levels = depthwise_cover(p_out, band_max, COORD_STEP_MAX // stride)
+            row_cycles = r * s * strip * (2 if fp8 else 1) + strip * strips
+            band_cap = min(band_cap, max(1, (mapping["tile_limit"] - cn_hw.TILE_OVERHEAD) // row_cycles))
+        node_step, cross = 0, None
+        if not tiled:
+            for band in range(band_cap, 0, -1):
+                row_tiles, cross = p_out // band, None
+                if p_out % band or (row_tiles > 1 and (band % pool_stride or row_tiles > TILE_COUNT_MAX)):
+                    continue
+                try:
+                    if row_tiles > 1:
+                        cross = pooled_rows(pool, band, row_tiles)[1]
+                except MappingError:
+                    continue
+                if fits(band, row_tiles):
+                    break
+            else:
+                raise MappingError("no band of whole pooling strides that divides P fits the save bound and the GLB")
+            row_levels = [(row_tiles, band)] if row_tiles > 1 else []
+        else:
+            total, step_max = rows_needed // unit, COORD_STEP_MAX // stride // unit
+            band_units = band_cap // unit
+            while band_units:
+                if fits(band_units * unit, 1):
+                    if not row_nodes:
+                        size, levels = depthwise_cover(total, band_units, step_max)
+                        break
+                    size, levels = depthwise_cover(total, row_nodes * band_units, step_max)
+                    split = depthwise_node_bands(size, row_nodes, band_units, step_max)
+                    if split:
+                        size, node_step = split
+                        break
+                    if size < row_nodes:
+                        raise MappingError("fewer rows than nodes")
+                band_units -= 1
+            if not band_units:
+                raise MappingError("no band of output rows fits the save bound and the GLB")
+            band, node_step = size * unit, node_step * unit
+            row_levels = [(count, step * unit) for count, step in levels]
         rows_in = (band - 1) * stride + r
         first = depthwise_split(rows_in, width_in, strips, pixels, band * cols)
-        column = first * strip * stride
+        column = first * strip_step * stride
+        pooled = pooled_pixels(band, row_levels[0][0] if row_levels else 1)
 
         # TILE LEVELS
+        # Pooling across row tiles finds the row tile on level 1 with one tile on level 0.
+        pooled_step = pool_stride if pool else 1
+        out_width = out_cols if pool else q_out
+        steps = {"row": (stride * w_in * c, out_width * c), "col": (stride * c, c), "chan": (1, 1), "none": (0, 0)}
         dims = row_levels + col_levels + [(c_tiles, c_step)]
         kinds = ["row"] * len(row_levels) + ["col"] * len(col_levels) + ["chan"]
-        steps = {"row": (stride * w_in * c, q_out * c), "col": (stride * c, c), "chan": (1, 1)}
+        if cross:
+            dims, kinds = [(1, 0)] + dims, ["none"] + kinds
         input_steps = [step * steps[k][0] for k, (_, step) in zip(kinds, dims)]
-        output_steps = [step * steps[k][1] if k == "chan" or not pool else 0 for k, (_, step) in zip(kinds, dims)]
-        weight_steps = [nodes * record_bytes if k == "chan" else 0 for k in kinds]
-        order = depthwise_levels(dims, [input_steps, output_steps, weight_steps])
-        return dict(strip=strip, strips=strips, pixels=pixels, cols=cols, col_size=col_size, width_in=width_in,
-                    band=band, rows_in=rows_in, first=first, column=column, width1=width_in - column,
-                    block=band * cols + (out_rows * out_cols if pool else 0), dims=dims, kinds=kinds, order=order,
+        output_steps = [step * steps[k][1] // (pooled_step if k in ("row", "col") else 1)
+                        for k, (_, step) in zip(kinds, dims)]
+        weight_steps = [(0 if row_nodes else nodes * record_bytes) if k == "chan" else 0 for k in kinds]
+        if cross:
+            order = [k for k, (count, _) in enumerate(dims) if count > 1 or k == 0]
+        else:
+            order = depthwise_levels(dims, [input_steps, output_steps, weight_steps])
+        return dict(strip=strip, strips=strips, strip_step=strip_step, pixels=pixels, cols=cols,
+                    col_size=col_size, width_in=width_in, nodes=nodes, node_step=node_step, band=band,
+                    rows_in=rows_in, first=first, column=column, width1=width_in - column, pooled=pooled,
+                    cross=cross, dims=dims, kinds=kinds, order=order,
                     input_steps=input_steps, output_steps=output_steps, weight_steps=weight_steps)
 
-    # Narrower strips leave room for taller bands, where the rows would need too many tile levels.
-    strip, strips = depthwise_strip(q_out, mapping, strip_max)
-    widths = [(strip, strips)]
-    if "strip" not in mapping and not pool:
-        widths += [(narrow, 8) for narrow in range(min(strip, strip_max) - 1, 0, -1)]
-    for strip, strips in widths:
+    # STRIP WIDTHS AND NODE SPLITS
+    # Narrower strips leave room for taller bands, where the rows would need too many tile levels. Row
+    # splits over the nodes come first for a layer of one slice.
+    strip, strips = depthwise_strip(cols_needed, mapping, strip_max)
+    widths = [(strip, strips, strip)]
+    if "strip" not in mapping:
+        if not tiled and strip * strips != q_out:
+            overlap = depthwise_overlap(q_out, strip_max)
+            widths = [overlap] + widths if overlap else widths
+        widths += [(narrow, 8, narrow) for narrow in range(min(strip, strip_max) - 1, 0, -1)]
+    splits = [0]
+    if c <= SLICE_CHANNELS and tiled and mapping.get("row_split", True):
+        splits = list(range(min(8, rows_needed // unit), 1, -1)) + splits
+    refusals = []
+    for row_nodes, (strip, strips, strip_step) in itertools.product(splits, widths):
         try:
-            plan = tiling(strip, strips)
+            plan = tiling(strip, strips, strip_step, row_nodes)
             break
         except MappingError as error:
-            refusal = error
+            if str(error) not in refusals:
+                refusals.append(str(error))
     else:
-        raise refusal
-    strip, strips, pixels, cols, col_size = plan["strip"], plan["strips"], plan["pixels"], plan["cols"], plan["col_size"]
+        raise MappingError("; ".join(refusals))
+    strip, strips, strip_step, pixels = plan["strip"], plan["strips"], plan["strip_step"], plan["pixels"]
+    cols, col_size, nodes, node_step = plan["cols"], plan["col_size"], plan["nodes"], plan["node_step"]
     band, rows_in, first, column = plan["band"], plan["rows_in"], plan["first"], plan["column"]
-    width_in, width1, block = plan["width_in"], plan["width1"], plan["block"]
+    width_in, width1, pooled, cross = plan["width_in"], plan["width1"], plan["pooled"], plan["cross"]
     dims, kinds, order = plan["dims"], plan["kinds"], plan["order"]
     input_steps, output_steps, weight_steps = plan["input_steps"], plan["output_steps"], plan["weight_steps"]
+    row_split = node_step > 0
     tile_counts = [1] * cn_desc.TILE_LEVELS
     for level, k in enumerate(order):
         tile_counts[level] = dims[k][0]
@@ -2013,7 +2131,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     taps = tensors["w"].reshape(c, r * s).T
     records = bytearray()
     for t in range(c_tiles):
-        for n in range(nodes):
+        for n in range(1 if row_split else nodes):
             low = t * c_step + n * slice_step
             node_taps = np.zeros((r * s, SLICE_CHANNELS), dtype=taps.dtype)
             node_taps[:, :min(c - low, SLICE_CHANNELS)] = taps[:, low:low + SLICE_CHANNELS]
@@ -2037,7 +2155,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     if first < strips:
         copy_base.append(glb.take("input, plane 1", rows_in * width1, True) | 1 << 11)
     wp_base = glb.take("weights and params", record_rows, records_streaming)
-    o_base = glb.take("output", block, True) | 1 << 11
+    o_base = glb.take("output", band * cols + pooled, True) | 1 << 11
     mp.glb_rows = max(glb.used)
 
     d = mp.descriptor
@@ -2056,7 +2174,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     wl.enable, wl.elem_bytes = True, record_bytes
     wl.static, wl.streaming = records_static, records_streaming
     wl.dram_base, wl.glb_base = w_addr, wp_base
-    wl.count3, wl.stride3, wl.glb_stride3 = nodes, record_bytes, NODE_ROW_STEP
+    wl.count3, wl.stride3, wl.glb_stride3 = nodes, 0 if row_split else record_bytes, NODE_ROW_STEP
     for plane, base in enumerate(copy_base):
         offset = column if plane else 0
         il = d.loads[1 + plane]
@@ -2069,24 +2187,39 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         il.origin1, il.extent1 = offset - left, w_in
         il.count2, il.stride2, il.glb_stride2 = rows_in, w_in * c, width1 if plane else width_in
         il.origin2, il.extent2 = -top, h_in
-        il.count3, il.stride3, il.glb_stride3 = nodes, slice_step, NODE_ROW_STEP
-        il.slice = nodes > 1
+        if row_split:
+            # every node loads its own band, which meets the top and bottom pads at its own rows
+            il.count3, il.stride3, il.glb_stride3 = nodes, node_step * stride * w_in * c, NODE_ROW_STEP
+            il.coord2_stride3 = node_step * stride
+        else:
+            il.count3, il.stride3, il.glb_stride3 = nodes, slice_step, NODE_ROW_STEP
+            il.slice = nodes > 1
 
     st = d.store
     st.enable, st.streaming, st.elem_bytes = True, True, elem
     st.slice = nodes > 1 or elem < SLICE_CHANNELS
     st.dram_base = y_addr
-    if pool:
-        st.glb_base = o_base + p_out * q_out
+    node_bytes = node_step // unit * (out_cols if pool else q_out) * c if row_split else slice_step
+    st.count3, st.stride3, st.glb_stride3 = nodes, node_bytes, NODE_ROW_STEP
+    st.glb_base = o_base + (band * cols if pool else 0)
+    if cross:
+        # Level 3 walks the pooled pixels, which the first and last row tiles trim, and the first row tile
+        # leaves out the windows above the layer.
+        per_tile = band // pool_stride
+        st.slice = False
+        st.count2, st.stride2, st.glb_stride2 = nodes, slice_step, NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = per_tile * out_cols, c, 1
+        st.dram_base = (y_addr - cross[1] * out_cols * c) & cn_hw.ADDR_MASK
+    elif pool and not tiled:
         st.count1, st.stride1 = out_rows * out_cols, c
+    elif pool:
+        st.count1, st.stride1 = col_size // unit, c
+        st.count2, st.stride2, st.glb_stride2 = band // unit, out_cols * c, cols // unit
     elif col_size == cols == q_out:
-        st.glb_base = o_base
         st.count1, st.stride1 = band * q_out, c
     else:
-        st.glb_base = o_base
         st.count1, st.stride1 = col_size, c
         st.count2, st.stride2, st.glb_stride2 = band, q_out * c, cols
-    st.count3, st.stride3, st.glb_stride3 = nodes, slice_step, NODE_ROW_STEP
 
     for level, k in enumerate(order):
         step = dims[k][1]
@@ -2128,20 +2261,24 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         src.enable, src.streaming, src.entry1_row = True, True, 1
         src.base, src.tag_col = base, low
         src.counts = [rows_in, pixels, high - low, 1]
-        src.strides = [width1 if plane else width_in, 1, strip * stride, 0]
+        src.strides = [width1 if plane else width_in, 1, strip_step * stride, 0]
         src.col_steps = [0, 0, 1, 0]
 
     # POST-PROCESSOR
     ppu = d.ppu
     ppu.enable, ppu.out_streaming, ppu.out_base = True, True, o_base * 2
     ppu.counts = [band, strip, strips, 2]
-    ppu.out_strides = [2 * cols, 2, 2 * strip, 1]
+    ppu.out_strides = [2 * cols, 2, 2 * strip_step, 1]
     ppu.chan_steps = [0, 0, 0, 8]
     ppu.param_base, ppu.param_channels = wp_base + r * s, 16
     ppu.param_streaming = records_streaming
     set_output_format(d, tensors)
-    if pool:
-        set_pooling(d, pool, (p_out, q_out), (out_rows, out_cols), 2)
+    if pool and tiled:
+        set_pooling(d, pool, (band, cols), (band // unit, cols // unit), 2)
+    elif cross:
+        set_pooling(d, pool, (band, cols), (band // pool_stride, out_cols), 2, rows=cross)
+    elif pool:
+        set_pooling(d, pool, (p_out, cols), (out_rows, out_cols), 2)
 
     mp.tiles = tiles
     mp.macs = p_out * q_out * c * r * s

@@ -309,14 +309,14 @@ def mapper_refusals():
     cases.append(("PE-major weight fill breaks the multicast rule", refused(cn_mapper.check_multicast, d)))
     cases.append(("PE-major weight fill hangs the model", not cn_hw.Cluster(d).flow_check(d.routes, [0])))
 
-    # depthwise pooling over a short last strip, and the same plane without pooling
+    # depthwise pooling over a short last strip
     layer = {"kind": "depthwise", "format": "int8",
              "shape": {"H": 19, "W": 19, "C": 40, "R": 3, "S": 3, "stride": 1, "pads": [1, 1, 1, 1]}}
     pool = {"kind": "max", "window": 3, "stride": 2, "pads": [1, 1], "out": [10, 10]}
     scratch = sweep_depthwise.scratch_tensors(layer)
-    cases.append(("depthwise pooling refused over a short last strip, the plane alone mapped",
-                  refused(cn_mapper.map_depthwise, "dw", layer["shape"], {"pool": pool}, scratch, take)
-                  and not refused(cn_mapper.map_depthwise, "dw", layer["shape"], {}, scratch, take)))
+    pooled = cn_mapper.map_depthwise("dw", layer["shape"], {"pool": pool}, scratch, take).descriptor
+    cases.append(("depthwise pooling over 19 columns runs overlapping strips whose block ends at the edge",
+                  pooled.pool.in_width == 19 and pooled.ppu.out_strides[2] < 2 * pooled.ppu.counts[1]))
     return cases
 
 
