@@ -337,21 +337,25 @@ def draw_depthwise_shapes(rng, number_format):
 
 
 def depthwise_pooling_drawer(pool_kind):
-    """A depthwise layer of one tile, pooled by pool_kind with a 2 x 2 or 3 x 3 window."""
+    """A depthwise layer of any channel count and plane up to 40 x 40, pooled by pool_kind, often with short
+    bands so that the windows cross row tiles, column blocks and channel tiles."""
     def draw(rng, number_format):
-        layer = depthwise_layer(rng, number_format, int(rng.integers(1, 3)))
-        if layer is None:
-            return None
+        layer = sweep_depthwise.draw(rng, number_format, size_max=40, channels_max=300)
         shape = layer["shape"]
         top, bottom, left, right = shape["pads"]
-        height, width = shape["H"] + top + bottom - shape["R"] + 1, shape["W"] + left + right - shape["S"] + 1
-        window = int(rng.choice([2, 3]))
-        pads = [int(rng.integers(0, window)), int(rng.integers(0, window))]
-        pool = draw_pool(rng, window, int(rng.choice([1, 2])), pads, height, width)
-        if pool is not None:
-            pool["kind"] = pool_kind
-            pool.pop("count_padded", None) if pool_kind == "max" else None
-        return pooled(layer, pool)
+        height = (shape["H"] + top + bottom - shape["R"]) // shape["stride"] + 1
+        width = (shape["W"] + left + right - shape["S"]) // shape["stride"] + 1
+        pool = sweep_depthwise.draw_pool(rng, height, width)
+        if pool is None:
+            return None
+        pool["kind"] = pool_kind
+        if pool_kind == "max":
+            pool.pop("count_padded", None)
+        layer["pool"] = pool
+        if rng.random() < 0.5:
+            layer["mapping"] = {"band": int(rng.integers(1, 9))}
+        layer["quant"] = draw_quant(rng, True)
+        return with_format(layer, rng, number_format)
     return draw
 
 

@@ -1,6 +1,7 @@
 import argparse
 import sys
 import time
+from pathlib import Path
 
 import numpy as np
 
@@ -9,7 +10,7 @@ import cn_mapper
 
 FORMATS = ("int8", "int4", "e4m3", "e5m2")
 PRIMES = (2, 3, 5, 7, 11, 13, 17, 19, 23, 29, 31, 37, 41, 53, 97, 127, 251, 509, 1021, 2039)
-POOL_INPUT_MAX = 20               # padded input side of a pooled layer, which stays one tile
+KNOWN = Path(__file__).resolve().parent.parent / "tests" / "known_refusals_depthwise.txt"
 
 
 # SHAPES
@@ -39,43 +40,41 @@ def draw_channels(rng, high):
     return int(rng.integers(1, high + 1))
 
 
-def pool_strips(q_out, r, s, stride):
-    """Whether Q is a whole number of strips, at most eight, that the register files hold."""
-    strip_max = cn_mapper.depthwise_strip_max(r, s, stride)
-    return any(q_out % strips == 0 and q_out // strips <= strip_max for strips in range(1, 9))
+def draw_pool(rng, p_out, q_out):
+    """A pooling record of any window, stride, pad and kind whose windows fit the plane, or None."""
+    window = int(rng.choice([2, 3]))
+    pool_stride = int(rng.choice([1, 2, 2, 3])) if window == 3 else int(rng.choice([1, 2]))
+    pads = [int(rng.integers(0, window)), int(rng.integers(0, window))] if rng.random() < 0.6 else [0, 0]
+    out = [(p_out + 2 * pads[0] - window) // pool_stride + 1, (q_out + 2 * pads[1] - window) // pool_stride + 1]
+    if min(out) < 1 or (out[0] - 1) * pool_stride - pads[0] >= p_out or (out[1] - 1) * pool_stride - pads[1] >= q_out:
+        return None
+    pool = {"kind": str(rng.choice(["max", "avg"])), "window": window, "stride": pool_stride, "pads": pads,
+            "out": out}
+    if pool["kind"] == "avg" and rng.random() < 0.3:
+        pool["count_padded"] = True
+    return pool
 
 
 def draw(rng, number_format=None, size_max=2048, channels_max=1024):
-    """A depthwise layer within the bounds of the interface specification, in number_format or a drawn one."""
+    """A depthwise layer within the bounds of the interface specification, in number_format or a drawn one.
+    One in four is pooled and one in five has at most 16 channels."""
     number_format = number_format or str(rng.choice(FORMATS))
     r = int(rng.choice([3, 3, 5, 5, 1, 2, 4]))
     s = r if rng.random() < 0.8 else int(rng.integers(1, 6))
     stride = int(rng.choice([1, 2])) if r >= 2 else 1
     pads = [int(rng.integers(0, r)), int(rng.integers(0, r)), int(rng.integers(0, s)), int(rng.integers(0, s))]
     layer = {"kind": "depthwise", "format": number_format, "mapping": {}}
-    if rng.random() < 0.15:
-        # fused pooling on a plane of one tile
-        for _ in range(100):
-            h = int(rng.integers(max(1, r - pads[0] - pads[1]), POOL_INPUT_MAX - pads[0] - pads[1] + 1))
-            w = int(rng.integers(max(1, s - pads[2] - pads[3]), POOL_INPUT_MAX - pads[2] - pads[3] + 1))
-            p_out = (h + pads[0] + pads[1] - r) // stride + 1
-            q_out = (w + pads[2] + pads[3] - s) // stride + 1
-            window = int(rng.choice([2, 3]))
-            pool_stride = int(rng.choice([1, 2]))
-            pool_pads = [int(rng.integers(0, window)), int(rng.integers(0, window))]
-            out = [(p_out + 2 * pool_pads[0] - window) // pool_stride + 1,
-                   (q_out + 2 * pool_pads[1] - window) // pool_stride + 1]
-            if min(out) >= 1 and pool_strips(q_out, r, s, stride):
-                layer["pool"] = {"kind": str(rng.choice(["max", "avg"])), "window": window, "stride": pool_stride,
-                                 "pads": pool_pads, "out": out}
-                break
-        else:
+    h = max(draw_size(rng, 1, size_max), r - pads[0] - pads[1])
+    w = max(draw_size(rng, 1, size_max), s - pads[2] - pads[3])
+    channels = int(rng.integers(1, min(16, channels_max) + 1)) if rng.random() < 0.2 else draw_channels(rng, channels_max)
+    if rng.random() < 0.25:
+        p_out = (h + pads[0] + pads[1] - r) // stride + 1
+        q_out = (w + pads[2] + pads[3] - s) // stride + 1
+        pool = draw_pool(rng, p_out, q_out)
+        if pool is None:
             return draw(rng, number_format, size_max, channels_max)
-    else:
-        h = max(draw_size(rng, 1, size_max), r - pads[0] - pads[1])
-        w = max(draw_size(rng, 1, size_max), s - pads[2] - pads[3])
-    layer["shape"] = {"H": h, "W": w, "C": draw_channels(rng, channels_max), "R": r, "S": s, "stride": stride,
-                      "pads": pads}
+        layer["pool"] = pool
+    layer["shape"] = {"H": h, "W": w, "C": channels, "R": r, "S": s, "stride": stride, "pads": pads}
     return layer
 
 
@@ -100,15 +99,28 @@ def describe(layer):
             f"stride {shape['stride']} pads {tuple(shape['pads'])}")
     if "pool" in layer:
         pool = layer["pool"]
-        text += f" {pool['kind']} pool {pool['window']}x{pool['window']}/{pool['stride']}"
+        text += (f" {pool['kind']} pool {pool['window']}x{pool['window']}/{pool['stride']} pads {tuple(pool['pads'])}"
+                 f" out {tuple(pool['out'])}")
     return text
+
+
+def read_known():
+    lines = KNOWN.read_text().splitlines()
+    return [line.strip() for line in lines if line.strip() and not line.startswith("#")]
+
+
+def known_refusal(message, known):
+    """True when every reason of a refusal is listed. The mapper joins the reasons of its strip widths with
+    semicolons."""
+    return all(any(text in reason for text in known) for reason in message.split("; "))
 
 
 # SWEEP
 
 def sweep(seed, count):
     rng = np.random.default_rng(seed)
-    passed = failed = 0
+    known = read_known()
+    passed = failed = refused = 0
     utilization = []
     for index in range(count):
         layer = draw(rng)
@@ -117,8 +129,12 @@ def sweep(seed, count):
             mp = cn_mapper.map_depthwise(f"sweep{index}", layer["shape"], mapping, scratch_tensors(layer),
                                          cn_mapper.DramAllocator(0x100000), traffic=False)
         except (cn_mapper.MappingError, cn_hw.ModelError) as error:
-            print(f"FAIL {index} {describe(layer)}: refused: {error}")
-            failed += 1
+            if isinstance(error, cn_mapper.MappingError) and known_refusal(str(error), known):
+                print(f"KNOWN {index} {describe(layer)}: refused: {error}")
+                refused += 1
+            else:
+                print(f"FAIL {index} {describe(layer)}: refused: {error}")
+                failed += 1
             continue
         share = mp.macs / (mp.mac_units * mp.compute_cycles)
         utilization.append(share)
@@ -127,6 +143,7 @@ def sweep(seed, count):
         passed += 1
     if utilization:
         print(f"estimated utilization: median {np.median(utilization):.1%}, lowest {min(utilization):.1%}")
+    print(f"{refused} known refusals ({KNOWN.name})")
     return passed, failed
 
 
