@@ -1304,10 +1304,11 @@ channel shares each can waste more than half of the MACs.
        to 5, stride 1 or 2 and at most R, no dilation, H and W from 1 to
        2,048, any pad on each side and any output size (Depthwise mapping)
    * - depthwise, pooling
-     - the output plane in one tile, which holds when Q is a whole number of
-       strips (at most 8, each within the strip limit of the Depthwise
-       mapping section) and the padded input is at most 20 x 20 pixels. Any
-       channel count
+     - max or average, 2 x 2 or 3 x 3, stride 1 or 2, any channel count.
+       Windows equal to the stride without pads pool over any tiles.
+       Overlapping or padded windows need the output row in one column tile
+       (at most 8 strips of the strip limit) and row tiles of whole pooling
+       strides that divide P (Depthwise mapping)
    * - fully connected
      - every number format, batch 1 to 16, K 1 to 16,384 and N 1 to
        8,192, any value in these ranges, in the tiles of the Fully
@@ -1543,6 +1544,18 @@ even as possible. A layer of fewer than 16 channels loads 16 bytes per pixel
 and stores its C, and the lanes past C compute on bytes that are never
 stored.
 
+A layer of at most 16 channels has one slice, so its nodes take bands of
+rows instead. Node n computes the band that starts ``n * node step`` rows
+after that of node 0, loads its own input rows through level 3 of the load
+walk (the coordinate 2 step of level 3 is ``node step * stride``, at most
+127) and stores its own rows. The mapper takes the most nodes, up to 8 and
+at most the output rows, whose equal bands end at the last row of the
+group, so node bands that do not divide the group overlap. The group of
+node bands then tiles the rows as a band does above. Every node loads the
+same record. A layer of one output row runs on one node, because the load
+walk has no coordinate 1 step of level 3 to give each node its own padded
+columns.
+
 Each node's record holds R x S rows of 16 channel bytes followed by 16
 parameter records. With one channel tile the records are static. With more,
 every tile loads the records of its channel tile into a streaming region.
@@ -1551,8 +1564,20 @@ copy instead, so the load of a tile starts only when the compute tile before
 it ends and the DMA writes no GLB row while a tile computes. This costs end
 to end what the overlap of load and compute saved.
 
-Fused pooling takes the output plane of one tile and pools each channel
-tile on its own.
+The post-processor pools the output block of every tile (Post-processor):
+
+* Windows equal to the pooling stride and without pooling pads pool each
+  tile on its own. Bands, node bands and column blocks then hold whole
+  windows and overlap in whole windows, and the rows and columns past the
+  last window are not computed.
+* Other windows pool across row tiles. The bands take tile level 1 with one
+  tile on level 0, and every band holds P / n rows, a multiple of the
+  pooling stride, so no band overlaps. The block holds the whole output
+  row. Where no strip width divides Q, the strips overlap (a strip step
+  below the strip) so that the block ends exactly at Q, and the mapper
+  takes the narrowest such strip. These layers keep their channel slices
+  on the nodes, because a window would cross the node bands.
+* Channel tiles take the outermost level in both cases.
 
 Fully connected mapping
 ~~~~~~~~~~~~~~~~~~~~~~~

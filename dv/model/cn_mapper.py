@@ -2030,7 +2030,8 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         if not tiled:
             for band in range(band_cap, 0, -1):
                 row_tiles, cross = p_out // band, None
-                if p_out % band or (row_tiles > 1 and (band % pool_stride or row_tiles > TILE_COUNT_MAX)):
+                if p_out % band or (row_tiles > 1 and (band % pool_stride or row_tiles > TILE_COUNT_MAX
+                                                       or band * stride > COORD_STEP_MAX)):
                     continue
                 try:
                     if row_tiles > 1:
