@@ -2216,6 +2216,11 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     elif pool:
         st.count1, st.stride1 = col_size // unit, c
         st.count2, st.stride2, st.glb_stride2 = band // unit, out_cols * c, cols // unit
+    elif col_size == cols == q_out and row_split:
+        # Pixel by pixel within each node's band, where the slice walk would put the nodes innermost and
+        # send every pixel of fewer than 16 bytes to another band.
+        st.slice = False
+        st.count2, st.stride2, st.glb_stride2 = band * q_out, c, 1
     elif col_size == cols == q_out:
         st.count1, st.stride1 = band * q_out, c
     else:
