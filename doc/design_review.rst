@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported only faults they could show. A second reading of the plan added
 cases S1 to S4, and our review of fully connected layers of any size added
-S5 to S8. Each row gives the failing case, its severity, the fix now
+S5 to S8, and our review of depthwise node bands and pooling across tiles
+added S20 and S21. Each row gives the failing case, its severity, the fix now
 in the design, and the test or run that covers it. Where that test does not
 exist yet, the row says so.
 
@@ -359,9 +360,11 @@ exist yet, the row says so.
      - A pooled depthwise layer whose last strip computes columns past Q
        would pool partial sums of padding, as in R19.
      - minor
-     - The mapper pools a depthwise layer only when its output plane is one
-       tile of whole strips, and refuses it otherwise.
-     - Mapper refusal check of ``test_model.py`` (``make model-check``).
+     - The mapper ends the pooled block at Q with overlapping strips, or
+       computes whole windows only when the windows tile the plane, and
+       refuses the layer where neither holds.
+     - The strip check of ``test_model.py`` (``make model-check``), and
+       the 19-column case of the depthwise cases in ``make top``.
    * - S13
      - A PE outside the enabled strips still counts the releases of its
        register files. A 3 x 3 conv with 128 channels per tile on 7 strips
@@ -391,3 +394,29 @@ exist yet, the row says so.
      - minor
      - Open. The end-to-end perf cases measure the chosen mapping.
      - Perf cases of the layer shapes in ``make top``.
+   * - S20
+     - A depthwise layer of one slice on node bands stored its output in
+       slice mode, which walks the nodes innermost, so every pixel of C
+       bytes went to another band in a burst of its own. The C = 8 layer of
+       56 x 56 took 29,606 cycles on eight nodes against 14,787 on one.
+     - minor
+     - The mapper stores a full-width band pixel by pixel within each
+       node's band (slice 0, one element a run), and the layer takes 14,723
+       cycles (``depthwise3x3_c8_56_row_split``, ``make top``). Node bands
+       cut its MAC cycles from 4,032 to 486, but the end to end time of
+       such small layers is set by their loads, stores and DRAM latency (a
+       C = 16 copy took 13,088 cycles against 14,475 on one node).
+     - The store-walk check of ``test_model.py`` (``make model-check``).
+   * - S21
+     - A depthwise layer that pools across row tiles can have channel
+       tiles, on the level above the row tiles. Its resume computes again
+       the previous row tile of the recorded channel tile, which no case
+       preempted.
+     - minor
+     - The tile before the recorded one in the tile loop is that row tile
+       whenever the recorded row tile is above 0, because level 0 holds one
+       tile. No psum is carried, because depthwise channel tiles do not
+       reduce.
+     - Instance case ``preempt_depthwise_pool_rows`` (preempted before row
+       tile 1 of channel tile 1) and the resume checks of ``make
+       model-check`` on it and on ``depthwise3x3_c64_28_maxpool3x3_s2``.

@@ -222,8 +222,12 @@ architecture, section Performance targets.
      - none
      - 3.5% (303,733 cycles) in INT8. Three channels fill 3 of the 16
        channels of an iact entry and 32 output channels half the lanes of
-       eight nodes. The E4M3 copy is refused by the mapper, because FP8
-       takes C in multiples of 16 only
+       eight nodes
+   * - ``perf_stem_conv3x3_s2_c3_112_e4m3``, the stem in E4M3, mapped by
+       the planner
+     - none
+     - 6.9% of 512 MACs per cycle (305,411 cycles), in 112 tiles of 2,016
+       MAC cycles (9.4% estimated)
    * - ``preempt_restore_eight``, psum save and restore of eight nodes
        (32 KiB)
      - none

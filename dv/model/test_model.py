@@ -317,6 +317,16 @@ def mapper_refusals():
     pooled = cn_mapper.map_depthwise("dw", layer["shape"], {"pool": pool}, scratch, take).descriptor
     cases.append(("depthwise pooling over 19 columns runs overlapping strips whose block ends at the edge",
                   pooled.pool.in_width == 19 and pooled.ppu.out_strides[2] < 2 * pooled.ppu.counts[1]))
+
+    # node bands of a small depthwise layer, stored pixel by pixel within each band
+    small = {"kind": "depthwise", "format": "int8",
+             "shape": {"H": 56, "W": 56, "C": 8, "R": 3, "S": 3, "stride": 1, "pads": [1, 1, 1, 1]}}
+    banded = cn_mapper.map_depthwise("dw", small["shape"], {}, sweep_depthwise.scratch_tensors(small), take).descriptor
+    st = banded.store
+    cases.append(("depthwise C = 8 on eight node bands of 7 rows stores each band pixel by pixel",
+                  banded.node_mask == 0xFF and not st.slice and st.elem_bytes == 8
+                  and (st.count1, st.count2, st.stride2) == (1, 7 * 56, 8)
+                  and (st.count3, st.stride3) == (8, 7 * 56 * 8)))
     return cases
 
 
