@@ -1512,7 +1512,8 @@ columns for the slices of one channel tile:
   8 strips, and where Q needs more than 8 strips of the limit it tiles the
   columns in blocks of 8 strips of the limit.
 * The mapper finds the tallest band whose store (band rows x stored columns
-  x slice bytes x nodes) meets the save bound of 65,536 bytes, whose input
+  x slice bytes x nodes, or the pooled pixels of a tile in place of rows and
+  columns) meets the save bound of 65,536 bytes, whose input
   and output fit the GLB and whose input spans at most 256 rows, and then
   takes the fewest bands of at most that height. The key ``band`` caps the
   height, and so does ``tile_limit`` through the mapper's tile estimate.
@@ -1554,7 +1555,7 @@ group, so node bands that do not divide the group overlap. The group of
 node bands then tiles the rows as a band does above. Every node loads the
 same record. A layer of one output row runs on one node, because the load
 walk has no coordinate 1 step of level 3 to give each node its own padded
-columns.
+columns. With ``"row_split": false`` the layer keeps one node.
 
 Each node's record holds R x S rows of 16 channel bytes followed by 16
 parameter records. With one channel tile the records are static. With more,
