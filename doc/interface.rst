@@ -1305,10 +1305,10 @@ channel shares each can waste more than half of the MACs.
        2,048, any pad on each side and any output size (Depthwise mapping)
    * - depthwise, pooling
      - max or average, 2 x 2 or 3 x 3, stride 1 or 2, any channel count.
-       Windows equal to the stride without pads pool over any tiles.
-       Overlapping or padded windows need the output row in one column tile
-       (at most 8 strips of the strip limit) and row tiles of whole pooling
-       strides that divide P (Depthwise mapping)
+       Without pooling pads any tiles. A top pad needs row tiles of whole
+       pooling strides that divide P, and a top or left pad needs the output
+       row in one column tile, at most 8 strips of the strip limit
+       (Depthwise mapping)
    * - fully connected
      - every number format, batch 1 to 16, K 1 to 16,384 and N 1 to
        8,192, any value in these ranges, in the tiles of the Fully
@@ -1567,18 +1567,21 @@ to end what the overlap of load and compute saved.
 
 The post-processor pools the output block of every tile (Post-processor):
 
-* Windows equal to the pooling stride and without pooling pads pool each
-  tile on its own. Bands, node bands and column blocks then hold whole
-  windows and overlap in whole windows, and the rows and columns past the
-  last window are not computed.
-* Other windows pool across row tiles. The bands take tile level 1 with one
-  tile on level 0, and every band holds P / n rows, a multiple of the
-  pooling stride, so no band overlaps. The block holds the whole output
-  row. Where no strip width divides Q, the strips overlap (a strip step
-  below the strip) so that the block ends exactly at Q, and the mapper
-  takes the narrowest such strip. These layers keep their channel slices
-  on the nodes, because a window would cross the node bands.
-* Channel tiles take the outermost level in both cases.
+* Without a top pad, every band and node band holds whole windows and
+  pools them on its own. Bands then start a whole number of pooling
+  strides apart and overlap in whole windows, and the rows past the last
+  window are not computed. Without a left pad the same holds for column
+  blocks, whose pooling pass also pools the windows past the stored ones.
+* With a top pad the layer pools across row tiles. The bands take tile
+  level 1 with one tile on level 0, and every band holds P / n rows, a
+  multiple of the pooling stride, so no band overlaps. Such a layer keeps
+  its channel slices on the nodes, because a window would cross the node
+  bands, and its block holds the whole output row.
+* With a left pad the block holds the whole output row. Where no strip
+  width divides Q, the strips overlap (a strip step below the strip) so
+  that the block ends exactly at Q, and the mapper takes the narrowest
+  such strip.
+* Channel tiles take the outermost level in every case.
 
 Fully connected mapping
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -1944,12 +1944,12 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         raise MappingError("the padded input is smaller than the kernel")
 
     # POOLING
-    # Windows that tile the plane (window equal to stride, no pad) let every
-    # band and column block pool on its own, so these overlap in whole
-    # windows. Other windows pool across row tiles of exactly P / tiles rows
-    # and need the output row in one column tile.
+    # Without a pooling pad on an axis, every band or column block pools the
+    # whole windows it holds, so bands and blocks overlap in whole windows.
+    # Padded rows pool across row tiles of exactly P / tiles rows, and padded
+    # columns need the output row in one column tile.
     out_rows, out_cols = pool["out"] if pool else (p_out, q_out)
-    unit = 1
+    window, pool_stride, pool_top, pool_left = 1, 1, 0, 0
     if pool:
         window, pool_stride = pool["window"], pool["stride"]
         pool_top, pool_left = tuple(pool.get("pads", (0, 0)))
@@ -1958,11 +1958,16 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         if out_rows < 1 or out_cols < 1 or (out_rows - 1) * pool_stride - pool_top >= p_out \
                 or (out_cols - 1) * pool_stride - pool_left >= q_out:
             raise MappingError("pooled output size does not match the output plane")
-        if window == pool_stride and pool_top == pool_left == 0:
-            unit = pool_stride
-    tiled = unit > 1 or not pool
-    rows_needed = out_rows * unit if pool and tiled else p_out
-    cols_needed = out_cols * unit if pool and tiled else q_out
+    rows_windowed, cols_windowed = pool_top == 0, pool_left == 0
+
+    def windows(extent):
+        return (extent - window) // pool_stride + 1
+
+    def span(count):
+        return (count - 1) * pool_stride + window
+
+    rows_needed = span(out_rows) if rows_windowed else p_out
+    cols_needed = span(out_cols) if cols_windowed else q_out
     if rows_needed > p_out or cols_needed > q_out:
         raise MappingError("pooled output size does not match the output plane")
 
@@ -1987,25 +1992,30 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         width_in = (cols - 1) * stride + s
 
         # COLUMN TILES
-        if not tiled:
+        # col_out is the pooled width of a block and col_stored the pooled columns it stores
+        if cols_windowed:
+            if windows(cols) < 1:
+                raise MappingError("a column block is narrower than a pooling window")
+            size, levels = depthwise_cover(out_cols, windows(cols), COORD_STEP_MAX // stride // pool_stride)
+            col_size, col_levels = span(size), [(count, step * pool_stride) for count, step in levels]
+            col_out, col_stored = (windows(cols), size) if rows_windowed else (out_cols, out_cols)
+            if col_levels and not rows_windowed:
+                raise MappingError("a pooled depthwise layer with padded rows needs its output rows in one "
+                                   "column tile")
+        else:
             if cols < q_out:
-                raise MappingError("a pooled depthwise layer whose windows overlap or are padded needs its output "
-                                   "rows in one column tile")
+                raise MappingError("a pooled depthwise layer with padded columns needs its output rows in one "
+                                   "column tile")
             if cols > q_out and (out_cols - 1) * pool_stride - pool_left + window > q_out:
                 raise MappingError("a pooling window reads the columns of the last strip past the layer's edge")
-            col_size, col_levels = q_out, []
-        else:
-            if cols < unit:
-                raise MappingError("a column block is narrower than a pooling window")
-            size, levels = depthwise_cover(cols_needed // unit, cols // unit, COORD_STEP_MAX // stride // unit)
-            col_size, col_levels = size * unit, [(count, step * unit) for count, step in levels]
+            col_size, col_levels, col_out, col_stored = q_out, [], out_cols, out_cols
 
         # BANDS
         def pooled_pixels(band, row_tiles):
             if not pool:
                 return 0
-            if tiled:
-                return band // unit * (cols // unit)
+            if rows_windowed:
+                return windows(band) * col_out
             if row_tiles == 1:
                 return out_rows * out_cols
             per_tile, cross = pooled_rows(pool, band, row_tiles)
@@ -2027,7 +2037,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
             row_cycles = r * s * strip * (2 if fp8 else 1) + strip * strips
             band_cap = min(band_cap, max(1, (mapping["tile_limit"] - cn_hw.TILE_OVERHEAD) // row_cycles))
         node_step, cross = 0, None
-        if not tiled:
+        if not rows_windowed:
             for band in range(band_cap, 0, -1):
                 row_tiles, cross = p_out // band, None
                 if p_out % band or (row_tiles > 1 and (band % pool_stride or row_tiles > TILE_COUNT_MAX
@@ -2044,25 +2054,26 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
                 raise MappingError("no band of whole pooling strides that divides P fits the save bound and the GLB")
             row_levels = [(row_tiles, band)] if row_tiles > 1 else []
         else:
-            total, step_max = rows_needed // unit, COORD_STEP_MAX // stride // unit
-            band_units = band_cap // unit
-            while band_units:
-                if fits(band_units * unit, 1):
+            # in pooled rows, which are the output rows without pooling
+            step_max = COORD_STEP_MAX // stride // pool_stride
+            band_windows = windows(band_cap)
+            while band_windows > 0:
+                if fits(span(band_windows), 1):
                     if not row_nodes:
-                        size, levels = depthwise_cover(total, band_units, step_max)
+                        size, levels = depthwise_cover(out_rows, band_windows, step_max)
                         break
-                    size, levels = depthwise_cover(total, row_nodes * band_units, step_max)
-                    split = depthwise_node_bands(size, row_nodes, band_units, step_max)
+                    size, levels = depthwise_cover(out_rows, row_nodes * band_windows, step_max)
+                    split = depthwise_node_bands(size, row_nodes, band_windows, step_max)
                     if split:
                         size, node_step = split
                         break
                     if size < row_nodes:
                         raise MappingError("fewer rows than nodes")
-                band_units -= 1
-            if not band_units:
+                band_windows -= 1
+            if band_windows < 1:
                 raise MappingError("no band of output rows fits the save bound and the GLB")
-            band, node_step = size * unit, node_step * unit
-            row_levels = [(count, step * unit) for count, step in levels]
+            band, node_step = span(size), node_step * pool_stride
+            row_levels = [(count, step * pool_stride) for count, step in levels]
         rows_in = (band - 1) * stride + r
         first = depthwise_split(rows_in, width_in, strips, pixels, band * cols)
         column = first * strip_step * stride
@@ -2070,7 +2081,6 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
 
         # TILE LEVELS
         # Pooling across row tiles finds the row tile on level 1 with one tile on level 0.
-        pooled_step = pool_stride if pool else 1
         out_width = out_cols if pool else q_out
         steps = {"row": (stride * w_in * c, out_width * c), "col": (stride * c, c), "chan": (1, 1), "none": (0, 0)}
         dims = row_levels + col_levels + [(c_tiles, c_step)]
@@ -2078,7 +2088,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         if cross:
             dims, kinds = [(1, 0)] + dims, ["none"] + kinds
         input_steps = [step * steps[k][0] for k, (_, step) in zip(kinds, dims)]
-        output_steps = [step * steps[k][1] // (pooled_step if k in ("row", "col") else 1)
+        output_steps = [step * steps[k][1] // (pool_stride if k in ("row", "col") else 1)
                         for k, (_, step) in zip(kinds, dims)]
         weight_steps = [(0 if row_nodes else nodes * record_bytes) if k == "chan" else 0 for k in kinds]
         if cross:
@@ -2086,7 +2096,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         else:
             order = depthwise_levels(dims, [input_steps, output_steps, weight_steps])
         return dict(strip=strip, strips=strips, strip_step=strip_step, pixels=pixels, cols=cols,
-                    col_size=col_size, width_in=width_in, nodes=nodes, node_step=node_step, band=band,
+                    col_size=col_size, col_out=col_out, col_stored=col_stored, width_in=width_in, nodes=nodes, node_step=node_step, band=band,
                     rows_in=rows_in, first=first, column=column, width1=width_in - column, pooled=pooled,
                     cross=cross, dims=dims, kinds=kinds, order=order,
                     input_steps=input_steps, output_steps=output_steps, weight_steps=weight_steps)
@@ -2097,13 +2107,13 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     strip, strips = depthwise_strip(cols_needed, mapping, strip_max)
     widths = [(strip, strips, strip)]
     if "strip" not in mapping:
-        if not tiled and strip * strips != q_out:
+        if not cols_windowed and strip * strips != q_out:
             overlap = depthwise_overlap(q_out, strip_max)
             widths = [overlap] + widths if overlap else widths
         widths += [(narrow, 8, narrow) for narrow in range(min(strip, strip_max) - 1, 0, -1)]
     splits = [0]
-    if c <= SLICE_CHANNELS and tiled and mapping.get("row_split", True):
-        splits = list(range(min(8, rows_needed // unit), 1, -1)) + splits
+    if c <= SLICE_CHANNELS and rows_windowed and mapping.get("row_split", True):
+        splits = list(range(min(8, out_rows), 1, -1)) + splits
     refusals = []
     for row_nodes, (strip, strips, strip_step) in itertools.product(splits, widths):
         try:
@@ -2116,6 +2126,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         raise MappingError("; ".join(refusals))
     strip, strips, strip_step, pixels = plan["strip"], plan["strips"], plan["strip_step"], plan["pixels"]
     cols, col_size, nodes, node_step = plan["cols"], plan["col_size"], plan["nodes"], plan["node_step"]
+    col_out, col_stored = plan["col_out"], plan["col_stored"]
     band, rows_in, first, column = plan["band"], plan["rows_in"], plan["first"], plan["column"]
     width_in, width1, pooled, cross = plan["width_in"], plan["width1"], plan["pooled"], plan["cross"]
     dims, kinds, order = plan["dims"], plan["kinds"], plan["order"]
@@ -2200,7 +2211,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     st.enable, st.streaming, st.elem_bytes = True, True, elem
     st.slice = nodes > 1 or elem < SLICE_CHANNELS
     st.dram_base = y_addr
-    node_bytes = node_step // unit * (out_cols if pool else q_out) * c if row_split else slice_step
+    node_bytes = node_step // pool_stride * (out_cols if pool else q_out) * c if row_split else slice_step
     st.count3, st.stride3, st.glb_stride3 = nodes, node_bytes, NODE_ROW_STEP
     st.glb_base = o_base + (band * cols if pool else 0)
     if cross:
@@ -2211,11 +2222,11 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         st.count2, st.stride2, st.glb_stride2 = nodes, slice_step, NODE_ROW_STEP
         st.count3, st.stride3, st.glb_stride3 = per_tile * out_cols, c, 1
         st.dram_base = (y_addr - cross[1] * out_cols * c) & cn_hw.ADDR_MASK
-    elif pool and not tiled:
+    elif pool and not rows_windowed:
         st.count1, st.stride1 = out_rows * out_cols, c
     elif pool:
-        st.count1, st.stride1 = col_size // unit, c
-        st.count2, st.stride2, st.glb_stride2 = band // unit, out_cols * c, cols // unit
+        st.count1, st.stride1 = col_stored, c
+        st.count2, st.stride2, st.glb_stride2 = windows(band), out_cols * c, col_out
     elif col_size == cols == q_out and row_split:
         # Pixel by pixel within each node's band, where the slice walk would put the nodes innermost and
         # send every pixel of fewer than 16 bytes to another band.
@@ -2279,8 +2290,8 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     ppu.param_base, ppu.param_channels = wp_base + r * s, 16
     ppu.param_streaming = records_streaming
     set_output_format(d, tensors)
-    if pool and tiled:
-        set_pooling(d, pool, (band, cols), (band // unit, cols // unit), 2)
+    if pool and rows_windowed:
+        set_pooling(d, pool, (band, cols), (windows(band), col_out), 2)
     elif cross:
         set_pooling(d, pool, (band, cols), (band // pool_stride, out_cols), 2, rows=cross)
     elif pool:
