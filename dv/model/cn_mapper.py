@@ -1971,15 +1971,15 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     # POOLING
     # Without a pooling pad on an axis, every band or column block pools the
     # whole windows it holds, so bands and blocks overlap in whole windows.
-    # Padded rows pool across row tiles of exactly P / tiles rows, and padded
-    # columns need the output row in one column tile.
+    # Padded rows pool across row tiles, the last of which can be short, and
+    # padded columns need the output row in one column tile.
     out_rows, out_cols = pool["out"] if pool else (p_out, q_out)
     window, pool_stride, pool_top, pool_left = 1, 1, 0, 0
     if pool:
         window, pool_stride = pool["window"], pool["stride"]
         pool_top, pool_left = tuple(pool.get("pads", (0, 0)))
-        if window not in (2, 3) or pool_stride not in (1, 2):
-            raise MappingError("the pooling fields hold windows of 2 or 3 and strides of 1 or 2")
+        if window not in (2, 3) or pool_stride not in (1, 2, 3):
+            raise MappingError("the pooling fields hold windows of 2 or 3 and strides of 1 to 3")
         if out_rows < 1 or out_cols < 1 or (out_rows - 1) * pool_stride - pool_top >= p_out \
                 or (out_cols - 1) * pool_stride - pool_left >= q_out:
             raise MappingError("pooled output size does not match the output plane")
@@ -2031,8 +2031,6 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
             if cols < q_out:
                 raise MappingError("a pooled depthwise layer with padded columns needs its output rows in one "
                                    "column tile")
-            if cols > q_out and (out_cols - 1) * pool_stride - pool_left + window > q_out:
-                raise MappingError("a pooling window reads the columns of the last strip past the layer's edge")
             col_size, col_levels, col_out, col_stored = q_out, [], out_cols, out_cols
 
         # BANDS
@@ -2064,9 +2062,9 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
         node_step, cross = 0, None
         if not rows_windowed:
             for band in range(band_cap, 0, -1):
-                row_tiles, cross = p_out // band, None
-                if p_out % band or (row_tiles > 1 and (band % pool_stride or row_tiles > TILE_COUNT_MAX
-                                                       or band * stride > COORD_STEP_MAX)):
+                row_tiles, cross = -(-p_out // band), None
+                if row_tiles > 1 and (band % pool_stride or row_tiles > TILE_COUNT_MAX
+                                      or band * stride > COORD_STEP_MAX):
                     continue
                 try:
                     if row_tiles > 1:
@@ -2076,7 +2074,7 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
                 if fits(band, row_tiles):
                     break
             else:
-                raise MappingError("no band of whole pooling strides that divides P fits the save bound and the GLB")
+                raise MappingError("no row tile of whole pooling strides fits the save bound and the GLB")
             row_levels = [(row_tiles, band)] if row_tiles > 1 else []
         else:
             # in pooled rows, which are the output rows without pooling
@@ -2318,9 +2316,12 @@ def map_depthwise(name, shape, mapping, tensors, dram, traffic=True):
     if pool and rows_windowed:
         set_pooling(d, pool, (band, cols), (windows(band), col_out), 2)
     elif cross:
-        set_pooling(d, pool, (band, cols), (band // pool_stride, out_cols), 2, rows=cross)
+        # the last row tile ends at P and the block at Q, the rest is pooling pad
+        last_rows = p_out - (dims[1][0] - 1) * band
+        set_pooling(d, pool, (band, cols), (band // pool_stride, out_cols), 2, rows=cross,
+                    valid=(last_rows, min(cols, q_out)))
     elif pool:
-        set_pooling(d, pool, (p_out, cols), (out_rows, out_cols), 2)
+        set_pooling(d, pool, (p_out, cols), (out_rows, out_cols), 2, valid=(p_out, min(cols, q_out)))
 
     mp.tiles = tiles
     mp.macs = p_out * q_out * c * r * s
