@@ -1316,11 +1316,11 @@ channel shares each can waste more than half of the MACs.
        to 5, stride 1 or 2 and at most R, no dilation, H and W from 1 to
        2,048, any pad on each side and any output size (Depthwise mapping)
    * - depthwise, pooling
-     - max or average, 2 x 2 or 3 x 3, stride 1 or 2, any channel count.
-       Without pooling pads any tiles. A top pad needs row tiles of whole
-       pooling strides that divide P, and a top or left pad needs the output
-       row in one column tile, at most 8 strips of the strip limit
-       (Depthwise mapping)
+     - max or average, 2 x 2 or 3 x 3, stride 1 to 3, any channel count.
+       Without pooling pads any tiles. A top or left pad needs the output
+       row in one column tile, at most 8 strips of the strip limit, and
+       four tile levels need one whose DRAM tile strides are whole 256-byte
+       units (Depthwise mapping)
    * - fully connected
      - every number format, batch 1 to 16, K 1 to 16,384 and N 1 to
        8,192, any value in these ranges, in the tiles of the Fully
@@ -1585,14 +1585,17 @@ The post-processor pools the output block of every tile (Post-processor):
   window are not computed. Without a left pad the same holds for column
   blocks, whose pooling pass also pools the windows past the stored ones.
 * With a top pad the layer pools across row tiles. The bands take tile
-  level 1 with one tile on level 0, and every band holds P / n rows, a
-  multiple of the pooling stride, so no band overlaps. Such a layer keeps
+  level 1 with one tile on level 0, and every band holds a multiple of the
+  pooling stride, so no band overlaps. The last band can end past P,
+  where the valid extent of the pooling pass pads its rows, when its
+  windows need no fewer pooled rows than a middle band. Such a layer keeps
   its channel slices on the nodes, because a window would cross the node
   bands, and its block holds the whole output row.
 * With a left pad the block holds the whole output row. Where no strip
   width divides Q, the strips overlap (a strip step below the strip) so
   that the block ends exactly at Q, and the mapper takes the narrowest
-  such strip.
+  such strip. Otherwise the last strip runs past Q and the valid width of
+  the pass pads its columns.
 * Channel tiles take the outermost level in every case.
 
 Fully connected mapping

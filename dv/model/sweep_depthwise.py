@@ -43,7 +43,7 @@ def draw_channels(rng, high):
 def draw_pool(rng, p_out, q_out):
     """A pooling record of any window, stride, pad and kind whose windows fit the plane, or None."""
     window = int(rng.choice([2, 3]))
-    pool_stride = int(rng.choice([1, 2, 2, 3])) if window == 3 else int(rng.choice([1, 2]))
+    pool_stride = int(rng.choice([1, 2, 2, 3]))
     pads = [int(rng.integers(0, window)), int(rng.integers(0, window))] if rng.random() < 0.6 else [0, 0]
     out = [(p_out + 2 * pads[0] - window) // pool_stride + 1, (q_out + 2 * pads[1] - window) // pool_stride + 1]
     if min(out) < 1 or (out[0] - 1) * pool_stride - pads[0] >= p_out or (out[1] - 1) * pool_stride - pads[1] >= q_out:
