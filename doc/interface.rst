@@ -1180,10 +1180,12 @@ Within the bounds it refuses only the shapes listed below the rules.
 
 With ``"plan": "auto"`` the mapper estimates the MAC cycles of every
 weight-stationary option (nodes, row split, rows per tile, strip, channel
-tiles and width tiles) and maps the best ones in turn until one passes
-every check, preferring more nodes at equal estimates. A layer with at
-least eight output channels per node, or enough rows or columns to split,
-then runs on all eight clusters.
+tiles, width tiles and tap groups) and maps the best ones in turn until one
+passes every check, preferring more nodes at equal estimates. It gives up
+after 48 options that fail the costly checks. Options that exceed the GLB
+or need a fifth tile level are refused before those checks and are not
+counted. A layer with at least eight output channels per node, or enough
+rows or columns to split, then runs on all eight clusters.
 
 The following rules let any output size and channel count map with the
 fields the descriptor already has:
@@ -1197,17 +1199,37 @@ fields the descriptor already has:
   the row tiles go on tile level 2 and the store's short count gives the
   rows of the last one. The output-channel tiles then take level 1.
 * **Width tiles.** Outputs wider than eight strips are cut into width
-  tiles on tile level 0, or level 3 with channel tiles. Every width tile
-  has the same valid width, and when Q does not split evenly the last
-  tile starts early and overlaps the one before. The overlapped columns
-  are computed and stored twice with equal values.
+  tiles. Every width tile has the same valid width, and when Q does not
+  split evenly the last tile starts early and overlaps the one before. The
+  overlapped columns are computed and stored twice with equal values.
+* **Tile levels.** Channel tiles and tap groups, the reduction levels,
+  take the lowest tile levels. The other tile counts above one follow, and
+  the mapper orders them so that every stream steps level 3 in whole
+  256-byte units. A layer whose tiles need more than four levels, or whose
+  level 3 cannot be placed that way, is refused for that option.
+* **Row tiles on two levels.** More than 256 row tiles are split into
+  blocks of row tiles on a second tile level. The last block starts early
+  and repeats rows of the block before, which are stored twice with equal
+  values, so no tile is short. The block step keeps to 127 input rows, the
+  range of a coordinate 2 step, and is an even number of input rows where
+  the load counts rows in pairs.
+* **Tap groups.** When ``(S - 1) * dilation + 1`` exceeds the 16 input
+  pixels of the iact register file, the kernel columns are split into
+  ``tap_groups`` groups of ``ceil(S / tap_groups)`` columns. Each group is
+  a reduction tile whose load starts ``ceil(S / tap_groups) * dilation``
+  input columns further on, and the psums add up in the GLB psum region as
+  for channel tiles. The last group is padded with zero-weight columns.
 * **Partial channel shares.** When M does not fill the lanes of every node,
   each node of each output-channel tile stores the same number of channels
   (its share), starting ``step`` channels after the previous node. The
   lanes past the share get zero weights and zero parameter records and are
   never stored. When M does not split evenly, the shares overlap so that
   the last one ends at M, and the overlapped channels are written twice
-  with equal values.
+  with equal values. Where equal shares would need more output-channel
+  tiles than whole blocks do (M = 368 in blocks of 16 on eight nodes), the
+  nodes keep whole shares and the last output-channel tile starts early
+  instead, overlapping the tile before. A row split takes the same shares
+  over its blocks.
 * **Resident weights.** With output-channel tiles and no channel tiles,
   the prologue can load the weights of every output-channel tile into one
   static region, one tile's part after the other in each node. The
@@ -1227,21 +1249,12 @@ fields the descriptor already has:
 Inside the bounds the mapper still refuses the following shapes. The shape
 sweep (``make shapes``) lists them as known refusals:
 
-* FP8 layers with C not a multiple of 16, FP8 groups smaller than a block
-  and FP8 row-stationary layers of more than one pass, whose zero weights
-  meet input bytes that may be NaN.
 * Row-stationary layers with INT4 weights, groups or pooling, or with M
   not a whole number of blocks per node.
 * A fused pool with stride 3 (the descriptor holds strides 1 and 2), a
-  fused pool over a short last row tile or over width tiles, and pooling
-  across row tiles with channel tiles.
-* A strip whose single output pixel needs more than 16 input pixels
-  (``(S - 1) * dilation + 1`` above 16).
-* More than 256 tiles on a tile level (P above 512 with two rows per tile),
-  and width tiles with channel tiles when their steps are not whole
-  256-byte units.
-* Wide layers with many input channels for which none of the 48 best
-  estimated options fits the GLB.
+  fused pool over a short last row tile, over width tiles or over more
+  than 256 row tiles, and pooling across row tiles with channel tiles or
+  tap groups.
 
 The shape sweep draws 300 convolutions per seed within the bounds, in every
 format and both dataflows, with groups, fused pooling, odd and prime sizes
@@ -1279,7 +1292,8 @@ channel shares each can waste more than half of the MACs.
        multicast down the columns from row 0, band 0 sent from node 4 and
        band 1 from node 7, so that no node sends both weights and iacts).
        More channels run as output-channel tiles of
-       the same blocks. The bands and strips must be whole. A band spans at most 127 input rows (``band *
+       the same blocks, and M that the blocks do not fill takes partial
+       channel shares. The bands and strips must be whole. A band spans at most 127 input rows (``band *
        stride``), the range of the coordinate 2 step of level 3. With
        ``"weight_mode": "interleaved multicast"`` the two blocks run on
        alternate nodes instead (below)

@@ -1,4 +1,5 @@
 import dataclasses
+import functools
 import itertools
 import math
 from dataclasses import dataclass, field
@@ -18,6 +19,14 @@ COUNT_TRAFFIC = True              # the shape sweep maps without walking the loa
 
 
 class MappingError(Exception):
+    pass
+
+
+class GlbBudgetError(MappingError):
+    pass
+
+
+class TileLevelError(MappingError):
     pass
 
 
@@ -53,7 +62,7 @@ class GlbAllocator:
             self.used[bank] += rows
             base |= bank << 11
         if max(self.used) > BANK_ROWS:
-            raise MappingError(f"GLB budget exceeded by region {name}: {max(self.used)} rows of {BANK_ROWS}")
+            raise GlbBudgetError(f"GLB budget exceeded by region {name}: {max(self.used)} rows of {BANK_ROWS}")
         self.regions.append((name, base, rows, streaming))
         return base
 
@@ -556,15 +565,37 @@ def channel_shares(m_total, lanes, groups, m_tiles=None):
                        f"over {groups} nodes")
 
 
-def share_blocks(weights, tensors, blocks, lanes, share, step):
+def channel_tiles(m_total, lanes, groups, m_tiles=None):
+    """Output-channel tiles, channels per node, the step from node to node and the step from tile to tile.
+
+    When the equal shares of channel_shares need more tiles than whole
+    blocks would, the nodes of a tile keep whole shares and the last tile
+    starts early instead, overlapping the tile before it.
+    """
+    tiles, share, step = channel_shares(m_total, lanes, groups, m_tiles)
+    least = m_tiles or -(-m_total // (lanes * groups))
+    if tiles == least or groups * lanes > m_total:
+        return tiles, share, step, groups * step
+    for share in range(lanes, 0, -1):
+        for step in range(share, 0, -1):
+            span = share + (groups - 1) * step
+            tile_step, rest = divmod(m_total - span, least - 1)
+            if span <= m_total and not rest and 1 <= tile_step <= span:
+                return least, share, step, tile_step
+    return tiles, share, step, groups * step
+
+
+def share_blocks(weights, tensors, blocks, lanes, share, step, starts=None):
     """Weights and parameter records as whole blocks of lanes, block b holding channels b * step onwards.
 
-    Lanes past a node's share get zero weights and zero records, and the store never writes them.
+    starts, when given, holds the first channel of each block instead. Lanes
+    past a node's share get zero weights and zero records, and the store never writes them.
     """
     weights = np.asarray(weights)
     index = np.full(blocks * lanes, -1)
     for b in range(blocks):
-        index[b * lanes:b * lanes + share] = np.arange(b * step, b * step + share)
+        first = b * step if starts is None else starts[b]
+        index[b * lanes:b * lanes + share] = np.arange(first, first + share)
     valid = (index >= 0) & (index < len(weights))
     expanded = np.zeros((blocks * lanes,) + weights.shape[1:], dtype=weights.dtype)
     expanded[valid] = weights[index[valid]]
@@ -588,10 +619,64 @@ def width_split(q_out, tiles):
         return q_out, 0
     valid = -(-q_out // tiles)
     step = -(-(q_out - valid) // (tiles - 1))
-    valid = q_out - step * (tiles - 1)
-    if not 1 <= step <= valid:
-        raise MappingError(f"output width {q_out} does not split into {tiles} width tiles")
-    return valid, step
+    if 1 <= step <= q_out - step * (tiles - 1):
+        return q_out - step * (tiles - 1), step
+    # the rounded-up step leaves too short a last tile, so widen the tiles until a whole step fits
+    for valid in range(valid, q_out):
+        step, rest = divmod(q_out - valid, tiles - 1)
+        if not rest and 1 <= step <= valid:
+            return valid, step
+    raise MappingError(f"output width {q_out} does not split into {tiles} width tiles")
+
+
+@functools.lru_cache(maxsize=256)
+def split_row_tiles(rows_total, rows_per_tile, pairs=False, unit=1):
+    """Row tiles over two tile levels: tiles per block, blocks and the output-row step from block to block.
+
+    The last block starts early when the rows do not split evenly, and its
+    first rows repeat rows of the block before with equal values. The step
+    is a multiple of unit rows, and an even number of input rows for a load
+    that counts rows in pairs.
+    """
+    tiles = -(-rows_total // rows_per_tile)
+    best = None
+    for blocks in range(max(2, -(-tiles // 256)), 257):
+        for inner in range(-(-tiles // blocks), 257):
+            step, rest = divmod(rows_total - inner * rows_per_tile, blocks - 1)
+            if step < 1:
+                break
+            if not rest and step <= inner * rows_per_tile and not step % unit and not (pairs and step % 2):
+                if best is None or inner * blocks < best[0] * best[1]:
+                    best = (inner, blocks, step)
+                break
+        if best and best[0] * best[1] == tiles:
+            break
+    if best is None:
+        raise MappingError(f"{rows_total} output rows do not split into two levels of at most 256 row tiles")
+    return best
+
+
+def conv_levels(d, names, counts, short_rows):
+    """The tile levels of a built convolution descriptor in an order whose level 3 steps in 256-byte units.
+
+    The reduction levels stay innermost and the row tiles of a short last
+    tile on level 2 or 3. Every stream's steps move with their levels.
+    """
+    streams = d.loads + [d.store]
+    for order in itertools.permutations(names):
+        reduce = [n for n in order if n in ("split", "taps") and counts[n] > 1]
+        if ([order.index(n) for n in reduce] != list(range(len(reduce))) or reduce != sorted(reduce, key=names.index)
+                or (short_rows and order.index("rows") < 2)):
+            continue
+        top = names.index(order[3])
+        if counts[order[3]] > 1 and any(s.tile_stride[top] % 256 or abs(s.tile_stride[top]) >= 1 << 23
+                                        for s in streams):
+            continue
+        for s in streams:
+            s.tile_stride, s.coord1, s.coord2 = ([steps[names.index(n)] if counts[n] > 1 else 0 for n in order]
+                                                 for steps in (s.tile_stride, s.coord1, s.coord2))
+        return list(order)
+    raise TileLevelError("the tile stride of level 3 is not a whole number of 256-byte units")
 
 
 def map_conv(name, shape, mapping, tensors, dram):
@@ -619,6 +704,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     strips = mapping.get("strips", -(-q_valid // strip))
     strip_step = mapping.get("strip_step", strip)
     q_comp = (strips - 1) * strip_step + strip        # computed width of a tile, q_valid or more
+    taps = mapping.get("tap_groups", 1)
+    group_taps = -(-s // taps)                        # kernel columns of one tap group
+    if not 1 <= taps <= s or (taps - 1) * group_taps >= s:
+        raise MappingError(f"{s} kernel columns do not split into {taps} tap groups")
     int4 = layer_format(tensors) == "int4"
     lanes = 16 if int4 else 8                     # output channels per node
 
@@ -635,7 +724,10 @@ def map_conv(name, shape, mapping, tensors, dram):
             raise MappingError("the groups must divide C and M")
         group_c, group_m = c // conv_groups, m_total // conv_groups
         alone = chain == 1 and split == 1 and row_split == 1
-        if alone and group_m % lanes == 0 and group_c % 16 == 0 and m_total == lanes * nodes:
+        if taps > 1:
+            weights = dense_group_weights(np.asarray(weights), conv_groups, c)
+            conv_groups = 1
+        elif alone and group_m % lanes == 0 and group_c % 16 == 0 and m_total == lanes * nodes:
             # Every node computes one block of a single group, so the blocks of a
             # group sit on neighbouring nodes and share that group's input slice.
             pass
@@ -670,13 +762,17 @@ def map_conv(name, shape, mapping, tensors, dram):
         ct = c_pad
     # channels of the tensor in one iact element, the rest of its ct bytes is padding
     element_channels = slice_channels or group_window or (c if split == 1 and chain == 1 and conv_groups == 1 else ct)
+    if m_total <= lanes < m_total * groups and row_split == 1 and conv_groups == 1:
+        # the blocks of the other nodes would hold no channel and read weights past the packed image
+        raise MappingError(f"at most {lanes} output channels run on one node or a row split")
     if m_total > lanes and row_split == 1 and conv_groups > 1 and m_total % (lanes * groups):
         raise MappingError("grouped output channels must fill the lanes of every node")
-    m_tiles, share, share_step = channel_shares(m_total, lanes, groups, mapping.get("m_tiles"))
-    if row_split > 1:
-        share, share_step = min(m_total, lanes), lanes
-    if m_total > lanes and (share, share_step) != (lanes, lanes):
-        weights, tensors = share_blocks(weights, tensors, groups * m_tiles, lanes, share, share_step)
+    tile_blocks = nodes // row_split if row_split > 1 else groups
+    m_tiles, share, share_step, tile_step = channel_tiles(m_total, lanes, tile_blocks, mapping.get("m_tiles"))
+    whole_blocks = (share, share_step, tile_step) == (lanes, lanes, lanes * tile_blocks)
+    if m_total > lanes and not whole_blocks:
+        starts = [mt * tile_step + b * share_step for mt in range(m_tiles) for b in range(tile_blocks)]
+        weights, tensors = share_blocks(weights, tensors, tile_blocks * m_tiles, lanes, share, share_step, starts)
     if int4 and strip > cn_hw.PSUM_DEPTH // 2:
         raise MappingError("INT4 strips hold at most eight psum entries")
     if row_split > 1:
@@ -689,9 +785,9 @@ def map_conv(name, shape, mapping, tensors, dram):
         # weights go down the columns and each band comes from a node of row 1.
         # Output channels beyond the blocks run as output-channel tiles.
         row_blocks = nodes // row_split
-        two_rows = row_blocks == 2 and row_split == 4 and m_total % (2 * lanes) == 0
-        column_blocks = row_blocks == 4 and row_split == 2 and m_total % (4 * lanes) == 0
-        one_row = nodes == row_split and (m_total <= lanes or m_total % lanes == 0)
+        two_rows = row_blocks == 2 and row_split == 4
+        column_blocks = row_blocks == 4 and row_split == 2
+        one_row = nodes == row_split
         if chain > 1 or split > 1 or not (two_rows or column_blocks or one_row):
             raise MappingError("a row split needs one block of output channels on every node, "
                                "two blocks on the two mesh rows or four on the four columns")
@@ -732,7 +828,6 @@ def map_conv(name, shape, mapping, tensors, dram):
             weight_source = {n: n // row_split * row_split for n in band_nodes}
             band_step, block_step = 1, row_split
         groups = row_blocks
-        m_tiles = max(1, m_total // (lanes * groups))
     elif group_window:
         members = list(range(nodes))
         place = Placement("high bandwidth", members, {n: n for n in members}, {n: 0 for n in members},
@@ -752,7 +847,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         raise MappingError("output shape does not split into the PE strips")
     if row_split > 1 and (p_out % (rows_per_tile * row_split) or q_comp != q_out or width_tiles > 1):
         raise MappingError("a row split needs whole bands, whole strips and one width tile")
-    pixels = (strip - 1) * stride + (s - 1) * dilation + 1
+    pixels = (strip - 1) * stride + (group_taps - 1) * dilation + 1
     if 2 * pixels > cn_hw.IACT_DEPTH:
         raise MappingError(f"a strip needs {2 * pixels} iact entries, above the register-file depth")
     if strip > cn_hw.PSUM_DEPTH:
@@ -762,14 +857,16 @@ def map_conv(name, shape, mapping, tensors, dram):
 
     cpairs = ct // 16
     rows_in = (rows_per_tile - 1) * stride + (r - 1) * dilation + 1
-    width_in = (q_comp - 1) * stride + (s - 1) * dilation + 1
+    width_in = (q_comp - 1) * stride + (group_taps - 1) * dilation + 1
     pixel_rows = ct // 16
     row_rows = width_in * pixel_rows
     tiles = -(-p_out // (rows_per_tile * row_split))
     short_rows = p_out - (tiles - 1) * rows_per_tile if p_out % rows_per_tile else 0
     band = p_out // row_split
-    if tiles > 256 or split > 256 or m_tiles > 256 or width_tiles > 256:
+    if split > 256 or m_tiles > 256 or width_tiles > 256:
         raise MappingError("more than 256 tiles")
+    if tiles > 256 and mapping.get("pool"):
+        raise MappingError("a pooled layer takes at most 256 row tiles")
 
     pool = mapping.get("pool")
     out_rows, out_cols = p_out, q_out
@@ -784,7 +881,7 @@ def map_conv(name, shape, mapping, tensors, dram):
                                "rows of a short row tile past the layer's edge")
         out_rows, out_cols = pool["out"]
         pool_rows, pool_cross = pooled_rows(pool, rows_per_tile, tiles)
-        if pool_cross and split > 1:
+        if pool_cross and split * taps > 1:
             raise MappingError("pooling across row tiles needs one tile on level 0, so no channel tiles")
         pool_left = tuple(pool.get("pads", (0, 0)))[1]
         reach = (out_cols - 1) * pool["stride"] - pool_left + pool["window"] - 1
@@ -811,15 +908,62 @@ def map_conv(name, shape, mapping, tensors, dram):
     row_parity = own_banks and stride % 2 == 1 and h > 1
     kernel_rows = (r - 1) * dilation + 1
     row_step = row_rows + (BANK_ROWS if row_parity else 0)    # local rows from one input row to the next
+    outer_rows, outer_step = 1, 0
+    if tiles > 256:
+        # Row tiles go on two tile levels, and the last block of row tiles
+        # starts early instead of ending in a short tile.
+        # With three more tile levels in use the blocks take level 3, so their
+        # step is a whole number of 256-byte units in the input and output.
+        # The coordinate step of the padding test stops at 127 rows, which
+        # still leaves every later block below the top edge, and the read
+        # limit pads the rows past the bottom edge.
+        unit = 1
+        if sum(count > 1 for count in (split, taps, m_tiles, width_tiles)) == 2:
+            unit = math.lcm(256 // math.gcd(256, stride * w * c), 256 // math.gcd(256, q_out * m_total))
+        tiles, outer_rows, outer_step = split_row_tiles(band if row_split > 1 else p_out, rows_per_tile,
+                                                        row_parity and stride % 2 == 1, unit)
+        short_rows = 0
     # Resident weights keep every output-channel tile in one static region,
     # which the weight source reads at rank * (rows of one tile). The rank
     # counts levels 0 and 1 only, so the tiles go on level 1.
     resident = (mapping.get("resident_weights", False) and m_tiles > 1 and split == 1 and row_split == 1
+                and taps == 1 and outer_rows == 1
                 and not own_banks and width_tiles == 1 and not (pool and pooled_rows(pool, rows_per_tile, tiles)[1])
                 and node_grid(weight_place.nodes)[2][0] == 1)
     if mapping.get("resident_weights", False) and not resident:
-        raise MappingError("resident weights need output-channel tiles without channel tiles, width tiles, "
-                           "a row split, a chain, groups or pooling across row tiles")
+        raise MappingError("resident weights need output-channel tiles without channel tiles, tap groups, "
+                           "width tiles, a row split, a chain, groups or pooling across row tiles")
+
+    # GLB
+    glb = GlbAllocator()
+    w_rows = r * group_taps * ct // 2
+    if own_banks:
+        w_base = glb.take("weights and params", w_rows + lanes // 2, split * taps > 1 or m_tiles > 1)
+        p_base = w_base + w_rows
+    if row_parity:
+        i_base = glb.take("iacts", rows_in * row_rows, True)
+        copy_base = (i_base + stride * row_step) % (2 * BANK_ROWS)
+    elif own_banks:
+        i_base = glb.take("iacts, plane 0", kernel_rows * row_rows, True)
+        copy_base = glb.take("iacts, plane 1", kernel_rows * row_rows, True) | 1 << 11
+    else:
+        w_base = glb.take("weights", w_rows * (m_tiles if resident else 1),
+                          (split * taps > 1 or m_tiles > 1) and not resident)
+        p_base = glb.take("params", lanes // 2, m_tiles > 1)
+        i_base = glb.take("iacts", rows_in * row_rows, True)
+    packed_output = m_total % lanes == 0
+    # One pixel per GLB row, so that a store run can start at every pixel of every node.
+    out_units_per_pixel = lanes // 8 if two_rows and share == lanes else 2
+    block_rows = (rows_per_tile * q_comp * out_units_per_pixel + 1) // 2
+    tile_pixels = rows_per_tile * q_out
+    if pool:
+        tile_pixels = pool_rows * out_cols
+    pool_pixels = (pool_rows + pool_cross[2]) * out_cols if pool and pool_cross else tile_pixels
+    o_base = glb.take("output", block_rows + (pool_pixels if pool else 0), True)
+    words = strip * rows_per_tile * strips * (2 if int4 else 1)
+    if split * taps > 1:
+        psum_base = glb.take("psums", words, True)
+    glb_rows = max(glb.used)
 
     # DRAM
     x_addr = tensors["x_addr"] if "x_addr" in tensors else dram.take(h * w * c)
@@ -835,7 +979,17 @@ def map_conv(name, shape, mapping, tensors, dram):
     block_params = layer_params(tensors, lanes * groups * m_tiles)
     records = [block_params[record_bytes * b:][:record_bytes] for b in range(groups * m_tiles)]
     window_channels = None if group_window is None else m_total // lanes * group_window + ct
-    w_bytes = pack_weights_placed(w_placed, weight_place, ct, split, m_tiles, groups, window_channels or c_pad, lanes,
+    tiles_split, placed_channels = split, window_channels or c_pad
+    if taps > 1:
+        # Tap group k packs as channel tiles k * split onwards, holding kernel
+        # columns k * group_taps onwards with zero weights past S.
+        w_placed = np.asarray(w_placed)
+        by_taps = np.zeros((len(w_placed), taps * c_pad, r, group_taps), dtype=w_placed.dtype)
+        for k in range(taps):
+            columns = w_placed[:, :, :, k * group_taps:(k + 1) * group_taps]
+            by_taps[:, k * c_pad:k * c_pad + columns.shape[1], :, :columns.shape[3]] = columns
+        w_placed, tiles_split, placed_channels = by_taps, split * taps, taps * c_pad
+    w_bytes = pack_weights_placed(w_placed, weight_place, ct, tiles_split, m_tiles, groups, placed_channels, lanes,
                                   group_window, records if own_banks else None)
     w_addr = dram.take(len(w_bytes))
     p_bytes = b"".join(records[mt * groups + place.block_of[n]] for mt in range(m_tiles) for n in sorted(place.nodes))
@@ -848,36 +1002,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         del regions["params"]
         images.pop()
     mp = new_mapping(name, tensors, regions, images)
-
-    # GLB
-    glb = GlbAllocator()
-    w_rows = r * s * ct // 2
-    if own_banks:
-        w_base = glb.take("weights and params", w_rows + lanes // 2, split > 1 or m_tiles > 1)
-        p_base = w_base + w_rows
-    if row_parity:
-        i_base = glb.take("iacts", rows_in * row_rows, True)
-        copy_base = (i_base + stride * row_step) % (2 * BANK_ROWS)
-    elif own_banks:
-        i_base = glb.take("iacts, plane 0", kernel_rows * row_rows, True)
-        copy_base = glb.take("iacts, plane 1", kernel_rows * row_rows, True) | 1 << 11
-    else:
-        w_base = glb.take("weights", w_rows * (m_tiles if resident else 1), (split > 1 or m_tiles > 1) and not resident)
-        p_base = glb.take("params", lanes // 2, m_tiles > 1)
-        i_base = glb.take("iacts", rows_in * row_rows, True)
-    packed_output = m_total % lanes == 0
-    # One pixel per GLB row, so that a store run can start at every pixel of every node.
-    out_units_per_pixel = lanes // 8 if two_rows else 2
-    block_rows = (rows_per_tile * q_comp * out_units_per_pixel + 1) // 2
-    tile_pixels = rows_per_tile * q_out
-    if pool:
-        tile_pixels = pool_rows * out_cols
-    pool_pixels = (pool_rows + pool_cross[2]) * out_cols if pool and pool_cross else tile_pixels
-    o_base = glb.take("output", block_rows + (pool_pixels if pool else 0), True)
-    words = strip * rows_per_tile * strips * (2 if int4 else 1)
-    if split > 1:
-        psum_base = glb.take("psums", words, True)
-    mp.glb_rows = max(glb.used)
+    mp.glb_rows = glb_rows
 
     d = mp.descriptor
     d.node_mask = sum(1 << n for n in place.nodes)
@@ -885,21 +1010,27 @@ def map_conv(name, shape, mapping, tensors, dram):
     # A short last row tile needs its rows on level 2, the level of the
     # store's short count. Width tiles take level 0 when there are no
     # channel tiles, because level 3 steps in whole 256-byte units only.
+    # Tap groups and a second level of row tiles take the places of levels
+    # with one tile, and conv_levels orders the levels once the steps are known.
     level_names = ["split", "m", "rows", "width"] if short_rows or resident else ["split", "rows", "m", "width"]
     if width_tiles > 1 and split == 1:
         level_names = ["width"] + [n for n in level_names if n not in ("split", "width")] + ["split"]
+    counts = {"split": split, "taps": taps, "rows": tiles, "outer_rows": outer_rows, "m": m_tiles,
+              "width": width_tiles}
+    active = [n for n in counts if counts[n] > 1 or (n == "rows" and short_rows)]
+    if len(active) > cn_desc.TILE_LEVELS:
+        raise TileLevelError("the tiles of the layer need more than four tile levels")
+    if not set(active) <= set(level_names):
+        level_names = active + [n for n in level_names if n not in active][:cn_desc.TILE_LEVELS - len(active)]
     level = {n: k for k, n in enumerate(level_names)}
-    counts = {"split": split, "rows": tiles, "m": m_tiles, "width": width_tiles}
 
     def per_level(**values):
         steps = [0] * 4
         for n, value in values.items():
-            if counts[n] > 1 or level[n] < 3:
+            if n in level and (counts[n] > 1 or level[n] < 3):
                 steps[level[n]] = value
         return steps
 
-    d.tile_counts = [counts[n] for n in level_names]
-    d.tile_reduce_mask = 1 << level["split"] if split > 1 else 0
     for n in place.nodes:
         d.routes[cn_desc.PLANE_WEIGHT0][n] = weight_source[n] if row_split > 1 else n
         d.routes[cn_desc.PLANE_IACT0][n] = place.iact_source[n]
@@ -909,10 +1040,10 @@ def map_conv(name, shape, mapping, tensors, dram):
         d.routes[cn_desc.PLANE_PSUM][following] = n
 
     # LOAD STREAMS
-    node_bytes = r * s * ct * 8 + (record_bytes if own_banks else 0)
+    node_bytes = r * group_taps * ct * 8 + (record_bytes if own_banks else 0)
     wl = d.loads[0]
     wl.enable, wl.elem_bytes = True, 8
-    wl.static = split == 1 and m_tiles == 1
+    wl.static = split == 1 and m_tiles == 1 and taps == 1
     wl.streaming = not wl.static
     wl.dram_base, wl.glb_base = w_addr, w_base + weight_first * NODE_ROW_STEP
     wl.count1, wl.stride1 = node_bytes // 8, 8
@@ -929,7 +1060,8 @@ def map_conv(name, shape, mapping, tensors, dram):
         wl.stride2, wl.glb_stride2 = node_bytes, block_step * NODE_ROW_STEP
         wl.stride3, wl.glb_stride3 = 0, copy_step * NODE_ROW_STEP
     wl.tile_stride = per_level(split=len(weight_place.nodes) * node_bytes,
-                               m=split * len(weight_place.nodes) * node_bytes)
+                               taps=split * len(weight_place.nodes) * node_bytes,
+                               m=taps * split * len(weight_place.nodes) * node_bytes)
     if resident:
         wl.static, wl.streaming = True, False
         wl.count3, wl.stride3, wl.glb_stride3 = m_tiles, len(weight_place.nodes) * node_bytes, w_rows
@@ -945,9 +1077,10 @@ def map_conv(name, shape, mapping, tensors, dram):
     il.count1, il.stride1, il.origin1, il.extent1 = width_in, c, -left, w
     il.count2, il.stride2, il.glb_stride2 = rows_in, w * c, row_rows
     il.origin2, il.extent2 = -top, h
-    il.coord1 = per_level(width=q_step * stride)
-    il.coord2 = per_level(rows=rows_per_tile * stride)
-    il.tile_stride = per_level(split=chain * ct, rows=rows_per_tile * stride * w * c, width=q_step * stride * c)
+    il.coord1 = per_level(width=q_step * stride, taps=group_taps * dilation)
+    il.coord2 = per_level(rows=rows_per_tile * stride, outer_rows=min(outer_step * stride, 127))
+    il.tile_stride = per_level(split=chain * ct, taps=group_taps * dilation * c, rows=rows_per_tile * stride * w * c,
+                               outer_rows=outer_step * stride * w * c, width=q_step * stride * c)
     if group_window:
         il.tile_stride[level["m"]] = nodes * group_window
     if iact1_copy:
@@ -980,7 +1113,7 @@ def map_conv(name, shape, mapping, tensors, dram):
             load.stride2, load.glb_stride2 = 2 * w * c, 2 * row_rows
             load.glb_base = il.glb_base + parity * (row_rows + BANK_ROWS)
             load.origin2, load.extent2 = -low, high - low
-            load.coord2 = per_level(rows=stride)
+            load.coord2 = per_level(rows=stride, outer_rows=min(outer_step * stride // 2, 127))
             if row_split > 1:
                 load.coord2_stride3 = band * stride // 2
     elif own_banks:
@@ -1006,7 +1139,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     st.dram_base = y_addr
     store_blocks = groups if m_total > lanes else 1
     trimmed = row_split == 1 and (q_comp != q_out or width_tiles > 1 or short_rows
-                                  or (m_total > lanes and (share, share_step) != (lanes, lanes)))
+                                  or (m_total > lanes and not whole_blocks))
     if pool or (packed_output and not trimmed):
         # Walk the nodes of one pixel innermost, so the eight-byte elements fill whole DRAM beats and bursts.
         # Node-major order puts every element in its own burst, and B latency then bounds the store.
@@ -1027,25 +1160,33 @@ def map_conv(name, shape, mapping, tensors, dram):
         if short_rows:
             st.short_rows, st.short_level, st.short_index = short_rows, level["rows"], tiles - 1
     if row_split > 1:
-        st.elem_bytes = min(m_total, lanes)
+        st.elem_bytes = share
         st.count2, st.stride2, st.glb_stride2 = rows_per_tile * q_out, m_total, 1
         st.count3, st.stride3, st.glb_stride3 = nodes, band * q_out * m_total, NODE_ROW_STEP
     if column_blocks:
         # Pixel by pixel with the blocks of a pixel innermost, so the four
         # nodes fill whole beats, in pairs when the blocks are 16 bytes.
-        st.slice, st.elem_bytes = True, lanes
+        st.slice, st.elem_bytes = True, share
         st.count1, st.stride1 = rows_per_tile * q_out, m_total
         st.count2, st.stride2, st.glb_stride2 = row_split, band * q_out * m_total, band_step * NODE_ROW_STEP
-        st.count3, st.stride3, st.glb_stride3 = groups, lanes, block_step * NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = groups, share_step, block_step * NODE_ROW_STEP
     if two_rows:
-        st.elem_bytes = lanes
+        # partial shares take one pixel per GLB row, so that each element starts a row
+        st.slice, st.elem_bytes = share != lanes, share
         st.count1, st.stride1 = rows_per_tile * q_out, m_total
         st.count2, st.stride2, st.glb_stride2 = row_split, band * q_out * m_total, band_step * NODE_ROW_STEP
-        st.count3, st.stride3, st.glb_stride3 = groups, lanes, block_step * NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = groups, share_step, block_step * NODE_ROW_STEP
     st.tile_stride = per_level(rows=tile_pixels * m_total if pool else rows_per_tile * q_out * m_total,
-                               m=share_step * groups, width=q_step * m_total)
+                               outer_rows=outer_step * q_out * m_total, m=tile_step, width=q_step * m_total)
+    if not resident and not (pool and pool_cross):
+        level_names = conv_levels(d, level_names, counts, short_rows)
+        level = {n: k for k, n in enumerate(level_names)}
     if any(stream.tile_stride[3] % 256 for stream in d.loads + [st]):
-        raise MappingError("the tile stride of level 3 is not a whole number of 256-byte units")
+        raise TileLevelError("the tile stride of level 3 is not a whole number of 256-byte units")
+    d.tile_counts = [counts[n] for n in level_names]
+    d.tile_reduce_mask = sum(1 << level[n] for n in ("split", "taps") if counts[n] > 1)
+    if short_rows and st.short_rows:
+        st.short_level = level["rows"]
     if pool and pool_cross:
         # the first row tile leaves out the windows above the layer
         st.dram_base = (y_addr - pool_cross[1] * out_cols * m_total) & cn_hw.ADDR_MASK
@@ -1062,7 +1203,7 @@ def map_conv(name, shape, mapping, tensors, dram):
     d.levels = [
         SeqLevel(count=r, reduce=True),
         SeqLevel(count=cpairs, iact_release=2 * pixels, reduce=True),
-        SeqLevel(count=s, iact_stride=16 * dilation, reduce=True),
+        SeqLevel(count=group_taps, iact_stride=16 * dilation, reduce=True),
         SeqLevel(count=2, iact_stride=8, reduce=True),
         SeqLevel(count=8, iact_stride=1, weight_release=1, reduce=True),
         SeqLevel(count=strip, iact_stride=16 * stride, psum_stride=1),
@@ -1071,8 +1212,8 @@ def map_conv(name, shape, mapping, tensors, dram):
     # NETWORK SOURCES
     ws = d.sources[cn_desc.PLANE_WEIGHT0]
     ws.enable, ws.base = True, w_base
-    ws.counts = [r, cpairs, s, 8]
-    ws.strides = [s * ct // 2, 8, ct // 2, 1]
+    ws.counts = [r, cpairs, group_taps, 8]
+    ws.strides = [group_taps * ct // 2, 8, ct // 2, 1]
     ws.streaming = wl.streaming
     ws.resident = resident
     for q in range(rows_per_tile):
@@ -1085,7 +1226,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         src.col_steps = [0, 0, 0, 1]
 
     # PSUM REGION
-    if split > 1:
+    if split * taps > 1:
         if words > 256:
             raise MappingError("more than 256 psum words per tile")
         for nest in (d.psum_read, d.psum_write):
@@ -1115,7 +1256,7 @@ def map_conv(name, shape, mapping, tensors, dram):
         set_pooling(d, pool, (rows_per_tile, q_comp), (pool_rows, out_cols), 1 if sparse else out_units_per_pixel,
                     sparse, pool_cross)
 
-    mp.tiles = tiles * split * m_tiles * width_tiles
+    mp.tiles = tiles * outer_rows * split * taps * m_tiles * width_tiles
     mp.macs = p_out * q_out * m_total * c // layer_groups * r * s
     check_mapping(mp, place.nodes, mapping.get("tile_limit", 0))
     mp.fill_per_tile = r * cpairs * pixels * strips
@@ -2196,6 +2337,14 @@ def reduction_plan(layer):
         return [[[(range(t * ct, (t + 1) * ct), range(row, row + 1))
                   for row in range(k * pass_rows, (k + 1) * pass_rows)]]
                 for k in range(passes) for t in range(split)]
+    taps = mapping.get("tap_groups", 1)
+    if taps > 1:
+        # tap group k adds kernel columns k * ceil(S / taps) onwards, one reduction level outside the channel tiles
+        width = -(-shape["S"] // taps)
+        plain = dict(layer, shape=dict(shape, groups=1), mapping=dict(mapping, tap_groups=1))
+        tiles = reduction_plan(plain) or [[[(range(c), range(r))]]]
+        return [[[pe + (range(k * width, min((k + 1) * width, shape["S"])),) for pe in cluster] for cluster in tile]
+                for k in range(taps) for tile in tiles]
     chain = mapping.get("chain", 1)
     groups = shape.get("groups", 1)
     lanes = 16 if layer.get("format") == "int4" else 8
@@ -2236,29 +2385,50 @@ def conv_options(shape, mapping, fmt):
     if p_out < 1 or q_out < 1:
         raise MappingError("the padded input is smaller than the kernel")
     lanes = 16 if fmt == "int4" else 8
-    longest = min(cn_hw.PSUM_DEPTH // 2 if fmt == "int4" else cn_hw.PSUM_DEPTH,
-                  (cn_hw.IACT_DEPTH // 2 - (s - 1) * dilation - 1) // stride + 1)
-    if longest < 1:
-        raise MappingError(f"{s} taps at dilation {dilation} span more input pixels than the iact register file holds")
     pooled = "pool" in mapping
+
+    # Kernel columns whose pixels overflow the iact register file run as tap
+    # groups, a reduction level of their own.
+    taps = mapping.get("tap_groups") or next(
+        (k for k in range(1, s + 1) if (-(-s // k) - 1) * dilation + 1 <= cn_hw.IACT_DEPTH // 2), s)
+    group_taps = -(-s // taps)
+    longest = min(cn_hw.PSUM_DEPTH // 2 if fmt == "int4" else cn_hw.PSUM_DEPTH,
+                  (cn_hw.IACT_DEPTH // 2 - (group_taps - 1) * dilation - 1) // stride + 1)
+    if longest < 1:
+        raise MappingError(f"{group_taps} taps at dilation {dilation} span more input pixels than the iact "
+                           f"register file holds")
     options = []
     fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool")}
     least_width = -(-q_out // (8 * longest))
-    widths = sorted({min(count, q_out, 256) for count in list(range(least_width, least_width * 4 + 1))
-                     + [least_width << k for k in range(3, 9)]})
+    widths = sorted({min(count, q_out, 256) for count in list(range(least_width, least_width * 8 + 1))
+                     + [least_width << k for k in range(4, 9)]})
     for nodes, row_split, rows, split, width_tiles in itertools.product(
             [8, 4, 2, 1], [1, 2, 4, 8], [2, 1], [1, 2, 4, 8, 16, 32, 64, 128], widths):
         if row_split > nodes or (row_split > 1 and (width_tiles > 1 or p_out % (rows * row_split))):
             continue
+        if row_split > 1 and (split > 1 or (nodes != row_split and not (nodes == 8 and row_split in (2, 4)))):
+            continue
         if pooled and (row_split > 1 or width_tiles > 1 or p_out % rows):
+            continue
+        if m_total <= lanes and row_split < nodes and shape.get("groups", 1) == 1:
             continue
         try:
             q_valid, _ = width_split(q_out, width_tiles)
-            if row_split > 1:
-                m_tiles, share = max(1, -(-m_total // (lanes * nodes // row_split))), min(m_total, lanes)
-            else:
-                m_tiles, share, _ = channel_shares(m_total, lanes, nodes)
+            m_tiles = channel_tiles(m_total, lanes, nodes // row_split)[0]
         except MappingError:
+            continue
+        row_tiles = -(-p_out // (rows * row_split))
+        outer_rows = 1
+        if row_tiles > 256:
+            if pooled:
+                continue
+            try:
+                row_tiles, outer_rows, _ = split_row_tiles(p_out // row_split, rows)
+            except MappingError:
+                continue
+        short = row_split == 1 and p_out % rows
+        levels = sum(count > 1 for count in (split, taps, row_tiles, outer_rows, m_tiles, width_tiles))
+        if levels + (short and row_tiles == 1) > cn_desc.TILE_LEVELS:
             continue
         for strip in sorted({-(-q_valid // n) for n in range(1, 9)}):
             if strip > longest:
@@ -2271,46 +2441,42 @@ def conv_options(shape, mapping, fmt):
                 continue
             if pooled and steps[0] == strip and strips * strip != q_valid:
                 continue
-            # GLB rows of the weights, the iact rows of a tile and the output block, to skip what cannot fit
+            # GLB rows of the weights, the iact rows, the output block and the psums of a tile, to skip what
+            # cannot fit
             ct = -(-c // 16) * 16 // split
-            width_in = ((strips - 1) * steps[0] + strip - 1) * stride + (s - 1) * dilation + 1
+            width_in = ((strips - 1) * steps[0] + strip - 1) * stride + (group_taps - 1) * dilation + 1
             rows_in = (rows - 1) * stride + (r - 1) * dilation + 1
-            if r * s * ct // 2 + rows_in * width_in * ct // 16 + rows * strips * strip > BANK_ROWS:
-                continue
-            # Tiles of 1,024 releases or more keep every PE enabled. This
-            # rule avoided the count wrap of review S6, which is fixed, and it
-            # stays until the seven-strip mappings have been measured.
-            releases = max(r * s * ct, r * ct // 8 * ((strip - 1) * stride + (s - 1) * dilation + 1))
-            if releases >= 1024 and rows == 1:
+            words = strip * rows * strips * (2 if fmt == "int4" else 1) if split * taps > 1 else 0
+            if r * group_taps * ct // 2 + rows_in * width_in * ct // 16 + rows * strips * strip + words > BANK_ROWS:
                 continue
             for strip_step in steps:
                 option = dict(nodes=nodes, rows=rows, strip=strip)
                 if strip_step != strip:
                     option["strip_step"] = strip_step
-                elif releases >= 1024 and strips < 8:
-                    option["strips"] = 8
-                for key, value in (("row_split", row_split), ("c_split", split), ("width_tiles", width_tiles)):
+                for key, value in (("row_split", row_split), ("c_split", split), ("width_tiles", width_tiles),
+                                   ("tap_groups", taps)):
                     if value > 1:
                         option[key] = value
                 if any(option.get(key, 1) != value for key, value in fixed.items()
                        if key in ("nodes", "rows", "strip", "row_split", "c_split", "width_tiles")):
                     continue
                 option.update({key: value for key, value in fixed.items() if key not in option})
-                row_tiles = -(-p_out // (rows * row_split))
-                tiles = row_tiles * m_tiles * split * width_tiles
+                tiles = row_tiles * outer_rows * m_tiles * split * taps * width_tiles
                 c_pad = -(-c // 16) * 16
-                cycles = tiles * r * s * c_pad // split * strip
+                cycles = tiles * r * group_taps * c_pad // split * strip
                 estimate = p_out * q_out * m_total * c // shape.get("groups", 1) * r * s / (cycles * 128 * lanes)
                 options.append((estimate, tiles, -nodes, option))
     options.sort(key=lambda item: (-item[0], item[1], item[2]))
     return [(item[0], item[3]) for item in options]
 
 
-def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
+def plan_conv(name, shape, mapping, tensors, dram, attempts=48, tries=2000):
     """The first of the best estimated mappings that the mapper accepts.
 
     Every option is mapped in full, so the register-file, GLB, multicast and
-    flow checks decide. The reasons of the refused options are kept for the
+    flow checks decide. An option refused for its GLB budget or its tile
+    levels is refused before the costly checks, so it does not count as one
+    of the attempts. The reasons of the refused options are kept for the
     error when none maps.
     """
     if mapping.get("dataflow") == "row stationary":
@@ -2334,7 +2500,9 @@ def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
         # no option keeps the pooling windows inside the valid pixels, so let the mapper name the reason
         options = conv_options(shape, {key: value for key, value in mapping.items() if key != "pool"},
                                layer_format(tensors))
-    for _, option in options[:attempts]:
+    for _, option in options[:tries]:
+        if attempts == 0:
+            break
         # resident weights first, which save the weight load of every output-channel tile
         for choice in ({"resident_weights": True}, {}):
             if "resident_weights" in mapping and choice:
@@ -2348,6 +2516,7 @@ def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
             except MappingError as error:
                 if not choice:
                     reasons[str(error)] = reasons.get(str(error), 0) + 1
+                    attempts -= not isinstance(error, (GlbBudgetError, TileLevelError))
     if not reasons:
         raise MappingError("no weight-stationary option fits the register files and the GLB")
     raise MappingError("no weight-stationary mapping: " + "; ".join(f"{k} ({n})" for k, n in reasons.items()))

@@ -194,7 +194,8 @@ def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), 
     does (reduction_plan), by default one PE over every channel and row of a
     group. Its channel ranges count input channels of the layer, and a PE adds
     the channels of its range that belong to the group, with channel blocks
-    counted from the start of the range. A dict plan holds one plan per group
+    counted from the start of the range, and a third range, when given, holds
+    the kernel columns of its tap group. A dict plan holds one plan per group
     under "groups". A PE whose range holds none of the group's channels adds
     only zero weights, so its sum is -0.
     """
@@ -214,10 +215,10 @@ def fp8_conv_acc(x, w, kind, stride=(1, 1), dilation=(1, 1), pads=(0, 0, 0, 0), 
         if group_plan is None:
             group_plan = [[[(group_channels, range(r))]]]
 
-        def pe_sum(channels, rows):
+        def pe_sum(channels, rows, columns=range(s)):
             def products():
                 for ci, ri, si in reduction_order(channels, r, s, channel_block):
-                    if ci not in group_channels or ri not in rows:
+                    if ci not in group_channels or ri not in rows or si not in columns:
                         continue
                     y0, x0 = ri * dilation[0], si * dilation[1]
                     window = xp[:, y0:y0 + stride[0] * (p - 1) + 1:stride[0],
