@@ -391,3 +391,24 @@ exist yet, the row says so.
      - minor
      - Open. The end-to-end perf cases measure the chosen mapping.
      - Perf cases of the layer shapes in ``make top``.
+   * - S18
+     - M of at most one block on several nodes without a row split (M = 8
+       on eight nodes) gives the other nodes blocks past M. The weight load
+       reads their parts past the packed image, outside every readable
+       region, and the planner chose such options at equal estimates.
+     - serious
+     - The mapper refuses the mapping and the planner leaves such options
+       out, so the layer runs on one node or in a row split.
+     - Mapper refusal check of ``test_model.py`` (``make model-check``),
+       and ``conv3x3_521x8_row_levels`` and ``conv3x3_3x240_c768_wide`` on
+       one node.
+   * - S19
+     - A row split over two mesh rows with partial channel shares (M = 24
+       in shares of 6) packed the pixels eight bytes apart in the GLB while
+       the store read elements of six bytes back to back, so every pixel
+       after the first was stored shifted.
+     - serious
+     - With shares below the lanes the output block keeps one pixel per GLB
+       row and the store walks it in slice mode, as the four-column form
+       does.
+     - Instance case ``conv3x3_row_split_m24``.

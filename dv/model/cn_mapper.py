@@ -576,12 +576,13 @@ def channel_tiles(m_total, lanes, groups, m_tiles=None):
     least = m_tiles or -(-m_total // (lanes * groups))
     if tiles == least or groups * lanes > m_total:
         return tiles, share, step, groups * step
-    for share in range(lanes, 0, -1):
-        for step in range(share, 0, -1):
-            span = share + (groups - 1) * step
-            tile_step, rest = divmod(m_total - span, least - 1)
-            if span <= m_total and not rest and 1 <= tile_step <= span:
-                return least, share, step, tile_step
+    for fewer in range(least, tiles):
+        for whole in range(lanes, 0, -1):
+            for node_step in range(whole, 0, -1):
+                span = whole + (groups - 1) * node_step
+                tile_step, rest = divmod(m_total - span, fewer - 1)
+                if span <= m_total and not rest and 1 <= tile_step <= span:
+                    return fewer, whole, node_step, tile_step
     return tiles, share, step, groups * step
 
 
@@ -629,9 +630,9 @@ def width_split(q_out, tiles):
     raise MappingError(f"output width {q_out} does not split into {tiles} width tiles")
 
 
-@functools.lru_cache(maxsize=256)
+@functools.lru_cache(maxsize=1024)
 def split_row_tiles(rows_total, rows_per_tile, pairs=False, unit=1):
-    """Row tiles over two tile levels: tiles per block, blocks and the output-row step from block to block.
+    """Row tiles over two tile levels: tiles per block, blocks and the output-row step from block to block, or None.
 
     The last block starts early when the rows do not split evenly, and its
     first rows repeat rows of the block before with equal values. The step
@@ -651,8 +652,6 @@ def split_row_tiles(rows_total, rows_per_tile, pairs=False, unit=1):
                 break
         if best and best[0] * best[1] == tiles:
             break
-    if best is None:
-        raise MappingError(f"{rows_total} output rows do not split into two levels of at most 256 row tiles")
     return best
 
 
@@ -920,8 +919,11 @@ def map_conv(name, shape, mapping, tensors, dram):
         unit = 1
         if sum(count > 1 for count in (split, taps, m_tiles, width_tiles)) == 2:
             unit = math.lcm(256 // math.gcd(256, stride * w * c), 256 // math.gcd(256, q_out * m_total))
-        tiles, outer_rows, outer_step = split_row_tiles(band if row_split > 1 else p_out, rows_per_tile,
-                                                        row_parity and stride % 2 == 1, unit)
+        row_blocks = split_row_tiles(band if row_split > 1 else p_out, rows_per_tile, row_parity and stride % 2 == 1,
+                                     unit)
+        if row_blocks is None:
+            raise TileLevelError(f"{tiles} row tiles do not split into two tile levels of at most 256")
+        tiles, outer_rows, outer_step = row_blocks
         short_rows = 0
     # Resident weights keep every output-channel tile in one static region,
     # which the weight source reads at rank * (rows of one tile). The rank
@@ -2410,7 +2412,7 @@ def conv_options(shape, mapping, fmt):
             continue
         if pooled and (row_split > 1 or width_tiles > 1 or p_out % rows):
             continue
-        if m_total <= lanes and row_split < nodes and shape.get("groups", 1) == 1:
+        if m_total <= lanes and row_split < nodes:
             continue
         try:
             q_valid, _ = width_split(q_out, width_tiles)
@@ -2422,10 +2424,10 @@ def conv_options(shape, mapping, fmt):
         if row_tiles > 256:
             if pooled:
                 continue
-            try:
-                row_tiles, outer_rows, _ = split_row_tiles(p_out // row_split, rows)
-            except MappingError:
+            row_blocks = split_row_tiles(p_out // row_split, rows)
+            if row_blocks is None:
                 continue
+            row_tiles, outer_rows, _ = row_blocks
         short = row_split == 1 and p_out % rows
         levels = sum(count > 1 for count in (split, taps, row_tiles, outer_rows, m_tiles, width_tiles))
         if levels + (short and row_tiles == 1) > cn_desc.TILE_LEVELS:

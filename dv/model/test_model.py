@@ -182,10 +182,10 @@ def check_rounding():
     return True
 
 
-def small_conv():
-    shape = {"H": 4, "W": 8, "C": 16, "M": 8, "R": 3, "S": 3, "pads": [1, 1, 1, 1]}
-    tensors = {"x": np.zeros((1, 4, 8, 16), np.int8), "w": np.zeros((8, 16, 3, 3), np.int8),
-               "bias": np.zeros(8, np.int64), "multiplier": np.ones(8, np.int64), "shift": np.zeros(8, np.int64),
+def small_conv(m=8):
+    shape = {"H": 4, "W": 8, "C": 16, "M": m, "R": 3, "S": 3, "pads": [1, 1, 1, 1]}
+    tensors = {"x": np.zeros((1, 4, 8, 16), np.int8), "w": np.zeros((m, 16, 3, 3), np.int8),
+               "bias": np.zeros(m, np.int64), "multiplier": np.ones(m, np.int64), "shift": np.zeros(m, np.int64),
                "pad_value": 0, "zero_point": 0, "clamp": [-128, 127]}
     return shape, tensors
 
@@ -208,7 +208,7 @@ def refused(function, *args):
 
 def decode_faults():
     """Each decode check on a corrupted copy of a legal descriptor."""
-    shape, tensors = small_conv()
+    shape, tensors = small_conv(16)
     dram = cn_mapper.DramAllocator(1 << 20)
     legal = cn_mapper.map_conv("conv", shape, {"nodes": 2, "strip": 1}, tensors, dram).descriptor
     cases = []
@@ -283,6 +283,9 @@ def mapper_refusals():
                   not refused(cn_mapper.map_conv, "c", dict(shape, M=24), {"strip": 1, "nodes": 3}, int4, take)
                   and not refused(cn_mapper.map_conv, "c", dict(shape, M=24), {"strip": 1, "nodes": 3}, tensors,
                                   take)))
+    cases.append(("eight output channels are refused on eight nodes without a row split and map on one",
+                  refused(cn_mapper.map_conv, "c", shape, {"strip": 1, "nodes": 8}, tensors, take)
+                  and not refused(cn_mapper.map_conv, "c", shape, {"strip": 1, "nodes": 1}, tensors, take)))
     pooled = {"strip": 1, "pool": {"kind": "max", "window": 3, "stride": 2, "pads": [1, 1], "out": [2, 4]}}
     cases.append(("convolution pooling across row tiles, one pooled row per tile, maps",
                   not refused(cn_mapper.map_conv, "c", shape, pooled, tensors, take)))
@@ -323,7 +326,8 @@ def mapper_refusals():
 def round_trip():
     shape, tensors = small_conv()
     dram = cn_mapper.DramAllocator(1 << 36)
-    d = cn_mapper.map_conv("conv", shape, {"nodes": 8, "strip": 1}, tensors, dram).descriptor
+    eight_blocks, eight_tensors = small_conv(64)
+    d = cn_mapper.map_conv("conv", eight_blocks, {"nodes": 8, "strip": 1}, eight_tensors, dram).descriptor
     words = d.pack()
     checks = [("descriptor pack and unpack round trip", cn_desc.unpack(words).pack() == words)]
     split = cn_mapper.map_conv("conv", shape, {"nodes": 2, "strip": 1, "row_split": 2}, tensors, dram).descriptor
