@@ -1229,7 +1229,8 @@ fields the descriptor already has:
   tiles than whole blocks do (M = 368 in blocks of 16 on eight nodes), the
   nodes keep whole shares and the last output-channel tile starts early
   instead, overlapping the tile before. A row split takes the same shares
-  over its blocks.
+  over its blocks. M of at most one block runs on one node or in a row
+  split, because further blocks would hold no channel.
 * **Resident weights.** With output-channel tiles and no channel tiles,
   the prologue can load the weights of every output-channel tile into one
   static region, one tile's part after the other in each node. The
@@ -1255,6 +1256,11 @@ sweep (``make shapes``) lists them as known refusals:
   fused pool over a short last row tile, over width tiles or over more
   than 256 row tiles, and pooling across row tiles with channel tiles or
   tap groups.
+* Weight-stationary layers whose tiles need more than four tile levels,
+  or all four (tap groups or channel tiles, two levels of row tiles and
+  output-channel or width tiles) when no level that could go on level 3
+  steps every stream in whole 256-byte units. These are mostly layers of
+  more than 512 output rows.
 
 The shape sweep draws 300 convolutions per seed within the bounds, in every
 format and both dataflows, with groups, fused pooling, odd and prime sizes

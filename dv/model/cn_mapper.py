@@ -2370,7 +2370,10 @@ def reduction_plan(layer):
         width = -(-c // chain)
         return [[[(range(min(k * width, c), min((k + 1) * width, c)), range(r))] for k in order]]
     ct = -(-c // 16) * 16 if split == 1 and chain == 1 else c // (split * chain)
-    return [[[(range((t * chain + k) * ct, (t * chain + k + 1) * ct), range(r))] for k in order]
+    if split > 1 and chain == 1:
+        # channel tiles of a multiple of 16, the last one past C
+        ct = -(-c // (16 * split)) * 16
+    return [[[(range(min((t * chain + k) * ct, c), min((t * chain + k + 1) * ct, c)), range(r))] for k in order]
             for t in range(split)]
 
 
@@ -2400,6 +2403,7 @@ def conv_options(shape, mapping, fmt):
         raise MappingError(f"{group_taps} taps at dilation {dilation} span more input pixels than the iact "
                            f"register file holds")
     options = []
+    too_many_levels = False
     fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool")}
     least_width = -(-q_out // (8 * longest))
     widths = sorted({min(count, q_out, 256) for count in list(range(least_width, least_width * 8 + 1))
@@ -2431,6 +2435,7 @@ def conv_options(shape, mapping, fmt):
         short = row_split == 1 and p_out % rows
         levels = sum(count > 1 for count in (split, taps, row_tiles, outer_rows, m_tiles, width_tiles))
         if levels + (short and row_tiles == 1) > cn_desc.TILE_LEVELS:
+            too_many_levels = True
             continue
         for strip in sorted({-(-q_valid // n) for n in range(1, 9)}):
             if strip > longest:
@@ -2468,6 +2473,8 @@ def conv_options(shape, mapping, fmt):
                 cycles = tiles * r * group_taps * c_pad // split * strip
                 estimate = p_out * q_out * m_total * c // shape.get("groups", 1) * r * s / (cycles * 128 * lanes)
                 options.append((estimate, tiles, -nodes, option))
+    if not options and too_many_levels and not pooled:
+        raise TileLevelError("the tiles of the layer need more than four tile levels")
     options.sort(key=lambda item: (-item[0], item[1], item[2]))
     return [(item[0], item[3]) for item in options]
 
