@@ -368,9 +368,9 @@ exist yet, the row says so.
        releases 1,152 weight entries a tile, the 11-bit count of the
        disabled PE 15 wraps, and ``cn_pe_rf_checker`` stops the run.
      - serious
-     - Open for the RTL. The mapper's planner keeps every PE enabled when a
-       tile has 1,024 or more releases, filling the unused strip with
-       columns past the edge, which costs no cycles.
+     - The register files of a disabled PE are held clear (S6), so the
+       planner no longer keeps every PE enabled for tiles of 1,024 releases
+       or more, and it maps the 19 x 19 C = 128 layer in seven strips.
      - Instance cases ``perf_conv3x3_19_c128`` and
        ``perf_conv3x3_28_c256_maxpool`` (known issues) and their
        ``_eight_strips`` copies, which pass.
@@ -381,8 +381,12 @@ exist yet, the row says so.
        weights M = 368 (23 blocks of 16) reaches 28.3%, below the sweep
        floor, in ``make shapes SEED=3``.
      - minor
-     - Open. The sweep floor covers M in whole blocks of 8 only, and the
-       Layer shapes section says why.
+     - Where equal shares need more output-channel tiles than whole blocks
+       do, the nodes keep whole shares and the last output-channel tile
+       overlaps the one before (``channel_tiles``). M = 368 then takes
+       three tiles of 8 x 16 channels and reaches 85.0% (``make shapes
+       SEED=3``), and M = 1,271 reaches 50.2% (``SEED=1``). The sweep floor
+       still covers M in whole blocks of 8 only.
      - ``make shapes`` prints the utilization of every layer.
    * - S15
      - The planner ranks options by MAC cycles alone. A layer whose reads

@@ -205,9 +205,11 @@ architecture, section Performance targets.
        enabled
        (``mapping_conv3x3_19_c128_eight_strips``) it reaches 42.0% (123,626
        cycles), reloading the weights of both output-channel tiles for every
-       tile. With resident weights (``mapping_conv3x3_19_c128_resident``) it
-       reaches 62.1% (83,733 cycles against 69,120 MAC cycles, 75.2% ideal),
-       the best figure, below the target
+       tile. With resident weights in seven strips
+       (``mapping_conv3x3_19_c128_resident``, the planner's choice) it
+       reaches 62.4% (83,359 cycles against 69,120 MAC cycles, 75.2% ideal),
+       the best figure, below the target. In eight strips it reached 62.1%
+       (83,733 cycles)
    * - ``perf_conv3x3_28_c256_maxpool``, INT8 3x3 conv, C = M = 256, 28 x 28
        output, 2 x 2 stride-2 max pool, output-channel and channel tiles
      - at least 70%
