@@ -935,6 +935,21 @@ def map_conv(name, shape, mapping, tensors, dram):
     if mapping.get("resident_weights", False) and not resident:
         raise MappingError("resident weights need output-channel tiles without channel tiles, tap groups, "
                            "width tiles, a row split, a chain, groups or pooling across row tiles")
+    # Four tile levels in use need one besides the reductions that steps
+    # every stream in whole 256-byte units on level 3. Knowing it before the
+    # weights are packed saves the planner most of the time of such options.
+    level_counts = {"split": split, "taps": taps, "rows": tiles, "outer_rows": outer_rows, "m": m_tiles,
+                    "width": width_tiles}
+    if sum(count > 1 for count in level_counts.values()) == cn_desc.TILE_LEVELS and not resident and not pool:
+        node_part = r * group_taps * ct * 8 + (8 * lanes if own_banks else 0)
+        level_steps = {"rows": [rows_per_tile * stride * w * c, rows_per_tile * q_out * m_total],
+                       "outer_rows": [outer_step * stride * w * c, outer_step * q_out * m_total],
+                       "m": [taps * split * len(weight_place.nodes) * node_part, tile_step,
+                             0 if own_banks else len(place.nodes) * 8 * lanes, nodes * (group_window or 0)],
+                       "width": [q_step * stride * c, q_step * m_total]}
+        if not any(level_counts[n] > 1 and all(step % 256 == 0 and step < 1 << 23 for step in steps)
+                   for n, steps in level_steps.items()):
+            raise TileLevelError("the tile stride of level 3 is not a whole number of 256-byte units")
 
     # GLB
     glb = GlbAllocator()
