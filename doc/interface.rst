@@ -1182,9 +1182,9 @@ With ``"plan": "auto"`` the mapper estimates the MAC cycles of every
 weight-stationary option (nodes, row split, rows per tile, strip, channel
 tiles, width tiles and tap groups) and maps the best ones in turn until one
 passes every check, preferring more nodes at equal estimates. It gives up
-after 48 options that fail the costly checks. Options that exceed the GLB
-or need a fifth tile level are refused before those checks and are not
-counted. A layer with at least eight output channels per node, or enough
+after 48 options that fail the costly checks, or after 2,000 options in
+all. Options that exceed the GLB or cannot place their tile levels are
+refused before those checks and count only towards the 2,000. A layer with at least eight output channels per node, or enough
 rows or columns to split, then runs on all eight clusters.
 
 The following rules let any output size and channel count map with the
