@@ -403,9 +403,7 @@ exist yet, the row says so.
      - serious
      - The mapper refuses the mapping and the planner leaves such options
        out, so the layer runs on one node or in a row split.
-     - Mapper refusal check of ``test_model.py`` (``make model-check``),
-       and ``conv3x3_521x8_row_levels`` and ``conv3x3_3x240_c768_wide`` on
-       one node.
+     - Mapper refusal check of ``test_model.py`` (``make model-check``).
    * - S19
      - A row split over two mesh rows with partial channel shares (M = 24
        in shares of 6) packed the pixels eight bytes apart in the GLB while
