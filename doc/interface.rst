@@ -1184,8 +1184,9 @@ tiles, width tiles and tap groups) and maps the best ones in turn until one
 passes every check, preferring more nodes at equal estimates. It gives up
 after 48 options that fail the costly checks, or after 2,000 options in
 all. Options that exceed the GLB or cannot place their tile levels are
-refused before those checks and count only towards the 2,000. A layer with at least eight output channels per node, or enough
-rows or columns to split, then runs on all eight clusters.
+refused before those checks and count only towards the 2,000. A layer
+with at least eight output channels per node, or enough rows or columns
+to split, then runs on all eight clusters.
 
 The following rules let any output size and channel count map with the
 fields the descriptor already has:
@@ -1210,9 +1211,11 @@ fields the descriptor already has:
 * **Row tiles on two levels.** More than 256 row tiles are split into
   blocks of row tiles on a second tile level. The last block starts early
   and repeats rows of the block before, which are stored twice with equal
-  values, so no tile is short. The block step keeps to 127 input rows, the
-  range of a coordinate 2 step, and is an even number of input rows where
-  the load counts rows in pairs.
+  values, so no tile is short. The block step is an even number of input
+  rows where the load counts rows in pairs, and a multiple of 256 bytes in
+  the input and output when the blocks take level 3. Its coordinate 2 step
+  is capped at 127 rows, which keeps every later block clear of the top
+  padding, and the read limit pads the rows past the bottom edge.
 * **Tap groups.** When ``(S - 1) * dilation + 1`` exceeds the 16 input
   pixels of the iact register file, the kernel columns are split into
   ``tap_groups`` groups of ``ceil(S / tap_groups)`` columns. Each group is
