@@ -1190,10 +1190,13 @@ Within the bounds it refuses only the shapes listed below the rules.
 
 With ``"plan": "auto"`` the mapper estimates the MAC cycles of every
 weight-stationary option (nodes, row split, rows per tile, strip, channel
-tiles and width tiles) and maps the best ones in turn until one passes
-every check, preferring more nodes at equal estimates. A layer with at
-least eight output channels per node, or enough rows or columns to split,
-then runs on all eight clusters.
+tiles, width tiles and tap groups) and maps the best ones in turn until one
+passes every check, preferring more nodes at equal estimates. It gives up
+after 48 options that fail the costly checks, or after 2,000 options in
+all. Options that exceed the GLB or cannot place their tile levels are
+refused before those checks and count only towards the 2,000. A layer
+with at least eight output channels per node, or enough rows or columns
+to split, then runs on all eight clusters.
 
 The following rules let any output size and channel count map with the
 fields the descriptor already has:
@@ -1207,17 +1210,40 @@ fields the descriptor already has:
   the row tiles go on tile level 2 and the store's short count gives the
   rows of the last one. The output-channel tiles then take level 1.
 * **Width tiles.** Outputs wider than eight strips are cut into width
-  tiles on tile level 0, or level 3 with channel tiles. Every width tile
-  has the same valid width, and when Q does not split evenly the last
-  tile starts early and overlaps the one before. The overlapped columns
-  are computed and stored twice with equal values.
+  tiles. Every width tile has the same valid width, and when Q does not
+  split evenly the last tile starts early and overlaps the one before. The
+  overlapped columns are computed and stored twice with equal values.
+* **Tile levels.** Channel tiles and tap groups, the reduction levels,
+  take the lowest tile levels. The other tile counts above one follow, and
+  the mapper orders them so that every stream steps level 3 in whole
+  256-byte units. A layer whose tiles need more than four levels, or whose
+  level 3 cannot be placed that way, is refused for that option.
+* **Row tiles on two levels.** More than 256 row tiles are split into
+  blocks of row tiles on a second tile level. The last block starts early
+  and repeats rows of the block before, which are stored twice with equal
+  values, so no tile is short. The block step is an even number of input
+  rows where the load counts rows in pairs, and a multiple of 256 bytes in
+  the input and output when the blocks take level 3. Its coordinate 2 step
+  is capped at 127 rows, which keeps every later block clear of the top
+  padding, and the read limit pads the rows past the bottom edge.
+* **Tap groups.** When ``(S - 1) * dilation + 1`` exceeds the 16 input
+  pixels of the iact register file, the kernel columns are split into
+  ``tap_groups`` groups of ``ceil(S / tap_groups)`` columns. Each group is
+  a reduction tile whose load starts ``ceil(S / tap_groups) * dilation``
+  input columns further on, and the psums add up in the GLB psum region as
+  for channel tiles. The last group is padded with zero-weight columns.
 * **Partial channel shares.** When M does not fill the lanes of every node,
   each node of each output-channel tile stores the same number of channels
   (its share), starting ``step`` channels after the previous node. The
   lanes past the share get zero weights and zero parameter records and are
   never stored. When M does not split evenly, the shares overlap so that
   the last one ends at M, and the overlapped channels are written twice
-  with equal values.
+  with equal values. Where equal shares would need more output-channel
+  tiles than whole blocks do (M = 368 in blocks of 16 on eight nodes), the
+  nodes keep whole shares and the last output-channel tile starts early
+  instead, overlapping the tile before. A row split takes the same shares
+  over its blocks. M of at most one block runs on one node or in a row
+  split, because further blocks would hold no channel.
 * **Resident weights.** With output-channel tiles and no channel tiles,
   the prologue can load the weights of every output-channel tile into one
   static region, one tile's part after the other in each node. The
@@ -1236,8 +1262,6 @@ fields the descriptor already has:
 Inside the bounds the mapper still refuses the following shapes. The shape
 sweep (``make shapes``) lists them as known refusals:
 
-* FP8 layers with C not a multiple of 16 and FP8 groups smaller than a
-  block, whose zero weights meet input bytes that may be NaN.
 * Row-stationary layers with fused pooling, and row-stationary layers
   that need five tile loops or whose only candidate for tile level 3 has
   DRAM tile strides that are not whole 256-byte units (Row-stationary
@@ -1246,16 +1270,17 @@ sweep (``make shapes``) lists them as known refusals:
   over more than one row tile (rows per tile are not a multiple of 3), a
   short last row tile whose windows would need fewer pooled rows than a
   middle row tile (b below 0), a pooled short last row tile with more than
-  256 tiles on levels 0 and 1, whose rank wraps, and pooling across row
-  tiles with channel tiles, whose resume would have to recompute every
-  channel tile of the previous row tile.
-* A strip whose single output pixel needs more than 16 input pixels
-  (``(S - 1) * dilation + 1`` above 16).
-* More than 256 tiles on a tile level (P above 512 with two rows per tile),
-  and width tiles with channel tiles when their steps are not whole
-  256-byte units.
-* Wide layers with many input channels for which none of the 48 best
-  estimated options fits the GLB.
+  256 tiles on levels 0 and 1, whose rank wraps, a pooled layer of more
+  than 256 row tiles, and pooling across row tiles with channel tiles or
+  tap groups, whose resume would have to recompute every channel tile of
+  the previous row tile.
+* A row-stationary strip whose single output pixel needs more than 16
+  input pixels (``(S - 1) * dilation + 1`` above 16).
+* Weight-stationary layers whose tiles need more than four tile levels,
+  or all four (tap groups or channel tiles, two levels of row tiles and
+  output-channel or width tiles) when no level that could go on level 3
+  steps every stream in whole 256-byte units. These are mostly layers of
+  more than 512 output rows.
 
 The shape sweep draws 300 convolutions per seed within the bounds, in every
 format and both dataflows, with groups, fused pooling, odd and prime sizes
@@ -1293,7 +1318,8 @@ channel shares each can waste more than half of the MACs.
        multicast down the columns from row 0, band 0 sent from node 4 and
        band 1 from node 7, so that no node sends both weights and iacts).
        More channels run as output-channel tiles of
-       the same blocks. The bands and strips must be whole. A band spans at most 127 input rows (``band *
+       the same blocks, and M that the blocks do not fill takes partial
+       channel shares. The bands and strips must be whole. A band spans at most 127 input rows (``band *
        stride``), the range of the coordinate 2 step of level 3. With
        ``"weight_mode": "interleaved multicast"`` the two blocks run on
        alternate nodes instead (below)
