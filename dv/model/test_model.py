@@ -13,6 +13,7 @@ import cn_desc
 import cn_hw
 import cn_mapper
 import cn_model
+import pool_reference
 import sweep_depthwise
 
 
@@ -739,10 +740,87 @@ def check_fp8_average():
     return checks
 
 
+POOL_SPECIALS = {"int8": [], "e4m3": [0x7F, 0xFF, 0x00, 0x80, 0x7E, 0xFE, 0x01, 0x81, 0x08],
+                 "e5m2": [0x7F, 0xFF, 0x7C, 0xFC, 0x7D, 0x00, 0x80, 0x7B, 0xFB, 0x01, 0x81]}
+
+
+def pool_block(rng, kind, height, width):
+    if kind == "int8":
+        return rng.integers(-128, 128, (height, width, 8)).astype(np.int8)
+    block = rng.integers(0, 256, (height, width, 8)).astype(np.uint8)
+    specials = np.array(POOL_SPECIALS[kind], np.uint8)
+    chosen = rng.random((height, width, 8)) < 0.15
+    return np.where(chosen, rng.choice(specials, (height, width, 8)), block).astype(np.uint8)
+
+
+def hw_pool(block, window, stride, pads, out_size, average, count_padded, zero_point, kind):
+    """Pools a block with the post-processor of cn_hw, the block placed in the GLB of node 0."""
+    height, width, _ = block.shape
+    d = cn_desc.Descriptor()
+    d.mac_mode = {"int8": cn_hw.MODE_INT8, "e4m3": cn_hw.MODE_E4M3, "e5m2": cn_hw.MODE_E5M2}[kind]
+    d.pooling = True
+    d.ppu.zero_point = zero_point
+    d.pool = cn_desc.Pool(average=average, window=window, stride=stride, count_padded=count_padded,
+                          top=pads[0], left=pads[1], in_width=width, in_height=height,
+                          out_width=out_size[1], out_height=out_size[0])
+    glb = np.zeros(1 << 16, np.uint8)
+    glb[:block.size] = block.view(np.uint8).ravel()
+    cn_hw.pool_run(d, 0, 0, glb)
+    start = height * width * 8
+    out = glb[start:start + out_size[0] * out_size[1] * 8].reshape(out_size[0], out_size[1], 8)
+    return out.view(np.int8) if kind == "int8" else out
+
+
+def check_pooling_reference():
+    """Pooling of cn_model and cn_hw against pool_reference, a loop over each output byte written from the
+    Post-processor text, in every format, both kinds, windows 2 and 3, strides 1 to 3 and padding counted
+    or not. The block holds rows and columns past its valid extent, whose bytes (NaN among them) must be
+    treated as padding, and cn_model, which pools a layer's valid output, gets the valid part alone.
+    cn_hw takes its extent from the block's size, so it gets the valid part alone too."""
+    rng = np.random.default_rng(33)
+    checks = []
+    forms = [("max", False, False), ("average", True, False), ("average counting padding", True, True)]
+    for kind in ("int8", "e4m3", "e5m2"):
+        for name, average, count_padded in forms:
+            for window in (2, 3):
+                for stride in (1, 2, 3):
+                    model_ok = hw_ok = True
+                    draws = 0
+                    while draws < 10:
+                        valid = (int(rng.integers(1, 10)), int(rng.integers(1, 10)))
+                        pads = [int(p) for p in rng.integers(0, window, 4)]   # top, left, bottom, right
+                        out_size = ((valid[0] + pads[0] + pads[2] - window) // stride + 1,
+                                    (valid[1] + pads[1] + pads[3] - window) // stride + 1)
+                        if min(out_size) < 1:
+                            continue
+                        draws += 1
+                        block = pool_block(rng, kind, valid[0] + int(rng.integers(0, 4)),
+                                           valid[1] + int(rng.integers(0, 4)))
+                        zero_point = int(rng.integers(-128, 128)) if kind == "int8" else 0
+                        want = np.array(pool_reference.pool(block, valid, window, stride, pads[:2], out_size,
+                                                            average, count_padded, zero_point, kind))
+                        want = want.astype(np.int8 if kind == "int8" else np.uint8)
+                        inner = np.ascontiguousarray(block[:valid[0], :valid[1]])
+                        if average:
+                            model = cn_model.avg_pool(inner[None], window, stride, tuple(pads[:2]), out_size,
+                                                      zero_point, count_padded, kind)
+                        else:
+                            model = cn_model.max_pool(inner[None], window, stride, tuple(pads[:2]), out_size, kind)
+                        model_ok &= np.array_equal(model[0], want)
+                        hw = hw_pool(inner, window, stride, pads[:2], out_size, average, count_padded,
+                                     zero_point, kind)
+                        hw_ok &= np.array_equal(hw, want)
+                    label = f"{kind} {name} pooling {window}x{window} stride {stride}"
+                    checks.append((f"cn_model {label} matches the loop of the Post-processor text", model_ok))
+                    checks.append((f"cn_hw {label} matches the loop of the Post-processor text", hw_ok))
+    return checks
+
+
 def unit_checks():
     checks = [("requantization rounds half to even", check_rounding())]
     checks += check_int4() + check_fp8_decode() + check_fp8_encode() + check_fp8_products() + check_fp32_add()
     checks += check_fp8_accumulation() + check_fp8_output() + check_pooling() + check_fp8_average()
+    checks += check_pooling_reference()
     checks += decode_faults() + mapper_refusals() + round_trip() + hazards()
     return checks
 
