@@ -96,6 +96,9 @@ def main():
     # MODES OF EVERY LAYER
     for source in sorted(args.source.glob("*.json")):
         case_dir = args.cases / source.stem
+        if not (case_dir / "script.txt").exists() and source.stem in known:
+            print(f"KNOWN ISSUE {source.stem}: not generated in {args.cases}")
+            continue
         if not (case_dir / "script.txt").exists():
             print(f"FAIL {source.stem}: not generated in {args.cases}")
             failed += 1

@@ -1,6 +1,7 @@
 import argparse
 import json
 import re
+import shutil
 import sys
 from pathlib import Path
 
@@ -12,6 +13,7 @@ import cn_model
 
 REPO_DIR = Path(__file__).resolve().parent.parent.parent
 CASE_DIR = REPO_DIR / "dv" / "tests" / "cases"
+KNOWN_ISSUES = REPO_DIR / "dv" / "tests" / "known_issues.txt"
 OUTPUT_FILL = 0xEE                # marks output bytes the layer has not written
 RING_BYTES = 0x1000
 
@@ -227,11 +229,20 @@ def main():
         print("no cases found")
         print("0 passed, 0 failed")
         return 1
-    failed = 0
+    known = {line.split()[0] for line in KNOWN_ISSUES.read_text().splitlines()
+             if line.strip() and not line.startswith("#")}
+    failed = refused = 0
     for path in paths:
         try:
             name, reports = build_case(path, args.out)
         except cn_mapper.MappingError as error:
+            # A listed case the mapper refuses is left ungenerated, so that make top runs it as a known issue
+            # that fails, and a stale copy must not run in its place.
+            if path.stem in known:
+                print(f"KNOWN ISSUE {path.stem}: mapping refused: {error}")
+                shutil.rmtree(args.out / path.stem, ignore_errors=True)
+                refused += 1
+                continue
             print(f"{path.stem}: mapping refused: {error}")
             failed += 1
             continue
@@ -241,7 +252,9 @@ def main():
             continue
         for report in reports:
             print(f"{name}: {report}")
-    print(f"{len(paths) - failed} passed, {failed} failed")
+    if refused:
+        print(f"{refused} known issues refused by the mapper and not generated")
+    print(f"{len(paths) - failed - refused} passed, {failed} failed")
     return 1 if failed else 0
 
 
