@@ -256,6 +256,49 @@ def pool_across_drawer(heights=(6, 13), rows=(1, 2)):
     return draw
 
 
+def pool_stride3_drawer(heights=(3, 20)):
+    """A convolution pooled by 2 x 2 or 3 x 3 windows at stride 3."""
+    def draw(rng, number_format):
+        nodes = int(rng.integers(1, 5))
+        window = draw_window(rng)
+        layer = conv_layer(rng, number_format, window, 16, lanes_of(number_format) * nodes, {"nodes": nodes},
+                           h=int(rng.integers(*heights)))
+        if layer is None:
+            return None
+        p_out, q_out = conv_output(layer["shape"]["H"], layer["shape"]["W"], window)
+        size = int(rng.choice([2, 3]))
+        return pooled(layer, draw_pool(rng, size, 3, [int(rng.integers(0, size)) for _ in range(2)], p_out, q_out))
+    return draw
+
+
+def pool_short_tile_drawer(heights=(1, 16)):
+    """A pooled convolution of an odd output height in row tiles of 2, so that its last row tile is short, and
+    half the time strips that leave the last one short too."""
+    def draw(rng, number_format):
+        nodes = int(rng.integers(1, 5))
+        window = draw_window(rng)
+        layer = conv_layer(rng, number_format, window, 16, lanes_of(number_format) * nodes, {"nodes": nodes},
+                           h=int(rng.integers(*heights)), rows=(1,))
+        if layer is None:
+            return None
+        p_out, q_out = conv_output(layer["shape"]["H"], layer["shape"]["W"], window)
+        if p_out % 2 == 0:
+            return None
+        layer["mapping"]["rows"] = 2
+        if rng.random() < 0.5:
+            depth = cn_hw.PSUM_DEPTH // 2 if number_format == "int4" else cn_hw.PSUM_DEPTH
+            span = (window["S"] - 1) * window["dilation"] + 1
+            short = [k for k in range(2, depth + 1)
+                     if q_out % k and -(-q_out // k) <= 8 and 2 * ((k - 1) * window["stride"] + span) <= 32]
+            if short:
+                strip = int(rng.choice(short))
+                layer["mapping"].update(strip=strip, strip_step=strip)
+        size = int(rng.choice([2, 3]))
+        pads = [int(rng.integers(0, size)) for _ in range(2)]
+        return pooled(layer, draw_pool(rng, size, int(rng.choice([1, 2])), pads, p_out, q_out))
+    return draw
+
+
 def draw_row_split_padded(rng, number_format):
     nodes = int(rng.choice([2, 4, 8]))
     window = draw_window(rng, kernels=(3, 5))
@@ -481,6 +524,8 @@ MAPPING_KINDS = [
     MappingKind("conv any shape", draw_any_shape, EVERY_FORMAT),
     MappingKind("conv any shape pooled", lambda rng, number_format: draw_any_shape(rng, number_format, True),
                 EVERY_FORMAT),
+    MappingKind("conv pooling stride 3", pool_stride3_drawer(), EVERY_FORMAT, pending=True),
+    MappingKind("conv pooling over a short last row tile", pool_short_tile_drawer(), EVERY_FORMAT, pending=True),
 ]
 
 
