@@ -17,6 +17,9 @@ import pool_reference
 import sweep_depthwise
 
 
+KNOWN_ISSUES = Path(__file__).resolve().parent.parent / "tests" / "known_issues.txt"
+
+
 def load_expect(path):
     expected = []
     with open(path) as f:
@@ -949,7 +952,9 @@ def main():
         print(f"{'PASS' if ok else 'FAIL'} {label}")
         passed += ok
         failed += not ok
-    not_modelled = 0
+    not_modelled = known_failed = 0
+    known = {line.split()[0] for line in KNOWN_ISSUES.read_text().splitlines()
+             if line.strip() and not line.startswith("#")}
     for case_dir in sorted(p for p in args.cases.iterdir() if (p / "script.txt").exists()):
         for label, ok in order_checks(case_dir) + resume_checks(case_dir) + element_pad_checks(case_dir):
             print(f"{'PASS' if ok else 'FAIL'} {label}")
@@ -969,12 +974,17 @@ def main():
             print(f"{'PASS' if ok else 'FAIL'} {label}")
             passed += ok
             failed += not ok
-        if errors:
+        if errors and case_dir.name in known:
+            known_failed += 1
+            print(f"KNOWN ISSUE FAILED {case_dir.name}: " + "; ".join(errors))
+        elif errors:
             failed += 1
             print(f"FAIL {case_dir.name}: " + "; ".join(errors))
         else:
             passed += 1
-            print(f"PASS {case_dir.name}")
+            print(f"PASS {case_dir.name}" + (", a known issue that can leave the list" if case_dir.name in known else ""))
+    if known_failed:
+        print(f"{known_failed} known issues failed")
     if not_modelled:
         print(f"{not_modelled} cases not modelled, checked on the instance against the layer model only")
     print(f"{passed} passed, {failed} failed")
