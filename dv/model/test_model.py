@@ -775,8 +775,9 @@ def pool_block(rng, kind, height, width):
     return np.where(chosen, rng.choice(specials, (height, width, 8)), block).astype(np.uint8)
 
 
-def hw_pool(block, window, stride, pads, out_size, average, count_padded, zero_point, kind):
-    """Pools a block with the post-processor of cn_hw, the block placed in the GLB of node 0."""
+def hw_pool(block, valid, window, stride, pads, out_size, average, count_padded, zero_point, kind):
+    """Pools a block with the post-processor of cn_hw, the block placed in the GLB of node 0 and its rows and
+    columns past the valid extent cut."""
     height, width, _ = block.shape
     d = cn_desc.Descriptor()
     d.mac_mode = {"int8": cn_hw.MODE_INT8, "e4m3": cn_hw.MODE_E4M3, "e5m2": cn_hw.MODE_E5M2}[kind]
@@ -784,7 +785,8 @@ def hw_pool(block, window, stride, pads, out_size, average, count_padded, zero_p
     d.ppu.zero_point = zero_point
     d.pool = cn_desc.Pool(average=average, window=window, stride=stride, count_padded=count_padded,
                           top=pads[0], left=pads[1], in_width=width, in_height=height,
-                          out_width=out_size[1], out_height=out_size[0])
+                          out_width=out_size[1], out_height=out_size[0],
+                          cut_columns=width - valid[1], cut_rows=height - valid[0])
     glb = np.zeros(1 << 16, np.uint8)
     glb[:block.size] = block.view(np.uint8).ravel()
     cn_hw.pool_run(d, 0, 0, glb)
@@ -797,8 +799,8 @@ def check_pooling_reference():
     """Pooling of cn_model and cn_hw against pool_reference, a loop over each output byte written from the
     Post-processor text, in every format, both kinds, windows 2 and 3, strides 1 to 3 and padding counted
     or not. The block holds rows and columns past its valid extent, whose bytes (NaN among them) must be
-    treated as padding, and cn_model, which pools a layer's valid output, gets the valid part alone.
-    cn_hw takes its extent from the block's size, so it gets the valid part alone too."""
+    treated as padding. cn_model, which pools a layer's valid output, gets the valid part alone, and cn_hw
+    gets the whole block with the rows and columns past the valid extent cut."""
     rng = np.random.default_rng(33)
     checks = []
     forms = [("max", False, False), ("average", True, False), ("average counting padding", True, True)]
@@ -829,7 +831,7 @@ def check_pooling_reference():
                         else:
                             model = cn_model.max_pool(inner[None], window, stride, tuple(pads[:2]), out_size, kind)
                         model_ok &= np.array_equal(model[0], want)
-                        hw = hw_pool(inner, window, stride, pads[:2], out_size, average, count_padded,
+                        hw = hw_pool(block, valid, window, stride, pads[:2], out_size, average, count_padded,
                                      zero_point, kind)
                         hw_ok &= np.array_equal(hw, want)
                     label = f"{kind} {name} pooling {window}x{window} stride {stride}"
