@@ -1003,7 +1003,7 @@ def main():
             print(f"FAIL {case_dir.name}: " + "; ".join(errors))
         else:
             passed += 1
-            print(f"PASS {case_dir.name}" + (", a known issue that can leave the list" if case_dir.name in known else ""))
+            print(f"PASS {case_dir.name}")
     if known_failed:
         print(f"{known_failed} known issues failed")
     if not_modelled:
