@@ -524,8 +524,8 @@ MAPPING_KINDS = [
     MappingKind("conv any shape", draw_any_shape, EVERY_FORMAT),
     MappingKind("conv any shape pooled", lambda rng, number_format: draw_any_shape(rng, number_format, True),
                 EVERY_FORMAT),
-    MappingKind("conv pooling stride 3", pool_stride3_drawer(), EVERY_FORMAT, pending=True),
-    MappingKind("conv pooling over a short last row tile", pool_short_tile_drawer(), EVERY_FORMAT, pending=True),
+    MappingKind("conv pooling stride 3", pool_stride3_drawer(), EVERY_FORMAT),
+    MappingKind("conv pooling over a short last row tile", pool_short_tile_drawer(), EVERY_FORMAT),
 ]
 
 
