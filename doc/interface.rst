@@ -2160,7 +2160,7 @@ the layer and ``c = k - 1 - pt``:
   s, and its first window starts ``floor(c / s) * s + pt`` rows above the
   block, at most Hr;
 * the first row tile leaves out ``a = floor(c / s)`` rows, whose windows
-  lie above the layer;
+  lie above the layer, and a is below P so that its store has a pooled row;
 * the last row tile adds ``b = P_out - tiles * P + a`` rows, and both a
   and b are 0 to 3;
 * when Hr does not divide R, the last row tile is short, and word 114

@@ -218,6 +218,9 @@ def pooled_rows(pool, rows_per_tile, tiles):
         raise MappingError("a pooling window reaches back more than one row tile")
     if not 0 <= extra <= 3 or lag > 3 or (tiles == 1 and extra + per_tile <= lag):
         raise MappingError("pooled output rows do not match the row tiles")
+    if tiles > 1 and lag >= per_tile:
+        # a store stream of no element is not defined
+        raise MappingError("the first row tile of a pooled layer would store no pooled row")
     return per_tile, (origin, lag, extra)
 
 
