@@ -219,6 +219,12 @@ def pooled_extent(pool, out_rows):
     return max(1, min(out_rows, (pool["out"][0] - 1) * pool["stride"] - top + pool["window"]))
 
 
+def pooled_columns(pool, out_cols):
+    """Output columns of a pooled layer that its windows read."""
+    left = tuple(pool.get("pads", (0, 0)))[1]
+    return max(1, min(out_cols, (pool["out"][1] - 1) * pool["stride"] - left + pool["window"]))
+
+
 def pool_fits(pool, out_rows, rows_per_tile):
     """Whether the windows of a pooled layer fit row tiles of rows_per_tile rows."""
     try:
@@ -1161,7 +1167,6 @@ RS_PIXELS = 16                    # input pixels of a strip, two iact entries ea
 RS_ROW_IDS = 15                   # iact row IDs 0 to 14, ID 15 matches every tag
 RS_SHORT_ROWS = 7                 # largest short count of a store
 RS_GROUPS = (1, 2, 4, 8)
-RS_POOLING = "the row-stationary mapping runs without pooling"
 
 
 def rs_cover(total, most):
@@ -1233,6 +1238,8 @@ class RsPlan:
     span: int
     stride: int
     dilation: int
+    p_cover: int = 0              # output rows and columns that the tiles compute
+    q_cover: int = 0
 
     @property
     def ct(self):
@@ -1300,9 +1307,31 @@ def rs_plan(shape, mapping, fmt):
 
     if mapping.get("short", "bands") not in ("bands", "strips"):
         raise MappingError("the trimmed loop is the bands or the strips")
-    choices = {}
+    pool = mapping.get("pool")
+    p_cover, q_cover = p_out, q_out
+    if pool:
+        # POOLED BANDS
+        # The columns the windows read take one strip, because the pooling pass pads the left edge of
+        # every strip. The bands step by whole rows, and the pass cuts the rows past the layer from the last.
+        p_cover, q_cover = pooled_extent(pool, p_out), pooled_columns(pool, q_out)
+        if q_cover > strip_most:
+            raise MappingError("a pooled row-stationary layer needs the columns its windows read in one strip")
+        rows_most = min(rows_most, p_cover)
+        reason = None
+        for rows in range(rows_most, 0, -1):
+            try:
+                pooled_rows(pool, rows, -(-p_cover // rows))
+                break
+            except MappingError as error:
+                reason = reason or error
+        else:
+            raise reason
+        bands = -(-p_cover // rows)
+        band_step, short, short_count = rows, "bands", 0
+        strip, strip_step, strips = q_cover, 0, 1
+    choices = {} if not pool else {"bands": (strips * bands, rows, band_step, bands, strip, strip_step, strips, 0)}
     for short in ("bands", "strips"):
-        if mapping.get("short", short) != short:
+        if mapping.get("short", short) != short or pool:
             continue
         if short == "bands":
             rows, band_step, bands, short_count = trimmed(rows_most, p_out)
@@ -1319,7 +1348,7 @@ def rs_plan(shape, mapping, fmt):
         raise MappingError("more than 256 tiles on a tile level")
     return RsPlan(lanes, nodes, group, pass_rows, passes, blocks, rows, band_step, bands, short, short_count,
                   strip, strip_step, strips, split, c_pad, m_tiles, share, share_step, p_out, q_out, span,
-                  stride, dilation)
+                  stride, dilation, p_cover, q_cover)
 
 
 def rs_loops(plan, shape):
@@ -1373,6 +1402,18 @@ def rs_levels(plan, strides, counts, rank):
     raise MappingError("the loop on tile level 3 needs a tile stride of whole 256-byte units")
 
 
+def rs_pool_levels(counts):
+    """Tile levels of a pooled row-stationary layer: a reduction on level 0, the bands on level 1.
+
+    The post-processor finds the first and the last row tile by the rank of levels 0 and 1.
+    """
+    reductions = [n for n in ("split", "passes") if counts[n] > 1]
+    if len(reductions) > 1:
+        raise MappingError("a pooled row-stationary layer reduces over channel tiles or kernel-row passes, "
+                           "not both")
+    return [reductions[0] if reductions else None, "bands", "m" if counts["m"] > 1 else None, None]
+
+
 def map_conv_rows(name, shape, mapping, tensors, dram):
     """Row-stationary convolution: PE pitch*q + G*b + r convolves kernel row r of the pass with input row
     q*stride + r*dilation.
@@ -1382,8 +1423,7 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     or rows (replication), and passes of G kernel rows, channel tiles,
     output-channel tiles, strips and bands fold the rest over the tile loop.
     """
-    if mapping.get("pool"):
-        raise MappingError(RS_POOLING)
+    pool = mapping.get("pool")
     fmt = layer_format(tensors)
     plan = rs_plan(shape, mapping, fmt)
     h, w, c, m_total = shape["H"], shape["W"], shape["C"], shape["M"]
@@ -1415,17 +1455,40 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     row_units = strip * pixel_units + strip * pixel_units % 2
     words = strip * rows * blocks * (2 if int4 else 1)
 
+    # POOLING
+    # The block is read pixel by pixel, each pixel starting a GLB row, so an odd number of channel
+    # groups takes twice its units (sparse).
+    if pool:
+        out_rows, out_cols = pool["out"]
+        pool_rows, pool_cross = pooled_rows(pool, rows, bands)
+        if pool_cross and reduce:
+            raise MappingError("pooling across row tiles needs one tile on level 0, so no channel tiles or "
+                               "kernel-row passes")
+        last_rows = plan.p_cover - (bands - 1) * rows
+        if last_rows < rows and reductions * bands > 256:
+            raise MappingError("a pooled short last row tile needs fewer than 257 tiles on levels 0 and 1")
+        pool_left = tuple(pool.get("pads", (0, 0)))[1]
+        if (out_cols - 1) * pool["stride"] - pool_left >= q_out or out_cols < 1:
+            raise MappingError("pooled output width does not match the output row")
+        sparse = units % 2 == 1
+        pixel_units = 2 * units if sparse else units
+        row_units = strip * pixel_units
+        pool_pixels = (pool_rows + (pool_cross[2] if pool_cross else 0)) * out_cols
+
     # The static load of the whole region holds back the first tile, so by default the weights stay
     # resident only when a tile that reloads them would spend at least half its MAC cycles loading.
     reload_cycles = (nodes * tile_weight_rows * 16 + rows_in * pixels * ct) // BEAT_BYTES
     exposed = 2 * reload_cycles >= cpairs * s * 16 * strip
     resident = reduce and m_tiles == 1 and mapping.get("resident_weights", exposed) and reductions <= 256
+    if pool:
+        # the rank of levels 0 and 1 finds the row tile
+        resident = False
 
     # TILE LEVELS
     strides, coords, counts = rs_loops(plan, shape)
 
     def levels(rank):
-        return rs_levels(plan, strides, counts, rank)
+        return rs_pool_levels(counts) if pool else rs_levels(plan, strides, counts, rank)
 
     # A resident weight source finds its tile's part by the rank of levels 0 and 1, so they hold the reductions.
     try:
@@ -1446,7 +1509,8 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
         else:
             weights = glb.take("weights", tile_weight_rows, reduce or m_tiles > 1)
         bases = [weights, glb.take("params", record_bytes // 16, m_tiles > 1),
-                 glb.take("iacts", rows_in * row_rows, True), glb.take("output", rows * row_units // 2, True)]
+                 glb.take("iacts", rows_in * row_rows, True),
+                 glb.take("output", (rows * row_units + (pool_pixels * pixel_units if pool else 0)) // 2, True)]
         bases.append(glb.take("psums", words, True) if reduce else None)
         return glb, bases
 
@@ -1489,10 +1553,11 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
         p_bytes = b"".join(p_bytes[k * tile_bytes:(k + 1) * tile_bytes].ljust(m_param_bytes, b"\0")
                            for k in range(m_tiles))
     p_addr = dram.take(len(p_bytes))
-    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(p_out * q_out * m_total)
+    y_bytes = (out_rows * out_cols if pool else p_out * q_out) * m_total
+    y_addr = tensors["y_addr"] if "y_addr" in tensors else dram.take(y_bytes)
     mp = new_mapping(name, tensors,
                      {"input": (x_addr, h * w * c), "weights": (w_addr, len(w_bytes)),
-                      "params": (p_addr, len(p_bytes)), "output": (y_addr, p_out * q_out * m_total)},
+                      "params": (p_addr, len(p_bytes)), "output": (y_addr, y_bytes)},
                      [(w_addr, w_bytes), (p_addr, p_bytes)])
     mp.glb_rows = max(glb.used)
 
@@ -1558,7 +1623,19 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
         st.slice, st.elem_bytes = True, plan.share
         st.count3, st.stride3, st.glb_stride3 = nodes, plan.share_step, NODE_ROW_STEP
     st.tile_stride = per_level(3)
-    if plan.short_count:
+    if pool:
+        # one element per pooled pixel and node, the nodes of a pixel innermost
+        st.slice, st.elem_bytes = False, plan.share
+        st.glb_base = o_base + rows * row_units // 2
+        st.count1, st.stride1 = 1, 0
+        st.count2, st.stride2, st.glb_stride2 = nodes, plan.share_step, NODE_ROW_STEP
+        st.count3, st.stride3, st.glb_stride3 = pool_rows * out_cols, m_total, pixel_units // 2
+        tile_steps = {"bands": pool_rows * out_cols * m_total, "m": nodes * plan.share_step}
+        st.tile_stride = [tile_steps.get(n, 0) for n in names]
+        if pool_cross:
+            # the first row tile leaves out the windows above the layer
+            st.dram_base = (y_addr - pool_cross[1] * out_cols * m_total) & cn_hw.ADDR_MASK
+    elif plan.short_count:
         last = bands if plan.short == "bands" else strips
         st.short_rows, st.short_level, st.short_index = plan.short_count, names.index(plan.short), last - 1
 
@@ -1610,6 +1687,8 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
     ppu = d.ppu
     ppu.enable, ppu.out_streaming, ppu.out_base = True, True, o_base * 2
     pixel_step, row_step = (pixel_units, row_units) if by_rows else (rows * pixel_units, pixel_units)
+    if pool:
+        pixel_step, row_step = pixel_units, strip * pixel_units
     if int4:
         ppu.counts = [strip, 2, rows, blocks]
         ppu.out_strides = [pixel_step, 1, row_step, 2]
@@ -1620,6 +1699,8 @@ def map_conv_rows(name, shape, mapping, tensors, dram):
         ppu.chan_steps = [0, 0, lanes, 0]
     ppu.param_base, ppu.param_streaming, ppu.param_channels = p_base, m_tiles > 1, width
     set_output_format(d, tensors)
+    if pool:
+        set_pooling(d, pool, (rows, strip), (pool_rows, out_cols), units, sparse, pool_cross, (last_rows, strip))
 
     mp.tiles = plan.tiles
     mp.macs = p_out * q_out * m_total * c // groups * r * s
@@ -1643,6 +1724,7 @@ def rs_options(shape, mapping, fmt):
     """Row-stationary mappings of a convolution with their estimated MAC cycles, best first."""
     fixed = {key: value for key, value in mapping.items() if key not in ("plan", "pool", "dataflow")}
     c, r, s = shape["C"], shape["R"], shape["S"]
+    pool = {"pool": mapping["pool"]} if "pool" in mapping else {}
     options = []
     level_error = None
     for nodes, split, group, blocks, shorter in itertools.product(
@@ -1654,13 +1736,13 @@ def rs_options(shape, mapping, fmt):
             continue
         option = dict(fixed, nodes=nodes, c_split=split, group=group, blocks=blocks)
         try:
-            plan = rs_plan(shape, option, fmt)
+            plan = rs_plan(shape, dict(option, **pool), fmt)
             # shorter strips and bands, for layers whose input only fits the GLB that way
             if shorter != (1, 1):
                 if plan.strip < shorter[0] or plan.rows < shorter[1] or {"strip", "rows"} & set(fixed):
                     continue
                 option.update(strip=plan.strip // shorter[0], rows=plan.rows // shorter[1])
-                plan = rs_plan(shape, option, fmt)
+                plan = rs_plan(shape, dict(option, **pool), fmt)
         except MappingError:
             continue
         if plan.blocks != blocks:
@@ -1671,7 +1753,10 @@ def rs_options(shape, mapping, fmt):
         if weight_rows + rows_in * plan.pixels * plan.ct // 16 > BANK_ROWS:
             continue
         try:
-            rs_levels(plan, *rs_loops(plan, shape)[::2], False)
+            if pool:
+                rs_pool_levels(rs_loops(plan, shape)[2])
+            else:
+                rs_levels(plan, *rs_loops(plan, shape)[::2], False)
         except MappingError as error:
             level_error = error
             continue
@@ -1680,7 +1765,7 @@ def rs_options(shape, mapping, fmt):
         # the reason of the tile levels or of the default mapping, or else the GLB
         if level_error:
             raise level_error
-        rs_plan(shape, fixed, fmt)
+        rs_plan(shape, dict(fixed, **pool), fmt)
         raise MappingError("no row-stationary option fits the register files and the GLB")
     options.sort(key=lambda item: item[:3])
     return [(item[0], item[3]) for item in options]
@@ -2486,7 +2571,8 @@ def rs_chosen(layer):
     m, c = shape["M"], shape["C"] // shape.get("groups", 1)
     tensors = {"format": fmt, "w": np.zeros((m, c, shape["R"], shape["S"]), np.int8), "bias": np.zeros(m),
                "scale": np.ones(m), "clamp": [0, 0], "pad_value": 0, "x_addr": 1 << 32, "y_addr": 1 << 36}
-    return plan_conv(layer.get("name", "layer"), shape, layer["mapping"], tensors, DramAllocator(1 << 40)).chosen
+    mapping = dict(layer["mapping"], pool=layer["pool"]) if "pool" in layer else layer["mapping"]
+    return plan_conv(layer.get("name", "layer"), shape, mapping, tensors, DramAllocator(1 << 40)).chosen
 
 
 def reduction_plan(layer):
@@ -2625,8 +2711,6 @@ def plan_conv(name, shape, mapping, tensors, dram, attempts=48):
     error when none maps.
     """
     if mapping.get("dataflow") == "row stationary":
-        if "pool" in mapping:
-            raise MappingError(RS_POOLING)
         reasons = {}
         for _, option in rs_options(shape, mapping, layer_format(tensors))[:attempts]:
             try:
