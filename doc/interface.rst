@@ -1186,7 +1186,7 @@ Within the bounds it refuses only the shapes listed below the rules.
      - any count that divides C and M
    * - fused pooling
      - max or average, 2 x 2 or 3 x 3, stride 1 to 3, with output-channel
-       and channel tiles
+       and channel tiles, in both dataflows
 
 With ``"plan": "auto"`` the mapper estimates the MAC cycles of every
 weight-stationary option (nodes, row split, rows per tile, strip, channel
@@ -1238,10 +1238,12 @@ sweep (``make shapes``) lists them as known refusals:
 
 * FP8 layers with C not a multiple of 16 and FP8 groups smaller than a
   block, whose zero weights meet input bytes that may be NaN.
-* Row-stationary layers with fused pooling, and row-stationary layers
-  that need five tile loops or whose only candidate for tile level 3 has
-  DRAM tile strides that are not whole 256-byte units (Row-stationary
-  mapping).
+* Row-stationary layers that need five tile loops or whose only candidate
+  for tile level 3 has DRAM tile strides that are not whole 256-byte units,
+  and pooled row-stationary layers whose windows read more columns than one
+  strip holds, whose bands hold fewer rows than the pooling stride, or
+  whose windows cross the bands while the layer has channel tiles or
+  kernel-row passes (Row-stationary mapping).
 * A fused pool over width tiles or a row split, a fused pool of stride 3
   over more than one row tile (rows per tile are not a multiple of 3), a
   short last row tile whose windows would need fewer pooled rows than a
@@ -1307,7 +1309,7 @@ channel shares each can waste more than half of the MACs.
        Grouped mapping section
    * - convolution, row stationary
      - every number format, groups as a dense layer, any M as partial
-       channel shares, without pooling, dilation at most 7, a strip of at
+       channel shares, fused pooling in one strip, dilation at most 7, a strip of at
        most 16 output pixels (8 with INT4 weights) and ``(strip - 1) *
        stride + (S - 1) * dilation + 1`` at most 16 input pixels, at most
        15 input rows per band and pass, and at most four tile loops
@@ -1448,6 +1450,33 @@ or has no such order.
   does not fill the blocks must start a store run, and with a trimmed
   strip the block is laid out column by column, so that the store's count2
   walks the pixels of a row.
+
+A fused pool runs on the bands of one strip, because the pooling pass pads
+the left edge of every block and so cannot take windows that cross strips.
+The mapper then works as follows:
+
+* It computes only the rows and columns that the pooled windows read,
+  ``min(P, (P_out - 1) * s - pt + k)`` rows and the same for the columns,
+  and refuses the layer when those columns do not fit one strip.
+* The bands step by whole rows, the largest band whose rows pool as in the
+  convolution, pooling row of the Layer shapes table (a multiple of the
+  pooling stride, unless the layer has one band). The last band may be
+  short, and word 114 [31:24] cuts its rows past the layer, so no store
+  short count is needed and the band may be short by more than 7 rows.
+* The reduction loop, channel tiles or passes, takes level 0, the bands
+  level 1 and the output-channel tiles level 2, so the rank of the tile
+  start finds the first and the last band. Windows that cross the bands
+  need a single tile on level 0, so no channel tiles or passes, and a
+  short last band needs at most 256 tiles on levels 0 and 1. The weights
+  are never resident, because the rank then belongs to the bands.
+* The output nest writes the block row by row and pixel by pixel, with
+  the node's channel groups innermost. Each pixel starts a GLB row, so a
+  node with an odd number of groups takes twice as many units per pixel
+  and sets the sparse bit.
+* The store walks the pooled pixels of the band, one element of the
+  node's share per pixel and node, nodes innermost. Its tile strides move
+  by the band's pooled rows and by the nodes' shares of an output-channel
+  tile.
 
 With resident weights the prologue loads every pass and channel tile of a
 node's weights into one static region, in tile order (pass outer, channel
