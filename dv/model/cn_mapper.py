@@ -1309,6 +1309,8 @@ def rs_plan(shape, mapping, fmt):
         raise MappingError("the trimmed loop is the bands or the strips")
     pool = mapping.get("pool")
     p_cover, q_cover = p_out, q_out
+    if pool and mapping.get("short", "bands") != "bands":
+        raise MappingError("a pooled row-stationary layer trims its last band, not its last strip")
     if pool:
         # POOLED BANDS
         # The columns the windows read take one strip, because the pooling pass pads the left edge of

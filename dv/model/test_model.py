@@ -322,6 +322,21 @@ def mapper_refusals():
                                     dict(tensors, w=np.zeros((8, 16, 1, 1), np.int8)), take).descriptor.store
     cases.append(("row-stationary bands above 8 rows leave a short band of at most 7 rows",
                   store.count2 > 8 and 1 <= store.short_rows <= 7))
+
+    # row-stationary pooling: the columns of the windows in one strip, the bands on level 1
+    wide = dict(shape, H=19, W=19, M=16)
+    rs_pool = {"dataflow": "row stationary", "nodes": 2,
+               "pool": {"kind": "max", "window": 3, "stride": 2, "pads": [1, 1], "out": [10, 10]}}
+    rs_tensors = dict(tensors, w=np.zeros((16, 16, 3, 3), np.int8), bias=np.zeros(16, np.int64),
+                      multiplier=np.ones(16, np.int64), shift=np.zeros(16, np.int64))
+    narrow = cn_mapper.map_conv_rows("c", dict(wide, W=13), dict(rs_pool, pool=dict(rs_pool["pool"], out=[10, 7])),
+                                     rs_tensors, take).descriptor
+    cases.append(("row-stationary pooling refused over 19 columns in two strips, 13 columns mapped in one",
+                  refused(cn_mapper.map_conv_rows, "c", wide, rs_pool, rs_tensors, take)
+                  and narrow.pool.cross and narrow.pool.cut_rows == 1 and narrow.tile_counts[:2] == [1, 5]))
+    cases.append(("row-stationary pooling across bands refused with kernel-row passes",
+                  refused(cn_mapper.map_conv_rows, "c", dict(wide, W=13), dict(rs_pool, group=2,
+                          pool=dict(rs_pool["pool"], out=[10, 7])), rs_tensors, take)))
     fc_shape, fc_tensors = small_fc()
     cases.append(("INT4 fully connected with eight PEs", refused(cn_mapper.map_fc, "fc", fc_shape, {"pes": 8},
                                                                  dict(fc_tensors, format="int4"), take)))
