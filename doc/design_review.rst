@@ -411,3 +411,28 @@ exist yet, the row says so.
      - Each pixel of such a block takes whole GLB rows, and the store
        walks it in slice mode, one element per pixel and node.
      - Instance case ``int4_conv3x3_row_stationary_m40``.
+   * - S22
+     - The reference model planned the FP8 reduction order of an
+       auto-planned row-stationary layer without its pooling record. A
+       pooled 5 x 5 layer that pools across bands maps as one pass of a
+       group of 8, while the layer without pooling plans five passes of one
+       kernel row, so the expected outputs were summed in another order.
+     - serious
+     - The planner behind the reduction order takes the pooling record, so
+       the model and the mapper choose the same option.
+     - Instance case ``fp8_e4m3_conv5x5_avgpool3x3_s1_row_stationary_auto``,
+       whose partial sums cancel. With the pooling record left out, the
+       model run of the case differs from the expected output in 1,518
+       bytes.
+   * - S23
+     - A row-stationary layer pools only the columns of one strip. The
+       pooling pass applies the left pad and the cut columns of word 114
+       [23:16] at every tile, so windows that cross strips would read pad
+       where the previous strip holds outputs. The 19 x 19 layer of R19
+       with a 3 x 3 stride-2 pool (pad 1) needs two strips in row
+       stationary and is refused.
+     - minor
+     - Open for the RTL. The mapper refuses such a layer with its reason,
+       and ``make shapes`` lists it as a known refusal. Weight stationary
+       maps the same layer.
+     - Mapper refusal checks of ``test_model.py`` (``make model-check``).
