@@ -711,7 +711,11 @@ its line went away, so none came back.
 On the current RTL 95 rows are killed, rows 27, 73 and 84 are proved
 equivalent, and row 45 is the one waiver, because its equivalence holds
 only in simulation, where an out-of-range select reads X. No row is open.
-The stage passed with these results in the release's ``.ci/run``. The
+The stage passed with these results in the release's ``.ci/run``, and a
+full ``make mutants JOBS=2`` on commit 942edf9 gave the same results in
+5,311 s, niced on eight cores shared with other runs. The commits after it
+moved rows of the pooling pass and the command decode to new lines, and
+CI runs the rows of those units again. The
 proofs, the waiver, the results per unit and the times of each run are in
 Mutant table, sections Proofs and waivers and Results.
 
