@@ -418,6 +418,25 @@ exist yet, the row says so.
      - Each pixel of such a block takes whole GLB rows, and the store
        walks it in slice mode, one element per pixel and node.
      - Instance case ``int4_conv3x3_row_stationary_m40``.
+   * - S18
+     - M of at most one block on several nodes without a row split (M = 8
+       on eight nodes) gives the other nodes blocks past M. The weight load
+       reads their parts past the packed image, outside every readable
+       region, and the planner chose such options at equal estimates.
+     - serious
+     - The mapper refuses the mapping and the planner leaves such options
+       out, so the layer runs on one node or in a row split.
+     - Mapper refusal check of ``test_model.py`` (``make model-check``).
+   * - S19
+     - A row split over two mesh rows with partial channel shares (M = 24
+       in shares of 6) packed the pixels eight bytes apart in the GLB while
+       the store read elements of six bytes back to back, so every pixel
+       after the first was stored shifted.
+     - serious
+     - With shares below the lanes the output block keeps one pixel per GLB
+       row and the store walks it in slice mode, as the four-column form
+       does.
+     - Instance case ``conv3x3_row_split_m24``.
    * - S20
      - A depthwise layer of one slice on node bands stored its output in
        slice mode, which walks the nodes innermost, so every pixel of C
@@ -444,25 +463,6 @@ exist yet, the row says so.
      - Instance case ``preempt_depthwise_pool_rows`` (preempted before row
        tile 1 of channel tile 1) and the resume checks of ``make
        model-check`` on it and on ``depthwise3x3_c64_28_maxpool3x3_s2``.
-   * - S18
-     - M of at most one block on several nodes without a row split (M = 8
-       on eight nodes) gives the other nodes blocks past M. The weight load
-       reads their parts past the packed image, outside every readable
-       region, and the planner chose such options at equal estimates.
-     - serious
-     - The mapper refuses the mapping and the planner leaves such options
-       out, so the layer runs on one node or in a row split.
-     - Mapper refusal check of ``test_model.py`` (``make model-check``).
-   * - S19
-     - A row split over two mesh rows with partial channel shares (M = 24
-       in shares of 6) packed the pixels eight bytes apart in the GLB while
-       the store read elements of six bytes back to back, so every pixel
-       after the first was stored shifted.
-     - serious
-     - With shares below the lanes the output block keeps one pixel per GLB
-       row and the store walks it in slice mode, as the four-column form
-       does.
-     - Instance case ``conv3x3_row_split_m24``.
    * - S22
      - The reference model planned the FP8 reduction order of an
        auto-planned row-stationary layer without its pooling record. A
