@@ -576,6 +576,21 @@ def dense_group_weights(w, groups, channels):
 
 # CONVOLUTION, WEIGHT STATIONARY
 
+@functools.lru_cache(maxsize=4096)
+def share_search(m_total, width, units, m_tiles=None):
+    """The fewest output-channel tiles, at least m_tiles, whose units share M equally, or None."""
+    first = m_tiles or -(-m_total // (width * units))
+    for tiles in range(first, (m_tiles or 256) + 1):
+        blocks = units * tiles
+        if blocks == 1:
+            continue
+        for share in range(-(-m_total // blocks), width + 1):
+            step, rest = divmod(m_total - share, blocks - 1)
+            if not rest and 1 <= step <= share:
+                return tiles, share, step
+    return None
+
+
 def channel_shares(m_total, lanes, groups, m_tiles=None):
     """Output-channel tiles, channels per node and the channel step from one node's share to the next.
 
@@ -585,17 +600,11 @@ def channel_shares(m_total, lanes, groups, m_tiles=None):
     """
     if m_total <= lanes:
         return 1, m_total, lanes
-    first = m_tiles or -(-m_total // (lanes * groups))
-    for tiles in range(first, (m_tiles or 256) + 1):
-        blocks = groups * tiles
-        if blocks == 1:
-            continue
-        for share in range(-(-m_total // blocks), lanes + 1):
-            step, rest = divmod(m_total - share, blocks - 1)
-            if not rest and 1 <= step <= share:
-                return tiles, share, step
-    raise MappingError(f"{m_total} output channels do not split into equal shares of at most {lanes} "
-                       f"over {groups} nodes")
+    shares = share_search(m_total, lanes, groups, m_tiles)
+    if shares is None:
+        raise MappingError(f"{m_total} output channels do not split into equal shares of at most {lanes} "
+                           f"over {groups} nodes")
+    return shares
 
 
 def channel_tiles(m_total, lanes, groups, m_tiles=None):
@@ -1352,27 +1361,13 @@ def rs_cover(total, most):
 
 def rs_shares(m_total, width, nodes, m_tiles=None):
     """Output-channel tiles, channels per node and the channel step from one node's share to the next."""
-    shares = rs_share_search(m_total, width, nodes, m_tiles)
+    if nodes == 1 and m_total <= width:
+        return 1, m_total, width
+    shares = share_search(m_total, width, nodes, m_tiles)
     if shares is None:
         raise MappingError(f"{m_total} output channels do not split into equal shares of at most {width} "
                            f"over {nodes} nodes")
     return shares
-
-
-@functools.lru_cache(maxsize=4096)
-def rs_share_search(m_total, width, nodes, m_tiles):
-    if nodes == 1 and m_total <= width:
-        return 1, m_total, width
-    first = m_tiles or -(-m_total // (width * nodes))
-    for tiles in range(first, (m_tiles or 256) + 1):
-        units = nodes * tiles
-        if units == 1:
-            continue
-        for share in range(-(-m_total // units), width + 1):
-            step, rest = divmod(m_total - share, units - 1)
-            if not rest and 1 <= step <= share:
-                return tiles, share, step
-    return None
 
 
 @dataclass
