@@ -86,7 +86,8 @@ AXI4 master rules
 Reset
 -----
 
-``rst_n`` low for at least one cycle resets the instance. While it is low:
+``rst_n`` low for at least one cycle resets the instance. From the first
+rising edge of ``clk`` at which ``rst_n`` is low until it is released:
 
 * ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and
   ``sem_rx_ready`` are low;
@@ -117,11 +118,12 @@ Registers
 ---------
 
 All registers are 32 bits at 4-byte aligned offsets. Reserved bits read 0
-and ignore writes. A read or write of an offset not listed returns SLVERR
-(reads return 0) and has no effect. ``wstrb`` must be ``4'b1111``; other
-strobes write the bytes they select. A read and a write accepted in the
-same cycle are handled write first. When hardware sets a W1C bit in the
-cycle software clears it, the bit stays set.
+and ignore writes. A read of a WO register returns 0 with OKAY. A read or
+write of an offset not listed returns SLVERR (reads return 0) and has no
+effect. ``wstrb`` must be ``4'b1111``; other strobes write the bytes they
+select. A read and a write accepted in the same cycle are handled write
+first. When hardware sets a W1C bit in the cycle software clears it, the bit
+stays set.
 
 Shadowed registers (TILE_LIMIT, WATCHDOG) are written to a shadow copy. The
 shadow becomes the active copy when the next layer's compute configuration
@@ -973,9 +975,10 @@ Psum region
 
 Words 114 (reader) and 118 (writer), four words each: word 0 [10:0] base row,
 [15] enable; word 1 counts minus one; words 2 and 3 row strides, laid out as
-for a source. Row addresses wrap at 11 bits. Word 114 bits [23:16] and
-[31:24] belong to the post-processor (Pooling). A psum word at row r of the region is lanes 0 to 3 at row r of
-bank 0 and lanes 4 to 7 at row r of bank 1 of the node.
+for a source, level 0 outermost. Row addresses wrap at 11 bits. Word 114
+bits [23:16] and [31:24] belong to the post-processor (Pooling). A psum word
+at row r of the region is lanes 0 to 3 at row r of bank 0 and lanes 4 to 7
+at row r of bank 1 of the node.
 
 Post-processor
 ~~~~~~~~~~~~~~
@@ -995,7 +998,7 @@ Post-processor
        point is ignored and the clamp minimum is an FP8 value
    * - 123
      - [8l+7:8l]
-     - count minus one of level l
+     - count minus one of level l (level 0 outermost)
    * - 124, 125
      -
      - output stride of level l in 8-byte units (signed), as for a source
