@@ -593,9 +593,11 @@ A SIGNAL entry sends one increment to semaphore ``index`` of instance
 ``dest`` equals ``instance_id`` the local semaphore is incremented without
 using the port, as a SEM_SIGNAL write does. Otherwise the increment is
 placed in the transmit register of ``sem_tx`` and the entry completes; while
-that register still holds an earlier increment, the entry waits. SIGNAL
-entries and SEM_SIGNAL writes share the port, a SEM_SIGNAL write taking the
-register first when both arrive together.
+that register still holds an earlier increment, the entry waits. A
+SEM_SIGNAL write to another instance waits, without its B response, while
+the transmit register holds an increment. SIGNAL entries and SEM_SIGNAL
+writes share the port, a SEM_SIGNAL write taking the register first when
+both arrive together.
 
 A WAIT entry completes when local semaphore ``index`` holds at least
 ``count``, and ``count`` is subtracted in the same cycle. A WAIT with a
@@ -994,8 +996,8 @@ Post-processor
      - output base in 8-byte units (bank, row, half), streaming, enable
    * - 122
      - [23:16], [31:24]
-     - output zero point, clamp minimum (signed). In the FP8 modes the zero
-       point is ignored and the clamp minimum is an FP8 value
+     - output zero point (signed), clamp minimum (signed). In the FP8 modes
+       the zero point is ignored and the clamp minimum is an FP8 value
    * - 123
      - [8l+7:8l]
      - count minus one of level l (level 0 outermost)
@@ -2445,9 +2447,10 @@ compute tile is flushed in every node of the instance, not only those of
 the node mask, because a word of the layer can still pass through the
 router of a node outside the mask. Sources stop, words in links, buffers
 and register files are discarded, sequencers, drains and post-processors
-reset and all credits return, after which the tile counts as ended. Outstanding reads of
-the layer return and are dropped; outstanding writes complete. A store
-not yet started when the layer faults is not started. Then the ring becomes
+reset and all credits return, after which the tile is over. A flushed tile
+does not count in TILES_DONE or PERF_TILES. Outstanding reads of the layer
+return and are dropped; outstanding writes complete. A store not yet
+started when the layer faults is not started. Then the ring becomes
 FAULTED, its TAIL moves past the faulting entry, the fault record is written
 and RING_FAULT is set. A faulted entry never sets RING_DONE. The record's
 DRAM address is the ARADDR or AWADDR of the failing burst. Other rings keep running. A
