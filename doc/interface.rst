@@ -151,7 +151,9 @@ commits, so a layer always runs under one setting. Both copies can be read.
      - CTRL
      - RW
      - 0
-     - [0] ENABLE, rings are served. [1] HALT, start no new entry
+     - [0] ENABLE, rings are served. While it is 0, as with HALT, the entry
+       in progress finishes, no entry starts and no layer gives way. [1]
+       HALT, start no new entry
    * - 0x00C
      - STATUS
      - RO
@@ -873,7 +875,9 @@ last of its reduction (below).
 The DMA reads only the 32-byte blocks that hold non-padded element bytes.
 Blocks are requested in walk order; a block equal to the previously
 requested block is not requested again, and consecutive blocks are merged
-into bursts of up to 8 beats that do not cross 4 KiB.
+into bursts of up to 8 beats that do not cross 4 KiB. A load walks its
+enabled streams in the order 0, 1, 2, and the previous block carries from
+one stream to the next within a load, not from one load to the next.
 
 Read limits
 ^^^^^^^^^^^
@@ -1077,9 +1081,11 @@ two apart in the GLB.
 Compute tile
 ------------
 
-At the start of a compute tile every node of the mask clears its PE register
-files and starts its sources, psum reader and writer, cluster sequencer and
-post-processor. The tile ends when every source has sent its last word,
+At the start of a compute tile every node of the mask empties its iact and
+weight register files and starts its sources, psum reader and writer,
+cluster sequencer and post-processor. The psum file is not cleared, so a
+step without *init* on an entry that no *init* step of the tile wrote reads
+an undefined value. The tile ends when every source has sent its last word,
 every cluster has drained its last psum and every post-processor and psum
 writer output is in the GLB.
 
@@ -2462,10 +2468,11 @@ Preemption
 A running layer gives way to a higher ring at a tile boundary. The
 preemption starts in the cycle the scheduler sees that a ring with a lower
 number than the running layer's ring has work (not WAITING, not FAULTED),
-provided ``CTRL.HALT`` is 0. Only LAYER entries are preempted, and a layer
-whose every compute tile has already started completes instead. A layer
-that pools across row tiles gives way like any other and resumes one row
-tile early (Post-processor). Ring 0 is never preempted.
+provided ``CTRL.ENABLE`` is 1 and ``CTRL.HALT`` is 0. Only LAYER entries
+are preempted, and a layer whose every compute tile has already started
+completes instead. A layer that pools across row tiles gives way like any
+other and resumes one row tile early (Post-processor). Ring 0 is never
+preempted.
 
 Sequence
 ~~~~~~~~
