@@ -475,14 +475,16 @@ Exclusions are listed with their reasons in ``dv/coverage/exclusions.txt``:
   bank and lane loops of ``cn_glb``), where the copy is excluded and the
   point itself is still counted.
 
-A line exclusion cannot name an instance, so it also drops the points on
-that line that other instances or the other arm reach. The report prints
-the source of every excluded line, so that an exclusion moved by an RTL edit
-shows. The target fails below 90% of lines or of branches in any folder or
+A line exclusion names its lines by their source text, not by number, and
+the report finds them in the file by that text, so an exclusion follows its
+line when an RTL edit moves it. A line exclusion cannot name an instance, so
+it also drops the points on that line that other instances or the other arm
+reach. The target fails below 90% of lines or of branches in any folder or
 in total, when a unit testbench or case left no coverage data, when a file
-of ``rtl/cn_top.f`` with procedural code has no coverage data, or when an
-exclusion matches nothing. Figures are rounded down. The points never
-reached are listed in ``build/cov/merged.info.missed``.
+of ``rtl/cn_top.f`` with procedural code has no coverage data, when the text
+of a line exclusion is missing from its file or found there more than once,
+or when an exclusion matches nothing. Figures are rounded down. The points
+never reached are listed in ``build/cov/merged.info.missed``.
 
 The ``make coverage`` run on the RTL of commit 99432d5 built every model
 and ran the ten unit testbenches and all 226 instance cases, and every one
@@ -506,13 +508,12 @@ at the error logic of nodes 1, 2 and 4 to 7:
   a cluster watchdog and a flush on the other nodes.
 
 The FENCE test failed on the RTL of the run, and the command processor was
-corrected (a FENCE fetched ahead of a yielding ring is now dropped,
-``cn_cmd_front.sv`` line 111, which kept its line). Four lines got
-exclusions with their reasons: the two arms of ``cn_pe_rf`` taken with
-``issue`` low (``cn_cluster`` tied it high, and the input has since been
-removed with its arms and exclusions), the route-walk arm of
-``cn_cmd_front`` line 449 and the done-with-error arms of ``cn_cmd_tiles``
-lines 463 and 464.
+corrected (the front end now drops a FENCE fetched ahead of a yielding
+ring). Four lines got exclusions with their reasons: the two arms of
+``cn_pe_rf`` taken with ``issue`` low (``cn_cluster`` tied it high, and the
+input has since been removed with its arms and exclusions), the route-walk
+arm of ``cn_cmd_front`` in F_CHECK and the two done-with-error arms of
+``cn_cmd_tiles``.
 
 The figures below were measured on the instance data of that run, with the
 six new cases run on its instance coverage model (``scripts/run_cases.sh``
@@ -571,13 +572,13 @@ remain, against 318 after the tests of the previous run.
 
 The report still misses 436 branch points that have neither a test nor an
 exclusion. 433 of them are reached in another instance of the same module
-and missed in the others: 250 in the four-node command processor of ``tb_cmd``, 92 in
-the GLBs and the rest mostly on nodes 1 to 7 of the instance testbench. One
-arm was missed in all three instances of its module, ``cn_cmd_layer`` line
-513, a FENCE that waits for earlier writes of its ring. A FENCE now ends
-without waiting, and the bound checker of ``cn_cmd`` asserts that its ring
-has no write without a B response (Cenote-NPU architecture, section
-Command processor).
+and missed in the others: 250 in the four-node command processor of
+``tb_cmd``, 92 in the GLBs and the rest mostly on nodes 1 to 7 of the
+instance testbench. One arm was missed in all three instances of its module,
+the arm of ``cn_cmd_layer`` in which a FENCE waited for earlier writes of
+its ring. A FENCE now ends without waiting, and the bound checker of
+``cn_cmd`` asserts that its ring has no write without a B response
+(Cenote-NPU architecture, section Command processor).
 
 Functional cover points
 -----------------------

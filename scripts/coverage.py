@@ -14,27 +14,63 @@ def open_input(path):
         sys.exit(f'FAIL {path}: {error.strerror}')
 
 
+# A row is a path (a pattern for whole files) and its reason. A line exclusion
+# follows its row with the stripped source text of each line it names, one
+# indented line each, and is found in the file by that text.
 def read_exclusions(path):
     rules = []
     with open_input(path) as f:
-        for number, text in enumerate(f, 1):
-            text = text.strip()
+        for number, raw in enumerate(f, 1):
+            text = raw.strip()
             if not text or text.startswith('#'):
+                continue
+            if raw[0].isspace():
+                if not rules:
+                    sys.exit(f'FAIL {path}:{number}: source text without an exclusion above it')
+                rules[-1]['anchor'].append(text)
                 continue
             fields = text.split(None, 1)
             if len(fields) < 2:
                 sys.exit(f'FAIL {path}:{number}: exclusion without a reason')
             where, reason = fields
-            pattern, _, span = where.partition(':')
-            first, last = 0, 0
-            if span:
-                low, _, high = span.partition('-')
-                if not (low.isdigit() and (high or low).isdigit()):
-                    sys.exit(f'FAIL {path}:{number}: unparsed line span "{span}"')
-                first, last = int(low), int(high or low)
-            rules.append({'pattern': pattern, 'first': first, 'last': last, 'reason': reason,
-                          'where': where, 'used': 0})
+            if ':' in where:
+                sys.exit(f'FAIL {path}:{number}: line number in "{where}", name the lines by their text')
+            rules.append({'pattern': where, 'first': 0, 'last': 0, 'reason': reason, 'where': where,
+                          'row': f'{path}:{number}', 'anchor': [], 'used': 0})
     return rules
+
+
+def collapse(text):
+    return ' '.join(text.split())
+
+
+# Each line exclusion must match exactly one run of consecutive lines of its file.
+def anchor_exclusions(rules):
+    failed = []
+    for rule in rules:
+        if not rule['anchor']:
+            continue
+        if any(c in rule['pattern'] for c in '*?['):
+            failed.append(f'FAIL {rule["row"]}: {rule["where"]} is a pattern, a line exclusion names one file')
+            rule['anchor'] = None
+            continue
+        with open_input(rule['pattern']) as source:
+            text = [collapse(line) for line in source.read().splitlines()]
+        anchor = [collapse(line) for line in rule['anchor']]
+        found = [n + 1 for n in range(len(text) - len(anchor) + 1) if text[n:n + len(anchor)] == anchor]
+        named = f'"{rule["anchor"][0]}"' + (f' and the {len(anchor) - 1} lines after it' if len(anchor) > 1 else '')
+        if not found:
+            failed.append(f'FAIL {rule["row"]}: {rule["where"]} has no {named}')
+        elif len(found) > 1:
+            failed.append(f'FAIL {rule["row"]}: {rule["where"]} has {named} at lines '
+                          f'{", ".join(map(str, found))}, ambiguous')
+        if len(found) != 1:
+            rule['anchor'] = None
+            continue
+        rule['first'], rule['last'] = found[0], found[0] + len(anchor) - 1
+    for line in failed:
+        print(line)
+    return [rule for rule in rules if rule['anchor'] is not None], bool(failed)
 
 
 def excluded(rules, path, line):
@@ -102,13 +138,13 @@ def main():
     parser.add_argument('--design', default='rtl/cn_top.f')
     args = parser.parse_args()
 
-    rules = read_exclusions(args.exclude)
+    rules, unanchored = anchor_exclusions(read_exclusions(args.exclude))
     lines, branches = read_info(args.info)
 
     # Tally by unit
     units = defaultdict(lambda: [0, 0, 0, 0])  # lines hit, lines, branches hit, branches
     missed = []
-    status = 0
+    status = 1 if unanchored else 0
     for path in sorted(set(lines) | set(branches)):
         if not path.startswith('rtl/'):
             # design files named some other way would drop out of the tally
@@ -136,7 +172,7 @@ def main():
     for path in procedural_files(args.design):
         if path in lines:
             continue
-        whole = [r for r in rules if not r['first'] and fnmatch.fnmatch(path, r['pattern'])]
+        whole = [r for r in rules if not r['anchor'] and fnmatch.fnmatch(path, r['pattern'])]
         for rule in whole:
             rule['used'] += 1
         if not whole:
@@ -144,7 +180,7 @@ def main():
             status = 1
     for rule in rules:
         if rule['used'] == 0:
-            print(f'FAIL {args.exclude}: {rule["where"]} matches no coverage point')
+            print(f'FAIL {rule["row"]}: {rule["where"]} matches no coverage point')
             status = 1
 
     # Report
@@ -163,17 +199,12 @@ def main():
     print(f'{"total":<10} {line_pct:6.1f}% {total[0]:>4}/{total[1]:<4}'
           f' {branch_pct:6.1f}% {total[2]:>4}/{total[3]:<4}')
 
-    # Line exclusions print their source, so that one left behind by an edit shows.
+    # Line exclusions print where their text was found.
     for rule in rules:
-        if not rule['first'] or not rule['used']:
+        if not rule['anchor']:
             continue
-        for path in sorted(set(lines) | set(branches)):
-            if not fnmatch.fnmatch(path, rule['pattern']):
-                continue
-            with open_input(path) as source:
-                text = source.read().splitlines()
-            for line in range(rule['first'], rule['last'] + 1):
-                print(f'excluded {path}:{line}  {text[line - 1].strip() if line <= len(text) else ""}')
+        for offset, text in enumerate(rule['anchor']):
+            print(f'excluded {rule["pattern"]}:{rule["first"] + offset}  {text}')
 
     with open(args.info + '.missed', 'w') as f:
         f.write('\n'.join(missed) + '\n')
