@@ -86,7 +86,8 @@ AXI4 master rules
 Reset
 -----
 
-``rst_n`` low for at least one cycle resets the instance. While it is low:
+``rst_n`` low for at least one cycle resets the instance. From the first
+rising edge of ``clk`` at which ``rst_n`` is low until it is released:
 
 * ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready`` and
   ``sem_rx_ready`` are low;
@@ -117,11 +118,12 @@ Registers
 ---------
 
 All registers are 32 bits at 4-byte aligned offsets. Reserved bits read 0
-and ignore writes. A read or write of an offset not listed returns SLVERR
-(reads return 0) and has no effect. ``wstrb`` must be ``4'b1111``; other
-strobes write the bytes they select. A read and a write accepted in the
-same cycle are handled write first. When hardware sets a W1C bit in the
-cycle software clears it, the bit stays set.
+and ignore writes. A read of a WO register returns 0 with OKAY. A read or
+write of an offset not listed returns SLVERR (reads return 0) and has no
+effect. ``wstrb`` must be ``4'b1111``; other strobes write the bytes they
+select. A read and a write accepted in the same cycle are handled write
+first. When hardware sets a W1C bit in the cycle software clears it, the bit
+stays set.
 
 Shadowed registers (TILE_LIMIT, WATCHDOG) are written to a shadow copy. The
 shadow becomes the active copy when the next layer's compute configuration
@@ -149,7 +151,9 @@ commits, so a layer always runs under one setting. Both copies can be read.
      - CTRL
      - RW
      - 0
-     - [0] ENABLE, rings are served. [1] HALT, start no new entry
+     - [0] ENABLE, rings are served. While it is 0, as with HALT, the entry
+       in progress finishes, no entry starts and no layer gives way. [1]
+       HALT, start no new entry
    * - 0x00C
      - STATUS
      - RO
@@ -591,9 +595,11 @@ A SIGNAL entry sends one increment to semaphore ``index`` of instance
 ``dest`` equals ``instance_id`` the local semaphore is incremented without
 using the port, as a SEM_SIGNAL write does. Otherwise the increment is
 placed in the transmit register of ``sem_tx`` and the entry completes; while
-that register still holds an earlier increment, the entry waits. SIGNAL
-entries and SEM_SIGNAL writes share the port, a SEM_SIGNAL write taking the
-register first when both arrive together.
+that register still holds an earlier increment, the entry waits. A
+SEM_SIGNAL write to another instance waits, without its B response, while
+the transmit register holds an increment. SIGNAL entries and SEM_SIGNAL
+writes share the port, a SEM_SIGNAL write taking the register first when
+both arrive together.
 
 A WAIT entry completes when local semaphore ``index`` holds at least
 ``count``, and ``count`` is subtracted in the same cycle. A WAIT with a
@@ -869,7 +875,9 @@ last of its reduction (below).
 The DMA reads only the 32-byte blocks that hold non-padded element bytes.
 Blocks are requested in walk order; a block equal to the previously
 requested block is not requested again, and consecutive blocks are merged
-into bursts of up to 8 beats that do not cross 4 KiB.
+into bursts of up to 8 beats that do not cross 4 KiB. A load walks its
+enabled streams in the order 0, 1, 2, and the previous block carries from
+one stream to the next within a load, not from one load to the next.
 
 Read limits
 ^^^^^^^^^^^
@@ -973,9 +981,10 @@ Psum region
 
 Words 114 (reader) and 118 (writer), four words each: word 0 [10:0] base row,
 [15] enable; word 1 counts minus one; words 2 and 3 row strides, laid out as
-for a source. Row addresses wrap at 11 bits. Word 114 bits [23:16] and
-[31:24] belong to the post-processor (Pooling). A psum word at row r of the region is lanes 0 to 3 at row r of
-bank 0 and lanes 4 to 7 at row r of bank 1 of the node.
+for a source, level 0 outermost. Row addresses wrap at 11 bits. Word 114
+bits [23:16] and [31:24] belong to the post-processor (Pooling). A psum word
+at row r of the region is lanes 0 to 3 at row r of bank 0 and lanes 4 to 7
+at row r of bank 1 of the node.
 
 Post-processor
 ~~~~~~~~~~~~~~
@@ -991,11 +1000,11 @@ Post-processor
      - output base in 8-byte units (bank, row, half), streaming, enable
    * - 122
      - [23:16], [31:24]
-     - output zero point, clamp minimum (signed). In the FP8 modes the zero
-       point is ignored and the clamp minimum is an FP8 value
+     - output zero point (signed), clamp minimum (signed). In the FP8 modes
+       the zero point is ignored and the clamp minimum is an FP8 value
    * - 123
      - [8l+7:8l]
-     - count minus one of level l
+     - count minus one of level l (level 0 outermost)
    * - 124, 125
      -
      - output stride of level l in 8-byte units (signed), as for a source
@@ -1072,9 +1081,11 @@ two apart in the GLB.
 Compute tile
 ------------
 
-At the start of a compute tile every node of the mask clears its PE register
-files and starts its sources, psum reader and writer, cluster sequencer and
-post-processor. The tile ends when every source has sent its last word,
+At the start of a compute tile every node of the mask empties its iact and
+weight register files and starts its sources, psum reader and writer,
+cluster sequencer and post-processor. The psum file is not cleared, so a
+step without *init* on an entry that no *init* step of the tile wrote reads
+an undefined value. The tile ends when every source has sent its last word,
 every cluster has drained its last psum and every post-processor and psum
 writer output is in the GLB.
 
@@ -2442,9 +2453,10 @@ compute tile is flushed in every node of the instance, not only those of
 the node mask, because a word of the layer can still pass through the
 router of a node outside the mask. Sources stop, words in links, buffers
 and register files are discarded, sequencers, drains and post-processors
-reset and all credits return, after which the tile counts as ended. Outstanding reads of
-the layer return and are dropped; outstanding writes complete. A store
-not yet started when the layer faults is not started. Then the ring becomes
+reset and all credits return, after which the tile is over. A flushed tile
+does not count in TILES_DONE or PERF_TILES. Outstanding reads of the layer
+return and are dropped; outstanding writes complete. A store not yet
+started when the layer faults is not started. Then the ring becomes
 FAULTED, its TAIL moves past the faulting entry, the fault record is written
 and RING_FAULT is set. A faulted entry never sets RING_DONE. The record's
 DRAM address is the ARADDR or AWADDR of the failing burst. Other rings keep running. A
@@ -2456,10 +2468,11 @@ Preemption
 A running layer gives way to a higher ring at a tile boundary. The
 preemption starts in the cycle the scheduler sees that a ring with a lower
 number than the running layer's ring has work (not WAITING, not FAULTED),
-provided ``CTRL.HALT`` is 0. Only LAYER entries are preempted, and a layer
-whose every compute tile has already started completes instead. A layer
-that pools across row tiles gives way like any other and resumes one row
-tile early (Post-processor). Ring 0 is never preempted.
+provided ``CTRL.ENABLE`` is 1 and ``CTRL.HALT`` is 0. Only LAYER entries
+are preempted, and a layer whose every compute tile has already started
+completes instead. A layer that pools across row tiles gives way like any
+other and resumes one row tile early (Post-processor). Ring 0 is never
+preempted.
 
 Sequence
 ~~~~~~~~
