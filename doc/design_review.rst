@@ -266,8 +266,9 @@ exist yet, the row says so.
      - After a watchdog fault the tile never ends and the networks never
        empty, so no other ring can run.
      - serious
-     - A fault flushes the running tile: sources stop, buffers and register
-       files are cleared, credits return, and the tile counts as ended.
+     - A fault flushes the running tile. Sources stop, buffers and the iact
+       and weight register files are emptied, credits return, and the tile
+       is over without counting in TILES_DONE.
      - Instance case ``psum_cycle_watchdog``: a cyclic psum route faults
        with WATCHDOG, then a layer on ring 0 completes with correct output.
    * - S4
