@@ -1231,6 +1231,156 @@ module tb_dma;
     u_mem.error_hi.delete();
   endtask
 
+  // CUT RUNS
+  // A layer's loads are poisoned in the middle of unaligned runs, by a read error or by a discard of its context,
+  // and a load of a new layer follows on the same engine. Rows of the new layer must hold its own bytes only.
+  function automatic stream_t cut_stream(bit wide, longint base);
+    stream_t s;
+    int rows;
+    s = idle_stream();
+    s.enable = 1;
+    s.streaming = 1;
+    s.pad = range(0, 255);
+    if (wide) begin
+      s.elem = 23;
+      s.stride1 = 23 + range(0, 4);
+      s.count1 = 5;
+      s.count2 = range(4, 12);
+    end else begin
+      s.elem = 16;
+      s.stride1 = 16 + range(0, 4);
+      s.count1 = range(2, 5);
+      s.count2 = 2;
+    end
+    s.count3 = 2;
+    s.stride2 = s.count1 * s.stride1 + range(0, 40);
+    s.stride3 = s.count2 * s.stride2 + range(0, 100);
+    s.base = base + longint'(range(1, 15)) + 16 * longint'($urandom_range(1));
+    s.tile_stride[0] = s.count3 * s.stride3 + range(0, 64);
+    rows = (s.count1 * s.elem + 15) / 16;
+    s.gstride2 = rows;
+    s.gstride3 = s.count2 * rows;
+    s.glb_base = range(0, 8);
+    return s;
+  endfunction
+
+  task automatic test_cut_runs(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      stream_t s[3];
+      stream_t st;
+      job_t jobs[$];
+      job_t fresh;
+      bit discard;
+      bit wide;
+      int tiles;
+      int victim;
+      longint error_addr;
+      string cause;
+      string name;
+      discard = round % 2;
+      wide = (round / 2) % 2;
+      cause = discard ? "discard" : "read error";
+      name = $sformatf("cut run %0d (%s, %0d-byte elements)", round, cause, wide ? 23 : 16);
+      clear_expected();
+      set_pressure(80);
+      st = idle_stream();
+
+      // OLD LAYER
+      // a streaming unaligned stream per tile and a static one of 14-byte elements
+      for (int i = 0; i < 3; i++) s[i] = idle_stream();
+      s[0] = cut_stream(wide, 64'h20_0000);
+      s[1].enable = 1;
+      s[1].is_static = 1;
+      s[1].elem = 14;
+      s[1].count1 = range(2, 5);
+      s[1].stride1 = 14 + range(0, 3);
+      s[1].count2 = 2;
+      s[1].stride2 = s[1].count1 * s[1].stride1 + range(0, 20);
+      s[1].base = 64'h28_0000 + longint'(range(1, 31));
+      s[1].gstride2 = (s[1].count1 * 14 + 15) / 16;
+      s[1].glb_base = 256 + range(0, 8);
+      configure(s, st, 1, 0);
+      tiles = range(2, 4);
+      jobs.push_back('{prologue: 1, tile: '{0, 0, 0, 0}, half: 0, ctx: 2});
+      for (int t = 0; t < tiles; t++) jobs.push_back('{prologue: 0, tile: '{t, 0, 0, 0}, half: t % 2, ctx: 2});
+
+      // the failing block lies inside an element of a run of one tile
+      victim = range(0, tiles - 1);
+      error_addr = (s[0].base + longint'(victim) * s[0].tile_stride[0] +
+                    longint'(range(0, s[0].count1 - 1)) * s[0].stride1 + longint'(range(0, 1)) * s[0].stride2 +
+                    longint'(range(0, 1)) * s[0].stride3 + longint'(range(0, s[0].elem - 1))) & ~longint'(31);
+      if (!discard) begin
+        u_mem.error_lo.push_back(error_addr);
+        u_mem.error_hi.push_back(error_addr + 32);
+      end
+      foreach (jobs[i]) push_load(jobs[i]);
+      if (discard) begin
+        int held;
+        held = 0;
+
+        // the discard lands while the realigner waits with part of a row
+        repeat (range(100, 1500)) @(posedge clk);
+        for (int waited = 0; waited < 5000 && held < 2; waited++) begin
+          @(posedge clk);
+          held = u_dut.u_realign.fill != '0 ? held + 1 : 0;
+        end
+        @(negedge clk);
+        load.discard = 1'b1;
+        load.discard_ctx = 2'd2;
+        @(negedge clk);
+        load.discard = 1'b0;
+      end else begin
+        wait_loads(jobs.size(), 100000, name);
+        check(error_log.size() == 1 && error_log[0].ctx == 2, $sformatf("%s: one error pulse, for context 2", name));
+        wait_idle(5000, name);
+        u_mem.error_lo.delete();
+        u_mem.error_hi.delete();
+        clear_expected();
+      end
+
+      // NEW LAYER
+      // unaligned elements with pad bytes into row 0, then 16-byte rows from aligned addresses
+      for (int i = 0; i < 3; i++) s[i] = idle_stream();
+      s[0].enable = 1;
+      s[0].is_static = 1;
+      s[0].pad = range(0, 255);
+      if ($urandom_range(1)) begin
+        s[0].elem = 23;
+        s[0].elem_pad = range(0, 5);
+      end else begin
+        s[0].elem = 11;
+        s[0].elem_pad = 3;
+      end
+      s[0].count1 = 3;
+      s[0].stride1 = s[0].elem + range(0, 5);
+      s[0].base = 64'h30_0000 + longint'(range(1, 31));
+      s[1].enable = 1;
+      s[1].is_static = 1;
+      s[1].elem = 16;
+      s[1].count2 = 12;
+      s[1].stride2 = 16;
+      s[1].gstride2 = 1;
+      s[1].base = 64'h31_0000;
+      s[1].glb_base = 16;
+      configure(s, st, 1, 0);
+      fresh = '{prologue: 1, tile: '{0, 0, 0, 0}, half: 0, ctx: 0};
+      model_load_job(s, fresh);
+      push_load(fresh);
+      begin
+        int waited;
+        waited = 0;
+        while (!(done_log.size() != 0 && done_log[$].ctx == 0) && waited < 100000) begin
+          @(posedge clk);
+          waited++;
+        end
+      end
+      check(done_log.size() != 0 && done_log[$].ctx == 0 && !done_log[$].error, $sformatf(
+            "%s: new layer done cleanly", name));
+      wait_idle(5000, name);
+      check_rows(name);
+    end
+  endtask
+
   task automatic test_random_slice_loads(int rounds, int pressure);
     for (int round = 0; round < rounds; round++) begin
       stream_t s[3];
@@ -2214,6 +2364,7 @@ module tb_dma;
     test_rate_direct();
     test_read_error();
     test_discard();
+    test_cut_runs(64);
     test_hold();
     test_fetch();
     test_write_error();
