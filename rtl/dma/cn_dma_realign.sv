@@ -100,6 +100,7 @@ module cn_dma_realign
   logic flush_pending;
   logic [7:0] flush_pad;
   logic flush_drop;
+  logic [GLB_ROW_BITS-1:0] carried;  // partial row of the run in the stage, none for its first chunk
   logic [3*GLB_ROW_BITS-1:0] merged;
   logic [ROW_BYTES_W-1:0] start_fill;
   logic [GLB_GROW_W-1:0] start_row;
@@ -136,7 +137,8 @@ module cn_dma_realign
     step_row[0] = start_row;
     step_row[1] = start_row + stage_step;
     step_row[2] = start_row + (stage_step << 1);
-    merged = {{(2 * GLB_ROW_BITS) {1'b0}}, partial} | ({{GLB_ROW_BITS{1'b0}}, stage_bytes} << (8 * start_fill));
+    carried = stage_first ? '0 : partial;
+    merged = {{(2 * GLB_ROW_BITS) {1'b0}}, carried} | ({{GLB_ROW_BITS{1'b0}}, stage_bytes} << (8 * start_fill));
     total = BYTES_W'(start_fill) + stage_count;
     full_rows = total[5:4];
     remainder = total[3:0];
@@ -198,11 +200,17 @@ module cn_dma_realign
           flush_pending <= 1'b1;
           flush_pad <= stage_pad;
           flush_drop <= poison[stage_job];
-        end else if (stage_last) begin
+        end else if (stage_last || poison[stage_job]) begin
           partial <= '0;
           fill <= '0;
           row_ptr <= step_row[rows_out];
         end
+      end
+
+      // The rest of a run cut short by poison never arrives, so its unfinished row is cleared at the job end.
+      if (job_end) begin
+        partial <= '0;
+        fill <= '0;
       end
     end
   end

@@ -219,6 +219,16 @@ module tb_dma;
     end
   end
 
+  // The first chunk of every run must find the realigner's partial row empty.
+  int stale_starts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_realign.pack && u_dut.u_realign.stage_first && u_dut.u_realign.partial != '0) begin
+      if (stale_starts == 0) $display("run started on the partial row %h", u_dut.u_realign.partial);
+      stale_starts <= stale_starts + 1;
+    end
+  end
+
   // REFERENCE MODEL
   logic [GLB_ROW_BITS-1:0] expected_rows[int];
   logic [7:0] expected_dram[longint];
@@ -2387,6 +2397,7 @@ module tb_dma;
     test_realign_pair_rate();
     test_reset();
 
+    check(stale_starts == 0, $sformatf("%0d runs started on a partial row of another run", stale_starts));
     check(u_mem.fails == 0, $sformatf("memory model saw %0d protocol faults", u_mem.fails));
     check(u_glb.fails == 0, $sformatf("GLB model saw %0d protocol faults", u_glb.fails));
     $display("%0d passed, %0d failed", passed, failed);
