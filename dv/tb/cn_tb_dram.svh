@@ -8,6 +8,7 @@ class cn_tb_dram;
     int unsigned     sent;
     longint unsigned due;
     bit [1:0]        resp;
+    bit              error_seen;  // a beat has returned an error
     int              log_index;
   } read_t;
 
@@ -68,6 +69,7 @@ class cn_tb_dram;
   int r_backpressure;  // R channel alone, -1 follows backpressure
   error_range_t read_errors[$];
   error_range_t write_errors[$];
+  error_range_t beat_errors[$];  // only the beats of a read burst inside one of these fail
   region_t writable[$];
   region_t readable[$];
   region_t held_writes[$];  // B of a burst overlapping one of these waits, and every later B with it
@@ -183,9 +185,18 @@ class cn_tb_dram;
     else write_errors.push_back(range);
   endfunction
 
+  function automatic void add_beat_error(input bit [39:0] addr, input bit [40:0] len, input bit [1:0] resp);
+    error_range_t range;
+    range.addr = addr;
+    range.len  = len;
+    range.resp = resp;
+    beat_errors.push_back(range);
+  endfunction
+
   function automatic void clear_errors();
     read_errors.delete();
     write_errors.delete();
+    beat_errors.delete();
   endfunction
 
   // Gives the youngest outstanding read that overlaps the range the response kind.
@@ -340,6 +351,7 @@ class cn_tb_dram;
     request.sent = 0;
     request.due = due_cycle();
     request.resp = error_for(read_errors, vif.ar_addr, request.beats * 32);
+    request.error_seen = 1'b0;
     request.log_index = ar_log.size();
     for (int i = 0; i < request.beats; i++) begin
       if (!is_readable(vif.ar_addr + 40'(32 * i))) begin
@@ -364,8 +376,10 @@ class cn_tb_dram;
   function automatic void retire_r();
     if (!(vif.r_valid && vif.r_ready)) return;
     read_beats++;
-    if (reads[r_id][0].sent == 0 && reads[r_id][0].resp != RESP_OKAY)
+    if (r_resp != RESP_OKAY && !reads[r_id][0].error_seen) begin
       points.read_error(reads[r_id][0].addr, ar_log[reads[r_id][0].log_index].cycle);
+      reads[r_id][0].error_seen = 1'b1;
+    end
     if (reads[r_id][0].sent == 0) ar_log[reads[r_id][0].log_index].first_beat = cycle;
     reads[r_id][0].sent++;
     if (reads[r_id][0].sent == reads[r_id][0].beats) begin
@@ -393,6 +407,7 @@ class cn_tb_dram;
     r_id = id;
     r_data = read_line(request.addr + 40'(request.sent * 32));
     r_resp = request.resp;
+    if (r_resp == RESP_OKAY) r_resp = error_for(beat_errors, request.addr + 40'(request.sent * 32), 32);
     r_last = request.sent + 1 == request.beats;
   endfunction
 

@@ -1053,6 +1053,16 @@ class cn_tb_script;
         if (syntax_ok) dram.add_error(command == "read_error", addr, len, kind);
       end
 
+      "read_error_beat": begin
+        bit [39:0] addr;
+        bit [40:0] len;
+        bit [ 1:0] kind;
+        addr = addr_arg(1);
+        len  = 41'(hex_arg(2));
+        kind = kind_arg(3);
+        if (syntax_ok) dram.add_beat_error(addr, len, kind);
+      end
+
       "clear_errors": dram.clear_errors();
 
       "latency": begin
