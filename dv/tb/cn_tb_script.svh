@@ -657,6 +657,13 @@ class cn_tb_script;
         if (syntax_ok) dram.r_backpressure = int'(percent);
       end
 
+      "host_delay": begin
+        longint unsigned cycles;
+        cycles = dec_arg(1);
+        if (cycles > 64) syntax_ok = 1'b0;
+        if (syntax_ok) host.max_delay = int'(cycles);
+      end
+
       // LO then HI, which returns the snapshot the LO read took
       "mark_reg64": begin
         bit [31:0] high;
