@@ -1,7 +1,11 @@
 `include "cn_stop_on_fail.svh"
 
-module tb_cmd;
+module tb_cmd
   import cn_pkg::*;
+#(
+    parameter int unsigned IACT_DEPTH = IACT_RF_DEPTH,
+    parameter int unsigned WGT_DEPTH  = WGT_RF_DEPTH
+);
 
   localparam int unsigned NODES = 8;
   localparam logic [AXI_ADDR_W-1:0] RING_AREA = 40'h10_0000_0000;
@@ -24,9 +28,11 @@ module tb_cmd;
   cn_tile_if tile[NODES] ();
 
   cn_cmd #(
-      .NODES    (NODES),
-      .MESH_ROWS(2),
-      .MESH_COLS(4)
+      .NODES     (NODES),
+      .MESH_ROWS (2),
+      .MESH_COLS (4),
+      .IACT_DEPTH(IACT_DEPTH),
+      .WGT_DEPTH (WGT_DEPTH)
   ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -125,6 +131,7 @@ module tb_cmd;
   int store_unread[$];
   int store_unacked[$];
   int load_error_job = -1;  // index of the load job that returns an error
+  int load_hold_job = -1;  // index of a load job that stays in flight until cleared
   int load_error_ctx = -1;  // or the first load job of this context
   int store_error_job = -1;
   int discards;
@@ -338,7 +345,7 @@ module tb_cmd;
       load_pending.push_back(load_log.size());
       load_log.push_back(job);
     end
-    if (load_pending.size() != 0 && load_log[load_pending[0]].due <= cycle) begin
+    if (load_pending.size() != 0 && load_pending[0] != load_hold_job && load_log[load_pending[0]].due <= cycle) begin
       int i;
       i = load_pending[0];
       if (load_log[i].error && !load_log[i].error_sent) begin
@@ -481,9 +488,11 @@ module tb_cmd;
   cn_tile_if small_tile[SMALL_NODES] ();
 
   cn_cmd #(
-      .NODES    (SMALL_NODES),
-      .MESH_ROWS(2),
-      .MESH_COLS(2)
+      .NODES     (SMALL_NODES),
+      .MESH_ROWS (2),
+      .MESH_COLS (2),
+      .IACT_DEPTH(IACT_DEPTH),
+      .WGT_DEPTH (WGT_DEPTH)
   ) u_small (
       .clk  (clk),
       .rst_n(small_rst_n),
@@ -720,9 +729,9 @@ module tb_cmd;
     d[DW_STORE]      = stream_word0(1'b1, 1'b0, 1'b1);
     d[DW_STORE+3]    = 32'h0001_0008;
     d[DW_STORE+4]    = 32'h0000_0001;
-    d[DW_PPU]        = 32'h8000_8000;  // clamp minimum -128, enable
+    d[DW_PPU]        = 32'h8000_A000;  // clamp minimum -128, streaming, enable
     d[DW_PPU+5]      = 32'h7F40_0000;  // clamp maximum 127, 64 channels
-    d[DW_CLUSTER+11] = 32'h0000_2020;  // releases of 32 entries
+    d[DW_CLUSTER+11] = {18'b0, 6'(WGT_DEPTH), 2'b0, 6'(IACT_DEPTH)};  // releases of whole register files
     return d;
   endfunction
 
@@ -749,6 +758,7 @@ module tb_cmd;
     fetch_time.delete();
     load_error_job  = -1;
     load_error_ctx  = -1;
+    load_hold_job   = -1;
     store_error_job = -1;
     fault_node      = -1;
     fault_tile      = -1;
@@ -1027,17 +1037,22 @@ module tb_cmd;
     clear_ring(3);
   endtask
 
+  // The record holds the ARADDR of the failing burst, so an error on beat 3 of
+  // the first 8-beat descriptor read names D and one on beat 10 names D + 256.
   task automatic test_fetch_error();
     desc_t d;
     logic [AXI_ADDR_W-1:0] bad;
-    start_test("descriptor fetch error");
-    d = base_desc(8'hFF, 4'h0, 32'h0);
-    bad = DESC_AREA + 40'h800 + 40'h140;
-    fetch_error_beat[bad] = 1'b1;
-    run_layer(2, d, DESC_AREA + 40'h800, 1'b1, 2000);
-    check_fault(FAULT_FETCH, 2, DESC_AREA + 40'h800, bad, "descriptor read error");
-    fetch_error_beat.delete(bad);
-    clear_ring(2);
+    for (int burst = 0; burst < 2; burst++) begin
+      start_test($sformatf("descriptor fetch error in read %0d", burst));
+      d = base_desc(8'hFF, 4'h0, 32'h0);
+      bad = DESC_AREA + 40'h800 + (burst == 0 ? 40'h060 : 40'h140);
+      fetch_error_beat[bad] = 1'b1;
+      run_layer(2, d, DESC_AREA + 40'h800, 1'b1, 2000);
+      check_fault(FAULT_FETCH, 2, DESC_AREA + 40'h800, DESC_AREA + 40'h800 + AXI_ADDR_W'(256 * burst),
+                  $sformatf("descriptor read %0d error", burst));
+      fetch_error_beat.delete(bad);
+      clear_ring(2);
+    end
 
     start_test("entry fetch error");
     bad = entry_addr(2, int'(head[2]));
@@ -1049,6 +1064,12 @@ module tb_cmd;
     fetch_error_beat.delete(bad);
     clear_ring(2);
   endtask
+
+  // The output of a tile has one copy when the post-processor writes a plain
+  // region or the final destination of drained psums is the GLB psum region.
+  function automatic bit one_copy_output(input logic [31:0] flags, input logic [31:0] ppu);
+    return flags[25:24] == 2'd2 || (ppu[15] && !ppu[13]);
+  endfunction
 
   // three-pointer ordering of a finished or faulted layer
   task automatic check_ordering(input int ring, input int tiles, input logic [31:0] counts,
@@ -1101,6 +1122,13 @@ module tb_cmd;
       if (t >= 1) begin
         check(tile_log[t].started > tile_log[t-1].ended && tile_log[t-1].ended > 0, $sformatf(
               "tile %0d starts after tile %0d ended", t, t - 1));
+      end
+      if (t >= 1 && tile_log[t-1].last && one_copy_output(active[DW_FLAGS], active[DW_PPU])) begin
+        int s;
+        s = 0;
+        for (int u = 0; u < t - 1; u++) if (tile_log[u].last) s++;
+        check(s < store_log.size() && store_log[s].read > 0 && tile_log[t].started > store_log[s].read, $sformatf(
+              "tile %0d with one output copy starts after the store of tile %0d read its rows", t, t - 1));
       end
       if (t >= 2 && tile_log[t-2].last) begin
         // the store of tile t-2 is the one issued after every earlier last tile
@@ -2718,6 +2746,159 @@ module tb_cmd;
     check(csr.ring_tail[0] == head[0] && sem_value[10] == 8'd0, "WAIT of ring 0 completes");
   endtask
 
+  // A tile whose output has one copy waits for the store of the tile before
+  // it. A double-buffered output keeps the overlap of that store.
+  task automatic test_one_copy_output();
+    desc_t d;
+    logic [31:0] counts;
+    for (int c = 0; c < 3; c++) begin
+      int overlapped;
+      start_test($sformatf("output %0s", c == 0 ? "region without halves" : c == 1 ? "in the GLB psum region" :
+                           "region with two halves"));
+      tile_min = 8;
+      tile_max = 16;
+      load_latency = 5;
+      store_latency = 120;
+      counts = 32'h0000_0005;  // six tiles, each last
+      d = base_desc(8'h0F, 4'h0, counts);
+      if (c == 0) d[DW_PPU][13] = 1'b0;
+      if (c == 1) d[DW_FLAGS][25:24] = 2'd2;
+      run_layer(1, d, DESC_AREA + 40'h5800, 1'b0, 40000);
+      check(fault_log.size() == 0 && layers_done == 1, "layer completes");
+      check(one_copy_output(active[DW_FLAGS], active[DW_PPU]) == (c != 2), "descriptor active");
+      check_ordering(1, 6, counts, 4'h0, 1'b1);
+      overlapped = 0;
+      for (int t = 1; t < tile_log.size() && t < store_log.size(); t++) begin
+        if (store_log[t-1].read > tile_log[t].started) overlapped++;
+      end
+      if (c == 2) check(overlapped > 0, "a double-buffered output overlaps a tile with the store before it");
+    end
+    store_latency = 20;
+  endtask
+
+  // A descriptor fails at decode when a sequencer release exceeds the
+  // register-file depth of the build.
+  task automatic test_release_depth();
+    desc_t d;
+    for (int c = 0; c < 4; c++) begin
+      int level;
+      bit weights;
+      bit over;
+      level   = c < 2 ? 0 : SEQ_LEVELS - 1;
+      weights = c[0];
+      for (int extra = 0; extra < 2; extra++) begin
+        over = extra == 1;
+        start_test($sformatf("%0s release of %0d at level %0d", weights ? "weight" : "iact",
+                             (weights ? WGT_DEPTH : IACT_DEPTH) + extra, level));
+        d = base_desc(8'h0F, 4'h0, 32'h0);
+        if (weights) d[DW_CLUSTER+11+2*level][13:8] = 6'((WGT_DEPTH + extra) % 64);
+        else d[DW_CLUSTER+11+2*level][5:0] = 6'((IACT_DEPTH + extra) % 64);
+        run_layer(0, d, DESC_AREA + 40'h5A00, 1'b0, 4000);
+        if (over) begin
+          check_fault(FAULT_DESC_INVALID, 0, DESC_AREA + 40'h5A00, '0, "release above the depth");
+          check(load_log.size() == 0 && tile_log.size() == 0, "no work for a release above the depth");
+          clear_ring(0);
+        end else begin
+          check(fault_log.size() == 0 && layers_done == 1, "release of the whole register file accepted");
+        end
+      end
+    end
+  endtask
+
+  // Ring 0 rings its doorbell at each cycle around the start of ring 1's last
+  // tile, which waits only for its load. Either that tile starts and the layer
+  // completes (or, past TILE_LIMIT, faults with TILE_ABORTED), or the layer
+  // gives way before it and its record names the first tile that did not start.
+  task automatic test_preempt_last_tile(input logic [31:0] limit);
+    desc_t d;
+    int gave_way;
+    int completed;
+    d = base_desc(8'h0F, 4'h0, 32'h0000_0002);  // three tiles
+    put_desc(DESC_AREA + 40'h5C00, d);
+    put_desc(DESC_AREA + 40'h5E00, base_desc(8'h0F, 4'h0, 32'h0));
+    gave_way  = 0;
+    completed = 0;
+    for (int offset = -6; offset <= 10; offset++) begin
+      int started;  // ring 1 tiles started before it gave way
+      int waited;
+      bit preempted;
+      logic [31:0] record;
+      start_test($sformatf("doorbell %0d cycles after the last tile's load, limit %0d", offset, limit));
+      foreach (preempt_seen[r]) preempt_seen[r] = 0;
+      ready_percent = 100;
+      tile_min      = 20;
+      tile_max      = 20;
+      load_min      = 4;
+      load_latency  = 4;
+      store_latency = 4;
+      @(negedge clk);
+      csr.tile_limit = limit;
+      load_hold_job  = 3;  // prologue, tiles 0 and 1, then the load of tile 2
+      push_entry(1, ENTRY_LAYER, 1'b1, DESC_AREA + 40'h5C00);
+      ring_doorbell(1);
+      waited = 0;
+      while (!(tile_log.size() == 2 && tile_log[1].ended > 0 && store_log.size() == 2 && store_log[1].read > 0 &&
+               load_log.size() == 4) && waited < 4000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 4000, "ring 1 waits for the load of its last tile");
+      repeat (10) @(negedge clk);
+      push_entry(0, ENTRY_LAYER, 1'b0, DESC_AREA + 40'h5E00);
+      for (int c = -8; c <= 12; c++) begin
+        if (c == 0) load_hold_job = -1;
+        csr.doorbell = '0;
+        if (c == offset) begin
+          csr.ring_head[0] = head[0];
+          csr.doorbell[0]  = 1'b1;
+        end
+        @(negedge clk);
+      end
+      csr.doorbell = '0;
+
+      preempted = 1'b0;
+      started = 0;
+      record = '0;
+      waited = 0;
+      while (!(csr.idle && tail_caught_up()) && waited < 40000) begin
+        if (csr.ring_state[1] == RING_PREEMPTED && !preempted) begin
+          preempted = 1'b1;
+          started   = tiles_of(1);
+          record    = csr.ctx_tile[1];
+        end
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 40000, "both rings finish");
+      if (preempted) begin
+        gave_way++;
+        check(started < 3 && record == 32'(started), $sformatf(
+              "record names tile %0d, the first that did not start (%0d started)", record, started));
+        check(fault_log.size() == 0 && layers_done == 2, "both layers complete");
+        check_tiles_once(1, 3, "resumed layer");
+      end else begin
+        completed++;
+        check(tiles_of(1) == 3, $sformatf("every tile of ring 1 started once (%0d)", tiles_of(1)));
+        if (limit == 0) begin
+          check(fault_log.size() == 0 && layers_done == 2, "both layers complete");
+          check_tiles_once(1, 3, "layer that completed");
+        end else begin
+          check(fault_log.size() == 1 && fault_log[0].code == FAULT_TILE_ABORTED && fault_log[0].ring == 2'd1,
+                "last tile past the limit aborted");
+          check(!csr.ctx_valid[1] && csr.ring_state[1] == RING_FAULTED, "no record for the aborted layer");
+          clear_ring(1);
+        end
+      end
+    end
+    check(gave_way > 0 && completed > 0, $sformatf("the doorbells fall on both sides of the last tile's start (%0d, %0d)",
+                                                   gave_way, completed));
+    ready_percent = 70;
+    load_min = 2;
+    load_latency = 20;
+    store_latency = 20;
+    csr.tile_limit = 0;
+  endtask
+
   // ==========================================================================
   // MAIN
   // ==========================================================================
@@ -2781,6 +2962,10 @@ module tb_cmd;
     test_reset_mid_operation();
     ready_percent = 70;
     test_fence_behind_yield();
+    test_one_copy_output();
+    test_release_depth();
+    test_preempt_last_tile(0);
+    test_preempt_last_tile(10);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
