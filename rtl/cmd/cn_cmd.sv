@@ -2,9 +2,11 @@
 module cn_cmd
   import cn_pkg::*;
 #(
-    parameter int unsigned NODES     = 8,
-    parameter int unsigned MESH_ROWS = 2,
-    parameter int unsigned MESH_COLS = 4
+    parameter int unsigned NODES      = 8,
+    parameter int unsigned MESH_ROWS  = 2,
+    parameter int unsigned MESH_COLS  = 4,
+    parameter int unsigned IACT_DEPTH = IACT_RF_DEPTH,
+    parameter int unsigned WGT_DEPTH  = WGT_RF_DEPTH
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -93,6 +95,7 @@ module cn_cmd
   logic                                  entry_static_load;
   logic                                  entry_tile_load;
   logic                                  entry_plain_load;
+  logic                                  entry_plain_output;
   logic                                  entry_store;
   logic           [ RING_IDX_W-1:0]      entry_index;
   logic                                  entry_psum_writer;
@@ -101,9 +104,11 @@ module cn_cmd
   logic                                  entry_pool_rows;
 
   cn_cmd_front #(
-      .NODES    (NODES),
-      .MESH_ROWS(MESH_ROWS),
-      .MESH_COLS(MESH_COLS)
+      .NODES     (NODES),
+      .MESH_ROWS (MESH_ROWS),
+      .MESH_COLS (MESH_COLS),
+      .IACT_DEPTH(IACT_DEPTH),
+      .WGT_DEPTH (WGT_DEPTH)
   ) u_front (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -138,6 +143,7 @@ module cn_cmd
       .entry_static_load  (entry_static_load),
       .entry_tile_load    (entry_tile_load),
       .entry_plain_load   (entry_plain_load),
+      .entry_plain_output (entry_plain_output),
       .entry_store        (entry_store),
       .entry_ring_index   (entry_index),
       .entry_psum_writer  (entry_psum_writer),
@@ -359,6 +365,7 @@ module cn_cmd
       .entry_static_load   (entry_static_load),
       .entry_tile_load     (entry_tile_load),
       .entry_plain_load    (entry_plain_load),
+      .entry_plain_output  (entry_plain_output),
       .entry_store         (entry_store),
       .take                (take),
       .load_begin          (load_begin),

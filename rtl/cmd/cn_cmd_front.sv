@@ -2,9 +2,11 @@
 module cn_cmd_front
   import cn_pkg::*;
 #(
-    parameter int unsigned NODES     = 8,
-    parameter int unsigned MESH_ROWS = 2,
-    parameter int unsigned MESH_COLS = 4
+    parameter int unsigned NODES      = 8,
+    parameter int unsigned MESH_ROWS  = 2,
+    parameter int unsigned MESH_COLS  = 4,
+    parameter int unsigned IACT_DEPTH = IACT_RF_DEPTH,
+    parameter int unsigned WGT_DEPTH  = WGT_RF_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,6 +45,7 @@ module cn_cmd_front
     output logic entry_static_load,
     output logic entry_tile_load,
     output logic entry_plain_load,
+    output logic entry_plain_output,  // the output a tile writes has one copy
     output logic entry_store,
     output logic [RING_IDX_W-1:0] entry_ring_index,
     output logic entry_psum_writer,
@@ -85,7 +88,7 @@ module cn_cmd_front
   logic                                           desc_request;  // second descriptor read
   logic           [CFG_ADDR_W-1:0]                cfg_next;
   logic                                           fetch_error;
-  logic           [    BEAT_W-1:0]                error_beat;
+  logic                                           error_read;  // the failing read is the second
   logic                                           shadow_busy;
   logic                                           drop;
   logic                                           droppable;
@@ -213,8 +216,8 @@ module cn_cmd_front
 
     // sequencer releases
     for (int k = 0; k < SEQ_LEVELS; k++) begin
-      if (desc[DW_CLUSTER+11+2*k][5:0] > 6'(IACT_RF_DEPTH)) desc_invalid = 1'b1;
-      if (desc[DW_CLUSTER+11+2*k][13:8] > 6'(WGT_RF_DEPTH)) desc_invalid = 1'b1;
+      if (32'(desc[DW_CLUSTER+11+2*k][5:0]) > IACT_DEPTH) desc_invalid = 1'b1;
+      if (32'(desc[DW_CLUSTER+11+2*k][13:8]) > WGT_DEPTH) desc_invalid = 1'b1;
     end
   end
 
@@ -341,6 +344,7 @@ module cn_cmd_front
       entry_static_load   <= 1'b0;
       entry_tile_load     <= 1'b0;
       entry_plain_load    <= 1'b0;
+      entry_plain_output  <= 1'b0;
       entry_store         <= 1'b0;
       entry_psum_writer   <= 1'b0;
       entry_psum_base     <= '0;
@@ -349,7 +353,7 @@ module cn_cmd_front
       beat                <= '0;
       desc_request        <= 1'b0;
       fetch_error         <= 1'b0;
-      error_beat          <= '0;
+      error_read          <= 1'b0;
       cfg_valid           <= 1'b0;
       cfg_addr            <= '0;
       cfg_next            <= '0;
@@ -424,7 +428,7 @@ module cn_cmd_front
                 entry_fault <= 1'b1;
                 entry_fault_code <= FAULT_FETCH;
                 entry_fault_addr <= {
-                  entry_desc_addr[AXI_ADDR_W-1:9], fetch_error ? error_beat : beat, 5'b0
+                  entry_desc_addr[AXI_ADDR_W-1:9], fetch_error ? error_read : beat[BEAT_W-1], 8'b0
                 };
                 state <= F_READY;
               end else begin
@@ -447,6 +451,7 @@ module cn_cmd_front
                 (desc[DW_LOAD_P][1:0] == 2'b01);
             entry_plain_load    <= (desc[DW_LOAD_W][2:0] == 3'b001) || (desc[DW_LOAD_I][2:0] == 3'b001) ||
                 (desc[DW_LOAD_P][2:0] == 3'b001);
+            entry_plain_output <= flags.drain_dest == DRAIN_GLB || (desc[DW_PPU][15] && !desc[DW_PPU][13]);
             entry_store <= desc[DW_STORE][0];
             entry_psum_writer <= desc[DW_PSUM_WR][15];
             entry_psum_base <= desc[DW_PSUM_WR][GLB_ROW_W-1:0];
@@ -501,7 +506,7 @@ module cn_cmd_front
         beat <= beat + 1'b1;
         if (fetch.rsp_error && !fetch_error) begin
           fetch_error <= 1'b1;
-          error_beat  <= beat;
+          error_read  <= beat[BEAT_W-1];
         end
       end
     end

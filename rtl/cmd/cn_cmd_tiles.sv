@@ -18,6 +18,7 @@ module cn_cmd_tiles
     input logic entry_static_load,
     input logic entry_tile_load,
     input logic entry_plain_load,
+    input logic entry_plain_output,  // the output a tile writes has one copy
     input logic entry_store,
     // layer sequencer
     input logic take,  // pulse, the sequencer takes the entry
@@ -103,6 +104,7 @@ module cn_cmd_tiles
   logic                          has_static;
   logic                          has_tile_load;
   logic                          has_store;
+  logic                          plain_output;
   tile_index_t                   start_index;  // first tile, nonzero on a resume
   logic                          start_half;
   logic                          abort_issue;
@@ -120,6 +122,7 @@ module cn_cmd_tiles
       has_static    <= 1'b0;
       has_tile_load <= 1'b0;
       has_store     <= 1'b0;
+      plain_output  <= 1'b0;
       start_index   <= '0;
       start_half    <= 1'b0;
     end else if (take) begin
@@ -128,6 +131,7 @@ module cn_cmd_tiles
       has_static    <= entry_static_load;
       has_tile_load <= entry_tile_load;
       has_store     <= entry_store;
+      plain_output  <= entry_plain_output;
       start_index   <= resume_tile;
       start_half    <= resume_half;
     end
@@ -299,8 +303,14 @@ module cn_cmd_tiles
   logic [          7:0] tile_rank_next;
 
   assign inputs_ready = (!has_static || prologue_done) && !restoring && (!has_tile_load || loads_ready != '0);
-  assign store_clear = previous_last ? unread_one : unread_none;
-  assign compute_start = running && !tile_running && !computes_started_all && inputs_ready && store_clear;
+  // A tile overwrites an output with one copy, so it waits for the store of
+  // the tile before it. A double-buffered output only waits for the store of
+  // the tile before that one.
+  assign store_clear = (previous_last && !plain_output) ? unread_one : unread_none;
+  // No tile starts in the cycle a preemption starts, so the context record
+  // always names the first tile that did not start.
+  assign compute_start = running && !preempt_request && !tile_running && !computes_started_all && inputs_ready &&
+      store_clear;
   assign compute_blocked_by_load = run_state && !faulted && !tile_running && !computes_started_all &&
       store_clear && !inputs_ready;
   assign busy_next = abort_issue ? '0 : busy & ~tile_done;

@@ -178,9 +178,11 @@ module cn_top
   );
 
   cn_cmd #(
-      .NODES    (NODES),
-      .MESH_ROWS(MESH_ROWS),
-      .MESH_COLS(MESH_COLS)
+      .NODES     (NODES),
+      .MESH_ROWS (MESH_ROWS),
+      .MESH_COLS (MESH_COLS),
+      .IACT_DEPTH(IACT_DEPTH),
+      .WGT_DEPTH (WGT_DEPTH)
   ) u_cmd (
       .clk  (clk),
       .rst_n(rst_n),
