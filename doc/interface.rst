@@ -464,7 +464,7 @@ Counters that add several events in one cycle add them all. Offsets from
      - 0x368
      - PERF_STALL_STORE
      - a cycle of a running layer in which no compute tile runs and the
-       next one waits for the store of tile n-2 to read its GLB rows
+       next one waits for a store to read its GLB rows (Tile loop)
    * - 14
      - 0x370
      - PERF_READ_BYTES
@@ -1054,7 +1054,10 @@ last tile only, a store. The order rules are:
   compute tile n-1 has ended when an enabled per-tile load stream is not
   streaming (it has only one copy);
 * compute tile n starts after the load of tile n has completed, compute tile
-  n-1 has ended, and the store of tile n-2, if any, has read every GLB row;
+  n-1 has ended, and the store of tile n-2, if any, has read every GLB row,
+  or the store of tile n-1 when the output has only one copy (the
+  post-processor is enabled and its output region is not streaming, or the
+  final destination of drained psums is the GLB psum region);
 * the layer completes when every compute tile has ended and every store has
   its B responses.
 
