@@ -4,12 +4,15 @@ module tb_cluster
   import cn_pkg::*;
 #(
     // The mappings need 32-entry iact and weight files and 8 psum entries,
-    // and run with any PE count from 4 up.
-    parameter int unsigned NODE       = 2,
-    parameter int unsigned PES        = PES_PER_CLUSTER,
-    parameter int unsigned IACT_DEPTH = IACT_RF_DEPTH,
-    parameter int unsigned WGT_DEPTH  = WGT_RF_DEPTH,
-    parameter int unsigned PSUM_DEPTH = PSUM_RF_DEPTH
+    // and run with any PE count from 4 up. REDUCED runs the mappings sized
+    // for the 1 x 2 build in their place.
+    parameter int unsigned NODE        = 2,
+    parameter int unsigned PES         = PES_PER_CLUSTER,
+    parameter int unsigned IACT_DEPTH  = IACT_RF_DEPTH,
+    parameter int unsigned WGT_DEPTH   = WGT_RF_DEPTH,
+    parameter int unsigned PSUM_DEPTH  = PSUM_RF_DEPTH,
+    parameter int unsigned DRAIN_DEPTH = DRAIN_QUEUE_DEPTH,
+    parameter bit          REDUCED     = 1'b0
 );
 
   localparam int unsigned PLANES = 4;
@@ -51,11 +54,12 @@ module tb_cluster
   cn_drain_if drain_pnoc ();
 
   cn_cluster #(
-      .NODE      (NODE),
-      .PES       (PES),
-      .IACT_DEPTH(IACT_DEPTH),
-      .WGT_DEPTH (WGT_DEPTH),
-      .PSUM_DEPTH(PSUM_DEPTH)
+      .NODE       (NODE),
+      .PES        (PES),
+      .IACT_DEPTH (IACT_DEPTH),
+      .WGT_DEPTH  (WGT_DEPTH),
+      .PSUM_DEPTH (PSUM_DEPTH),
+      .DRAIN_DEPTH(DRAIN_DEPTH)
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -849,6 +853,102 @@ module tb_cluster
   endtask
 
   // ==========================================================================
+  // REDUCED-SIZE MAPPINGS
+  // ==========================================================================
+  // One PE with a reduction of two on level 2 and a plain level of three
+  // with psum stride 0 on level 4, so each of the last three steps drains.
+  // In INT4 every drain step pushes a word pair.
+  task automatic map_drain_run(input logic [15:0] pe_mask);
+    entry_t  iacts    [$];
+    cn_tag_t iact_tags[$];
+    entry_t  weights  [$];
+    cn_tag_t wgt_tags [$];
+    clear_descriptor();
+    set_header(pe_mask, 1'b0, 0, DRAIN_PPU, 1'b0);
+    set_level(2, 2, 1, 1, 0, 0, 0, 1'b1);
+    set_level(4, 3, 8, 0, 0, 0, 0, 1'b0);
+    for (int p = 0; p < PES; p++) set_pe(p, 1'b0, 1'b0, 15, 15, 15, 15);
+    for (int n = 0; n < 3; n++) begin
+      iacts.push_back(random_entry());
+      iact_tags.push_back('{row: 4'($urandom), col: 4'($urandom)});
+    end
+    for (int n = 0; n < 2; n++) begin
+      weights.push_back(random_entry());
+      wgt_tags.push_back('{row: 4'($urandom), col: 4'($urandom)});
+    end
+    pack_plane(PLANE_I0, iacts, iact_tags);
+    pack_plane(PLANE_W0, weights, wgt_tags);
+  endtask
+
+  // Channel tile of a 1 x 1 convolution: 16 input channels, a strip of two
+  // pixels and every PE enabled. Iacts are broadcast and PE p holds the
+  // weights of its own output channels, released after each channel entry
+  // so that they fit an 8-entry file. The weight streams are interleaved
+  // entry by entry, because a word that waits for room in one full file
+  // would otherwise hold back the entries another PE needs first. The pixel
+  // level is innermost, so the two drain steps of a strip follow each other.
+  task automatic map_channel_tile(input int group_log2, input logic [1:0] drain_dest, input bit psum_in_glb);
+    entry_t  iacts    [$];
+    cn_tag_t iact_tags[$];
+    entry_t  weights  [$];
+    cn_tag_t wgt_tags [$];
+    clear_descriptor();
+    set_header(16'((1 << PES) - 1), 1'b0, group_log2, drain_dest, psum_in_glb);
+    set_level(0, 2, 8, 0, 0, 0, 8, 1'b1);
+    set_level(1, 8, 1, 1, 0, 0, 0, 1'b1);
+    set_level(2, 2, 16, 0, 1, 0, 0, 1'b0);
+    for (int p = 0; p < PES; p++) set_pe(p, 1'b0, 1'b0, 15, 15, p, 0);
+    for (int n = 0; n < 16; n++) begin
+      for (int p = 0; p < PES; p++) begin
+        weights.push_back(random_entry());
+        wgt_tags.push_back('{row: 4'(p), col: 4'd0});
+      end
+    end
+    for (int n = 0; n < 4; n++) begin
+      iacts.push_back(random_entry());
+      iact_tags.push_back('{row: 4'($urandom), col: 4'($urandom)});
+    end
+    pack_plane(PLANE_I0, iacts, iact_tags);
+    pack_plane(PLANE_W0, weights, wgt_tags);
+  endtask
+
+  // Both shapes at full rate and under back-pressure, mostly with INT4
+  // weights, whose word pairs fill a two-word drain queue in one step.
+  task automatic run_reduced();
+    for (int n = 0; n < 8; n++) begin
+      case (n % 4)
+        2: layer_mode = MAC_INT8;
+        3: layer_mode = (n == 3) ? MAC_E4M3 : MAC_E5M2;
+        default: layer_mode = MAC_INT4W;
+      endcase
+      gap_percent   = n == 0 ? 0 : $urandom_range(0, 40);
+      ready_percent = n == 0 ? 100 : $urandom_range(20, 100);
+
+      scenario_name = $sformatf("drain on three last steps %0d", n);
+      map_drain_run(16'd1);
+      configure();
+      run_tile(1'b1, 1'b1, 1'b0);
+
+      // two channel tiles through the GLB psum input
+      scenario_name = $sformatf("channel tile 0 of 2, %0d", n);
+      map_channel_tile(n % 2, DRAIN_PPU, 1'b0);
+      configure();
+      run_tile(1'b1, 1'b0, 1'b0);
+      scenario_name = $sformatf("channel tile 1 of 2, %0d", n);
+      map_channel_tile(n % 2, DRAIN_PPU, 1'b0);
+      run_tile(1'b0, 1'b1, 1'b0);
+
+      // second node of a psum chain
+      scenario_name = $sformatf("channel tile from the psum network %0d", n);
+      map_channel_tile(n % 2, DRAIN_PPU, 1'b0);
+      set_psum_route(NODE, NODE ^ 1);
+      configure();
+      run_tile(1'b1, 1'b1, 1'b0);
+    end
+    layer_mode = MAC_INT8;
+  endtask
+
+  // ==========================================================================
   // ABORT AND WATCHDOG
   // ==========================================================================
   task automatic abort_tile(input string what);
@@ -975,6 +1075,12 @@ module tb_cluster
     @(negedge clk);
     check(tile.empty == 1'b1, "buffers not empty after reset");
     check(!drain_ppu.valid && !drain_pnoc.valid, "drain valid after reset");
+
+    if (REDUCED) begin
+      run_reduced();
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
 
     // weight-stationary convolution to the post-processor, full rate
     scenario_name = "conv to ppu";
