@@ -60,7 +60,8 @@ module cn_cluster_seq
   localparam int unsigned OUT_PSUM = 2;
   localparam int unsigned OUTPUTS = 3;
   localparam int unsigned IACT_ENTRY_W = ADDR_W - BYTE_SEL_W;
-  localparam int unsigned PENDING_W = $clog2(DRAIN_DEPTH + 1);
+  localparam int unsigned STEP_WORDS_MAX = 2;  // an INT4 drain step pushes two words
+  localparam int unsigned PENDING_W = $clog2(DRAIN_DEPTH + STEP_WORDS_MAX + 1);
   localparam int unsigned LEVEL_COUNT_W = $bits(level[0].count_m1);
   localparam int unsigned FLOAT_EXTRA = 3;  // FP32 add stages beyond the integer accumulate
   localparam int unsigned IACT_ADDR_W = IACT_OFFSET_W - 1;
@@ -255,7 +256,9 @@ module cn_cluster_seq
 
   // DRAIN SPACE
   // Counts drain steps issued and not yet taken from the PE drain queues, so
-  // a queue push never finds the queue full.
+  // a queue push never finds the queue full. The count has room for the
+  // depth plus the words of one more step, so the room compare cannot wrap
+  // at a small depth.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       drain_pending <= '0;
