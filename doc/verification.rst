@@ -1,7 +1,7 @@
 Cenote-NPU verification results
 ===============================
 
-Cenote-NPU is checked by ten unit testbenches, by the instance testbench on
+Cenote-NPU is checked by eleven unit testbenches, by the instance testbench on
 the full 2 x 4 instance against the layer model, by random layers and
 preemptions, by formal proofs of the three networks at 2 x 2 and by a table
 of planted faults. Line, branch and functional coverage measure how much of
