@@ -21,6 +21,9 @@ module cn_cluster
     cn_drain_if.src        drain_ppu,
     cn_drain_if.src        drain_pnoc,
 
+    // the node has not ended the tile
+    input logic node_tile_open,
+
     // performance events
     output logic perf_step,
     output logic perf_stall_input,
@@ -63,6 +66,7 @@ module cn_cluster
   logic            [     WATCHDOG_W-1:0]                                   watchdog_left;
   logic                                                                    watchdog_fired;
   logic                                                                    watchdog_trip;
+  logic                                                                    watchdog_counting;
   logic                                                                    progress;
 
   // FILL
@@ -182,15 +186,19 @@ module cn_cluster
   // WATCHDOG
   // The counter runs down from the limit, so the fault is raised in the
   // limit-th cycle without progress and no wide add sits before the compare.
+  // It keeps counting after the sequencer and drain are idle for as long as
+  // the node holds the tile open, so a post-processor or psum writer that
+  // waits for words the drain never delivers faults the tile.
+  assign watchdog_counting = state == TILE_RUN || (state == TILE_IDLE && node_tile_open);
   assign progress = issue || (out_valid && out_ready);
-  assign watchdog_trip = state == TILE_RUN && !watchdog_fired && !progress && tile.watchdog_limit != '0
+  assign watchdog_trip = watchdog_counting && !watchdog_fired && !progress && tile.watchdog_limit != '0
       && watchdog_left == 1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || tile.start || tile.abort) begin
       watchdog_left  <= tile.watchdog_limit;
       watchdog_fired <= 1'b0;
-    end else if (state == TILE_RUN) begin
+    end else if (watchdog_counting) begin
       if (progress) watchdog_left <= tile.watchdog_limit;
       else if (watchdog_left != '0) watchdog_left <= watchdog_left - 1'b1;
       if (watchdog_trip) watchdog_fired <= 1'b1;

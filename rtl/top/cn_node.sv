@@ -134,6 +134,25 @@ module cn_node
 
   assign tile.fault_code = fault_code_q;
 
+  // TILE OPEN
+  // The cluster watchdog counts until the node ends the tile. The cycle in
+  // which the last unit reports is left out, so that a watchdog fault never
+  // arrives after the node's done.
+  logic tile_open;
+  logic cluster_tile_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || tile.abort) begin
+      tile_open <= 1'b0;
+    end else if (tile.start) begin
+      tile_open <= 1'b1;
+    end else if (&done_now) begin
+      tile_open <= 1'b0;
+    end
+  end
+
+  assign cluster_tile_open = tile_open && !(&done_now);
+
   // ==========================================================================
   // GLOBAL-BUFFER SLICE
   // ==========================================================================
@@ -230,6 +249,7 @@ module cn_node
       .glb_psum  (glb_psum),
       .drain_ppu (drain_ppu),
       .drain_pnoc(drain_pnoc),
+      .node_tile_open  (cluster_tile_open),
       .perf_step       (perf_step),
       .perf_stall_input(perf_stall_input),
       .perf_stall_drain(perf_stall_drain)

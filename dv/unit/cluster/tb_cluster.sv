@@ -52,6 +52,7 @@ module tb_cluster
   cn_psum_in_if glb_psum ();
   cn_drain_if drain_ppu ();
   cn_drain_if drain_pnoc ();
+  logic node_tile_open;
 
   cn_cluster #(
       .NODE       (NODE),
@@ -61,16 +62,17 @@ module tb_cluster
       .PSUM_DEPTH (PSUM_DEPTH),
       .DRAIN_DEPTH(DRAIN_DEPTH)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg       (cfg),
-      .tile      (tile),
-      .wgt       (wgt),
-      .iact      (iact),
-      .psum_net  (psum_net),
-      .glb_psum  (glb_psum),
-      .drain_ppu (drain_ppu),
-      .drain_pnoc(drain_pnoc)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .tile          (tile),
+      .wgt           (wgt),
+      .iact          (iact),
+      .psum_net      (psum_net),
+      .glb_psum      (glb_psum),
+      .drain_ppu     (drain_ppu),
+      .drain_pnoc    (drain_pnoc),
+      .node_tile_open(node_tile_open)
   );
 
   initial begin
@@ -127,6 +129,9 @@ module tb_cluster
   longint              cycle;
   longint              last_output_cycle;
   longint              fault_cycle;
+
+  // the node keeps the tile open after the cluster's done
+  bit                  hold_open;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -229,7 +234,10 @@ module tb_cluster
   initial begin
     forever begin
       @(negedge clk);
-      if (rst_n && tile.done) done_count++;
+      if (rst_n && tile.done) begin
+        done_count++;
+        if (!hold_open) node_tile_open = 1'b0;
+      end
       if (rst_n && tile.fault) begin
         fault_count++;
         last_fault_code = tile.fault_code;
@@ -662,6 +670,7 @@ module tb_cluster
     tile.start = 1'b1;
     @(negedge clk);
     tile.start = 1'b0;
+    node_tile_open = 1'b1;
   endtask
 
   // A quarter of the expected FP8 lanes must be finite and non-zero, or the
@@ -955,6 +964,7 @@ module tb_cluster
     int waited;
     @(negedge clk);
     tile.abort = 1'b1;
+    node_tile_open = 1'b0;
     for (int q = 0; q < PLANES; q++) send_queue[q].delete();
     net_send_queue.delete();
     glb_send_queue.delete();
@@ -994,6 +1004,7 @@ module tb_cluster
     start_tile(1'b1, 1'b1, NORMAL_WATCHDOG);
     repeat (after_cycles) @(negedge clk);
     rst_n = 1'b0;
+    node_tile_open = 1'b0;
     for (int q = 0; q < PLANES; q++) send_queue[q].delete();
     net_send_queue.delete();
     glb_send_queue.delete();
@@ -1042,6 +1053,53 @@ module tb_cluster
     abort_tile(scenario_name);
   endtask
 
+  // The node keeps the tile open after the cluster's done, as it does for a
+  // post-processor that waits for more words than the drain delivers. The
+  // watchdog must fault the tile the limit-th cycle after the last drained
+  // word, and must not fault it when the node ends the tile before then.
+  task automatic run_watchdog_open(input int limit, input bit ends_early);
+    int     waited;
+    longint quiet;
+    scenario_name = ends_early ? $sformatf("node ends the tile under watchdog limit %0d", limit) :
+        $sformatf("node holds the tile open, watchdog limit %0d", limit);
+    map_multicast(16'hFFFF, 2);
+    configure();
+    compute_expected(1'b1, 1'b1);
+    hold_open = 1'b1;
+    start_tile(1'b1, 1'b1, limit);
+    waited = 0;
+    while (done_count == 0 && waited < TILE_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(done_count == 1, $sformatf("%s: cluster done seen %0d times", scenario_name, done_count));
+    check(received.size() == expected_words.size(), $sformatf(
+          "%s: %0d words drained, %0d expected", scenario_name, received.size(), expected_words.size()));
+    check(fault_count == 0, $sformatf("%s: fault before the cluster's done", scenario_name));
+    if (ends_early) begin
+      repeat (limit / 2) @(negedge clk);
+      node_tile_open = 1'b0;
+      repeat (2 * limit) @(negedge clk);
+      check(fault_count == 0, $sformatf("%s: watchdog fired after the tile ended", scenario_name));
+    end else begin
+      waited = 0;
+      while (fault_count == 0 && waited < 2 * limit) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(fault_count == 1, $sformatf("%s: watchdog did not fire", scenario_name));
+      check(last_fault_code == FAULT_WATCHDOG, $sformatf("%s: fault code %0d", scenario_name, last_fault_code));
+      quiet = fault_cycle - last_output_cycle;
+      check(quiet >= longint'(limit) && quiet <= longint'(limit + 2), $sformatf(
+            "%s: fired %0d cycles after drain output", scenario_name, quiet));
+      repeat (2 * limit) @(negedge clk);
+      check(fault_count == 1, $sformatf("%s: watchdog fired %0d times", scenario_name, fault_count));
+    end
+    check(done_count == 1, $sformatf("%s: done pulsed again", scenario_name));
+    hold_open = 1'b0;
+    abort_tile(scenario_name);
+  endtask
+
   // ==========================================================================
   // TEST
   // ==========================================================================
@@ -1069,6 +1127,8 @@ module tb_cluster
     tile.last = 1'b1;
     tile.half = 1'b0;
     tile.watchdog_limit = '0;
+    node_tile_open = 1'b0;
+    hold_open = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1177,6 +1237,10 @@ module tb_cluster
     // watchdog on a PE that never gets data
     run_watchdog(300);
     run_watchdog(0);
+
+    // watchdog while only the node holds the tile
+    run_watchdog_open(300, 1'b0);
+    run_watchdog_open(300, 1'b1);
     scenario_name = "conv after watchdog";
     map_conv(16'hFFFF, 0, 1'b0, 1'b0);
     configure();
