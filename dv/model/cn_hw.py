@@ -1019,6 +1019,9 @@ class LayerRun:
         tiles = ([] if replay is None else [replay]) + list(range(start, stop))
         # a per-tile load stream with one copy holds the next load until the compute tile ends
         ahead = 1 if any(s.enable and not s.static and not s.streaming for s in d.loads) else 2
+        # an output with one copy holds the next compute tile until its store has read the GLB
+        one_copy = (d.ppu.enable and not d.ppu.out_streaming) or d.drain_dest == cn_desc.DRAIN_GLB
+        behind = 0 if one_copy else 1
         self.load(0, static=True)
         for n in tiles[:ahead]:
             self.load(n, static=False)
@@ -1027,9 +1030,9 @@ class LayerRun:
             lasts[n] = self.compute(n, cluster)
             if k + ahead < len(tiles):
                 self.load(tiles[k + ahead], static=False)
-            if k >= 1 and lasts[tiles[k - 1]] and tiles[k - 1] != replay:
-                self.store(tiles[k - 1])
-        if tiles and lasts[tiles[-1]] and tiles[-1] != replay:
+            if k >= behind and lasts[tiles[k - behind]] and tiles[k - behind] != replay:
+                self.store(tiles[k - behind])
+        if behind and tiles and lasts[tiles[-1]] and tiles[-1] != replay:
             self.store(tiles[-1])
 
 

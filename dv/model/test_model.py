@@ -417,8 +417,8 @@ def hazards():
         address, length = mapping.regions["output"]
         return np.frombuffer(dram.read(address, length), np.int8)
 
-    # A plain per-tile load waits for the compute tile before it, so only sources that read one copy of a
-    # double-buffered input are a hazard.
+    # A plain per-tile load waits for the compute tile before it, and a compute tile waits for the store of a
+    # plain output, so only sources that read one copy of a double-buffered input are a hazard.
     def plain_input(d):
         d.sources[2].streaming = d.sources[3].streaming = False
 
@@ -428,7 +428,7 @@ def hazards():
     return [("mapped stride-2 conv matches the layer model", np.array_equal(outputs(lambda d: None), expected)),
             ("input sources on one half of a double-buffered region are caught",
              not np.array_equal(outputs(plain_input), expected)),
-            ("single-buffered output region is caught", not np.array_equal(outputs(plain_output), expected))]
+            ("single-buffered output region waits for its store", np.array_equal(outputs(plain_output), expected))]
 
 
 # NUMBER FORMATS
