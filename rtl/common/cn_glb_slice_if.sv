@@ -1,14 +1,20 @@
-// Fabric side of one node's global-buffer slice: a DMA port per bank, plus status, injection and scrub.
+// Fabric side of one node's global-buffer slice: a registered DMA link per bank, plus status, injection and scrub.
 interface cn_glb_slice_if;
   import cn_pkg::*;
 
-  logic [            1:0]                   req;  // per bank, held until gnt
-  logic [            1:0]                   gnt;
+  // The slice queues up to LINK_DEPTH DMA requests per bank, and the fabric
+  // holds one credit per entry. Three cover the round trip from a request
+  // register through a grant and a credit back into the next send.
+  localparam int unsigned LINK_DEPTH = 3;
+
+  logic [            1:0]                   valid;  // per bank, one request, registered
   logic [            1:0]                   we;
   logic [            1:0][   GLB_ROW_W-1:0] addr;
   logic [            1:0][GLB_ROW_BITS-1:0] wdata;
   logic [            1:0][   GLB_LANES-1:0] lane_we;
-  logic [            1:0]                   rvalid;  // GLB_RD_LATENCY cycles after a read grant
+  logic [            1:0]                   credit;  // registered, one per granted request
+  logic [            1:0]                   credit_write;  // the granted request was a write
+  logic [            1:0]                   rvalid;  // registered, reads of a bank in grant order
   logic [            1:0][GLB_ROW_BITS-1:0] rdata;
   logic [            1:0]                   rerr;
 
@@ -30,13 +36,13 @@ interface cn_glb_slice_if;
   logic [            1:0]                   scrub_uncorrectable;  // pulse per bank
 
   modport fabric(
-      output req, we, addr, wdata, lane_we, inject_arm, inject_row, inject_lane, inject_mask, scrub_start, scrub_row,
-      input gnt, rvalid, rdata, rerr, init_done, ecc_corrected, ecc_uncorrectable, ecc_row, inject_fired, scrub_done,
-      scrub_corrected, scrub_uncorrectable
+      output valid, we, addr, wdata, lane_we, inject_arm, inject_row, inject_lane, inject_mask, scrub_start, scrub_row,
+      input credit, credit_write, rvalid, rdata, rerr, init_done, ecc_corrected, ecc_uncorrectable, ecc_row,
+      inject_fired, scrub_done, scrub_corrected, scrub_uncorrectable
   );
   modport slice(
-      input req, we, addr, wdata, lane_we, inject_arm, inject_row, inject_lane, inject_mask, scrub_start, scrub_row,
-      output gnt, rvalid, rdata, rerr, init_done, ecc_corrected, ecc_uncorrectable, ecc_row, inject_fired, scrub_done,
-      scrub_corrected, scrub_uncorrectable
+      input valid, we, addr, wdata, lane_we, inject_arm, inject_row, inject_lane, inject_mask, scrub_start, scrub_row,
+      output credit, credit_write, rvalid, rdata, rerr, init_done, ecc_corrected, ecc_uncorrectable, ecc_row,
+      inject_fired, scrub_done, scrub_corrected, scrub_uncorrectable
   );
 endinterface

@@ -19,6 +19,14 @@ module cn_glb #(
   localparam int unsigned SRC_MAINT = PORTS + 1;  // lowest priority: init sweep and scrub
   localparam int unsigned SOURCES = PORTS + 2;
   localparam int unsigned READERS = PORTS + 1;  // sources that can read
+  localparam int unsigned LINK_DEPTH = fabric.LINK_DEPTH;
+
+  typedef struct packed {
+    logic                    we;
+    logic [GLB_ROW_W-1:0]    row;
+    logic [GLB_LANES-1:0]    lane_we;
+    logic [GLB_ROW_BITS-1:0] data;
+  } dma_entry_t;
 
   // ==========================================================================
   // REQUEST COLLECTION
@@ -104,43 +112,86 @@ module cn_glb #(
   // ==========================================================================
   // BANKS
   // ==========================================================================
-  logic [BANKS-1:0][     SOURCES-1:0] bank_req;
-  logic [BANKS-1:0][     SOURCES-1:0] bank_gnt;
-  logic [BANKS-1:0]                   bank_read;
-  logic [BANKS-1:0][     READERS-1:0] read_owner;  // at the decode register
-  logic [BANKS-1:0]                   read_valid;
-  logic [BANKS-1:0][GLB_ROW_BITS-1:0] read_data;
-  logic [BANKS-1:0]                   read_corrected;
-  logic [BANKS-1:0]                   read_uncorrectable;
-  logic [BANKS-1:0]                   stage_uncorrectable;
-  logic [BANKS-1:0][   GLB_ROW_W-1:0] stage_row;
-  logic [BANKS-1:0]                   read_scrub;
+  logic       [BANKS-1:0][     SOURCES-1:0] bank_req;
+  logic       [BANKS-1:0][     SOURCES-1:0] bank_gnt;
+  logic       [BANKS-1:0]                   bank_read;
+  logic       [BANKS-1:0][     READERS-1:0] read_owner;  // at the decode register
+  logic       [BANKS-1:0]                   read_valid;
+  logic       [BANKS-1:0][GLB_ROW_BITS-1:0] read_data;
+  logic       [BANKS-1:0]                   read_corrected;
+  logic       [BANKS-1:0]                   read_uncorrectable;
+  logic       [BANKS-1:0]                   stage_uncorrectable;
+  logic       [BANKS-1:0][   GLB_ROW_W-1:0] stage_row;
+  logic       [BANKS-1:0]                   read_scrub;
+  logic       [BANKS-1:0]                   dma_pending;  // head of the DMA queue
+  logic       [BANKS-1:0]                   dma_gnt;
+  logic       [BANKS-1:0]                   dma_we;
+
+  dma_entry_t [BANKS-1:0]                   dma_head;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic [     SOURCES-1:0]                   eligible;
-    logic [     SOURCES-1:0][   GLB_ROW_W-1:0] src_row;
-    logic [     SOURCES-1:0][GLB_ROW_BITS-1:0] src_wdata;
-    logic [     SOURCES-1:0][   GLB_LANES-1:0] src_lane_we;
-    logic [     SOURCES-1:0]                   src_we;
-    logic                                      access;
-    logic                                      sel_we;
-    logic [   GLB_ROW_W-1:0]                   sel_row;
-    logic [GLB_ROW_BITS-1:0]                   sel_wdata;
-    logic [   GLB_LANES-1:0]                   sel_lane_we;
-    logic [   GLB_LANES-1:0][  ECC_CODE_W-1:0] wcode;
-    logic [   GLB_LANES-1:0][  ECC_CODE_W-1:0] rcode;
-    logic [   GLB_LANES-1:0][            31:0] lane_data;
-    logic [   GLB_LANES-1:0]                   lane_corrected;
-    logic [   GLB_LANES-1:0]                   lane_uncorrectable;
-    logic                                      stage_valid;
-    logic [     READERS-1:0]                   stage_owner;
-    logic                                      stage_scrub;
-    logic [   GLB_LANES-1:0][  ECC_CODE_W-1:0] stored_code;
-    logic                                      maint_we;
-    logic                                      other_write_hit;
-    logic                                      scrub_dirty;
-    logic [GLB_ROW_BITS-1:0]                   scrub_data;
-    logic                                      scrub_return;
+    logic       [     SOURCES-1:0]                   eligible;
+    logic       [     SOURCES-1:0][   GLB_ROW_W-1:0] src_row;
+    logic       [     SOURCES-1:0][GLB_ROW_BITS-1:0] src_wdata;
+    logic       [     SOURCES-1:0][   GLB_LANES-1:0] src_lane_we;
+    logic       [     SOURCES-1:0]                   src_we;
+    logic                                            access;
+    logic                                            sel_we;
+    logic       [   GLB_ROW_W-1:0]                   sel_row;
+    logic       [GLB_ROW_BITS-1:0]                   sel_wdata;
+    logic       [   GLB_LANES-1:0]                   sel_lane_we;
+    logic       [   GLB_LANES-1:0][  ECC_CODE_W-1:0] wcode;
+    logic       [   GLB_LANES-1:0][  ECC_CODE_W-1:0] rcode;
+    logic       [   GLB_LANES-1:0][            31:0] lane_data;
+    logic       [   GLB_LANES-1:0]                   lane_corrected;
+    logic       [   GLB_LANES-1:0]                   lane_uncorrectable;
+    logic                                            stage_valid;
+    logic       [     READERS-1:0]                   stage_owner;
+    logic                                            stage_scrub;
+    logic       [   GLB_LANES-1:0][  ECC_CODE_W-1:0] stored_code;
+    logic                                            maint_we;
+    logic                                            other_write_hit;
+    logic                                            scrub_dirty;
+    logic       [GLB_ROW_BITS-1:0]                   scrub_data;
+    logic                                            scrub_return;
+    logic                                            dma_empty;
+
+    dma_entry_t                                      dma_in;
+
+    // ---- DMA queue --------------------------------------------------------
+    // Requests arrive from the fabric's register and wait here, so that the
+    // arbiter never sees a fabric signal. Every grant returns a credit.
+    assign dma_in.we      = fabric.we[b];
+    assign dma_in.row     = fabric.addr[b];
+    assign dma_in.lane_we = fabric.lane_we[b];
+    assign dma_in.data    = fabric.wdata[b];
+
+    cn_glb_queue #(
+        .WIDTH($bits(dma_entry_t)),
+        .DEPTH(LINK_DEPTH)
+    ) u_dma_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     ({1'b0, fabric.valid[b]}),
+        .push_data({dma_entry_t'('0), dma_in}),
+        .pop      (dma_gnt[b]),
+        .pop_data (dma_head[b]),
+        .empty    (dma_empty)
+    );
+
+    assign dma_pending[b] = !dma_empty;
+    assign dma_gnt[b]     = bank_gnt[b][SRC_DMA];
+    assign dma_we[b]      = dma_head[b].we;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fabric.credit[b]       <= 1'b0;
+        fabric.credit_write[b] <= 1'b0;
+      end else begin
+        fabric.credit[b]       <= dma_gnt[b];
+        fabric.credit_write[b] <= dma_gnt[b] && dma_we[b];
+      end
+    end
 
     // ---- arbitration ------------------------------------------------------
     for (genvar i = 0; i < PORTS; i++) begin : g_src
@@ -151,11 +202,11 @@ module cn_glb #(
       assign src_we[i]      = port_we[i];
     end
 
-    assign bank_req[b][SRC_DMA] = fabric.req[b];
-    assign src_row[SRC_DMA] = fabric.addr[b];
-    assign src_wdata[SRC_DMA] = fabric.wdata[b];
-    assign src_lane_we[SRC_DMA] = fabric.lane_we[b];
-    assign src_we[SRC_DMA] = fabric.we[b];
+    assign bank_req[b][SRC_DMA] = dma_pending[b];
+    assign src_row[SRC_DMA] = dma_head[b].row;
+    assign src_wdata[SRC_DMA] = dma_head[b].data;
+    assign src_lane_we[SRC_DMA] = dma_head[b].lane_we;
+    assign src_we[SRC_DMA] = dma_head[b].we;
 
     assign maint_we = sweeping || scrub_state[b] == SCRUB_WRITE;
     assign bank_req[b][SRC_MAINT] = sweeping || scrub_state[b] == SCRUB_READ || (scrub_state[b] == SCRUB_WRITE
@@ -277,13 +328,21 @@ module cn_glb #(
 
     // ---- read pipeline ----------------------------------------------------
     // grant, RAM access at the next edge, decode into the output register
+    // The DMA return and the ECC pulses leave from registers of their own
+    // because they cross to the fabric.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        stage_valid   <= 1'b0;
-        read_valid[b] <= 1'b0;
+        stage_valid                 <= 1'b0;
+        read_valid[b]               <= 1'b0;
+        fabric.rvalid[b]            <= 1'b0;
+        fabric.ecc_corrected[b]     <= 1'b0;
+        fabric.ecc_uncorrectable[b] <= 1'b0;
       end else begin
-        stage_valid   <= bank_read[b];
-        read_valid[b] <= stage_valid;
+        stage_valid                 <= bank_read[b];
+        read_valid[b]               <= stage_valid;
+        fabric.rvalid[b]            <= stage_valid && stage_owner[SRC_DMA];
+        fabric.ecc_corrected[b]     <= stage_valid && !stage_scrub && |lane_corrected;
+        fabric.ecc_uncorrectable[b] <= stage_valid && !stage_scrub && |lane_uncorrectable;
       end
     end
 
@@ -300,15 +359,11 @@ module cn_glb #(
       end
     end
 
-    assign stage_uncorrectable[b]      = stage_valid && !stage_scrub && |lane_uncorrectable;
+    assign stage_uncorrectable[b] = stage_valid && !stage_scrub && |lane_uncorrectable;
 
     // ---- fabric return ----------------------------------------------------
-    assign fabric.gnt[b]               = bank_gnt[b][SRC_DMA];
-    assign fabric.rvalid[b]            = read_valid[b] && read_owner[b][SRC_DMA];
-    assign fabric.rdata[b]             = read_data[b];
-    assign fabric.rerr[b]              = read_uncorrectable[b];
-    assign fabric.ecc_corrected[b]     = read_valid[b] && !read_scrub[b] && read_corrected[b];
-    assign fabric.ecc_uncorrectable[b] = read_valid[b] && !read_scrub[b] && read_uncorrectable[b];
+    assign fabric.rdata[b]        = read_data[b];
+    assign fabric.rerr[b]         = read_uncorrectable[b];
   end
 
   // ==========================================================================

@@ -16,12 +16,12 @@ module cn_glb_checker #(
     input logic [PORTS-1:0][cn_pkg::GLB_ROW_BITS-1:0] port_wdata,
     input logic [PORTS-1:0][   cn_pkg::GLB_LANES-1:0] port_lane_we,
     input logic [PORTS-1:0]                           port_rvalid,
-    input logic [      1:0]                           dma_req,
+    input logic [      1:0]                           dma_pending,
     input logic [      1:0]                           dma_gnt,
     input logic [      1:0]                           dma_we,
-    input logic [      1:0][   cn_pkg::GLB_ROW_W-1:0] dma_addr,
-    input logic [      1:0][cn_pkg::GLB_ROW_BITS-1:0] dma_wdata,
-    input logic [      1:0][   cn_pkg::GLB_LANES-1:0] dma_lane_we,
+    input logic [      1:0]                           dma_valid,
+    input logic [      1:0]                           dma_credit,
+    input logic [      1:0]                           dma_credit_write,
     input logic [      1:0]                           dma_rvalid
 );
 
@@ -45,16 +45,15 @@ module cn_glb_checker #(
     assert property (@(posedge clk) disable iff (!rst_n) init_done && (bank_req[b] != '0) |-> bank_gnt[b] != '0)
     else $error("bank %0d idle with a request pending", b);
 
-    // DMA HANDSHAKE
-    // write data is compared only for writes, as a read does not carry it
-    assert property (@(posedge clk) disable iff (!rst_n) dma_req[b] && !dma_gnt[b] |=> dma_req[b] && $stable(
-        {dma_we[b], dma_addr[b]}
-    ))
-    else $error("bank %0d DMA request dropped or changed before its grant", b);
-    assert property (@(posedge clk) disable iff (!rst_n) dma_req[b] && !dma_gnt[b] && dma_we[b] |=> $stable(
-        {dma_wdata[b], dma_lane_we[b]}
-    ))
-    else $error("bank %0d DMA write data changed before its grant", b);
+    // DMA LINK
+    assert property (@(posedge clk) disable iff (!rst_n) dma_gnt[b] |-> dma_pending[b])
+    else $error("bank %0d DMA grant with an empty queue", b);
+    assert property (@(posedge clk) disable iff (!rst_n) dma_credit[b] == $past(dma_gnt[b]))
+    else $error("bank %0d DMA credit not exactly one cycle after a grant", b);
+    assert property (@(posedge clk) disable iff (!rst_n) dma_credit_write[b] == $past(dma_gnt[b] && dma_we[b]))
+    else $error("bank %0d DMA write credit not exactly one cycle after a write grant", b);
+    assert property (@(posedge clk) disable iff (!rst_n) dma_valid[b] && !dma_pending[b] |=> dma_pending[b])
+    else $error("bank %0d DMA request lost on the way into the queue", b);
     assert property (@(posedge clk) disable iff (!rst_n) dma_gnt[b] && !dma_we[b] |-> ##LATENCY dma_rvalid[b])
     else $error("bank %0d DMA read data late or lost", b);
     assert property (@(posedge clk) disable iff (!rst_n) dma_rvalid[b] |-> $past(dma_gnt[b] && !dma_we[b], LATENCY))
@@ -85,24 +84,24 @@ bind cn_glb cn_glb_checker #(
     .PORTS  (PORTS),
     .SOURCES(SOURCES)
 ) u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .init_done   (init_done),
-    .bank_req    (bank_req),
-    .bank_gnt    (bank_gnt),
-    .port_req    (port_req),
-    .port_gnt    (port_gnt),
-    .port_we     (port_we),
-    .port_bank   (port_bank),
-    .port_row    (port_row),
-    .port_wdata  (port_wdata),
-    .port_lane_we(port_lane_we),
-    .port_rvalid (port_rvalid),
-    .dma_req     (fabric.req),
-    .dma_gnt     (fabric.gnt),
-    .dma_we      (fabric.we),
-    .dma_addr    (fabric.addr),
-    .dma_wdata   (fabric.wdata),
-    .dma_lane_we (fabric.lane_we),
-    .dma_rvalid  (fabric.rvalid)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .init_done       (init_done),
+    .bank_req        (bank_req),
+    .bank_gnt        (bank_gnt),
+    .port_req        (port_req),
+    .port_gnt        (port_gnt),
+    .port_we         (port_we),
+    .port_bank       (port_bank),
+    .port_row        (port_row),
+    .port_wdata      (port_wdata),
+    .port_lane_we    (port_lane_we),
+    .port_rvalid     (port_rvalid),
+    .dma_pending     (dma_pending),
+    .dma_gnt         (dma_gnt),
+    .dma_we          (dma_we),
+    .dma_valid       (fabric.valid),
+    .dma_credit      (fabric.credit),
+    .dma_credit_write(fabric.credit_write),
+    .dma_rvalid      (fabric.rvalid)
 );

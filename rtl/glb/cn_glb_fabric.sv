@@ -27,6 +27,7 @@ module cn_glb_fabric #(
   logic [      1:0]               wr_in_range;
   logic [      1:0][  BANK_W-1:0] wr_bank;
   logic [BANKS-1:0]               wr_release;
+  logic [BANKS-1:0]               wr_open;
   logic [BANKS-1:0][CREDIT_W-1:0] credit;
   logic [BANKS-1:0][CREDIT_W-1:0] credit_next;
   logic                           all_one;
@@ -54,7 +55,9 @@ module cn_glb_fabric #(
   end
 
   // Ready does not look at this cycle's addresses: lane 0 needs one credit in
-  // every bank and lane 1 two, so both lanes may target one bank.
+  // every bank and lane 1 two, so both lanes may target one bank. A credit
+  // returns when its write leaves for the slice, and wr_idle also waits for
+  // the slices to grant every write they hold.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < BANKS; k++) credit[k] <= CREDIT_W'(WR_DEPTH);
@@ -63,7 +66,7 @@ module cn_glb_fabric #(
     end else begin
       credit       <= credit_next;
       dma.wr_ready <= {all_two, all_one};
-      dma.wr_idle  <= all_full;
+      dma.wr_idle  <= all_full && wr_open == '0;
     end
   end
 
@@ -177,6 +180,7 @@ module cn_glb_fabric #(
         .wr_data            (wr_stage_data),
         .wr_lane_we         (wr_stage_lane_we),
         .wr_release         (wr_release[2*n+:2]),
+        .wr_open            (wr_open[2*n+:2]),
         .rd_valid           (rd_stage_valid),
         .rd_row_valid       (rd_stage_row_valid),
         .rd_addr            (rd_stage_addr),
@@ -339,10 +343,10 @@ module cn_glb_fabric #(
   logic             scrub_due;
   logic             scrub_finish;
 
-  assign scrub_active   = status.scrub_enable && status.init_done;
+  assign scrub_active = status.scrub_enable && status.init_done;
   assign scrub_interval = status.scrub_interval < SCRUB_INTERVAL_MIN ? SCRUB_INTERVAL_MIN : status.scrub_interval;
-  assign scrub_due      = scrub_elapsed >= scrub_interval;
-  assign scrub_finish   = status.scrub_visit && (scrub_pending & ~node_scrub_done) == '0;
+  assign scrub_due = scrub_elapsed >= scrub_interval;
+  assign scrub_finish = status.scrub_visit && (scrub_pending & ~node_scrub_done) == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -12,13 +12,14 @@ module cn_glb_fabric_node #(
     input logic [1:0][cn_pkg::GLB_GROW_W-1:0] wr_addr,
     input logic [1:0][cn_pkg::GLB_ROW_BITS-1:0] wr_data,
     input logic [1:0][cn_pkg::GLB_LANES-1:0] wr_lane_we,
-    output logic [1:0] wr_release,  // per bank, a queued write was granted
+    output logic [1:0] wr_release,  // per bank, a queued write was sent to the slice
+    output logic [1:0] wr_open,  // per bank, a sent write is not yet granted
     // reads from the fabric output stage
     input logic rd_valid,
     input logic [1:0] rd_row_valid,
     input logic [1:0][cn_pkg::GLB_GROW_W-1:0] rd_addr,
     input logic [TAG_W-1:0] rd_tag,
-    output logic [1:0] ret_valid,  // per bank
+    output logic [1:0] ret_valid,  // per bank, from the slice's registers
     output logic [1:0][TAG_W-1:0] ret_tag,
     output logic [1:0] ret_row,  // row 0 or 1 of its request
     output logic [1:0][cn_pkg::GLB_ROW_BITS-1:0] ret_data,
@@ -46,6 +47,9 @@ module cn_glb_fabric_node #(
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned NODE_LSB = GLB_BANK_BIT + 1;
+  localparam int unsigned LINK_DEPTH = slice.LINK_DEPTH;
+  localparam int unsigned LINK_CREDIT_W = $clog2(LINK_DEPTH + 1);
+  localparam int unsigned TAG_DEPTH = LINK_DEPTH + GLB_RD_LATENCY;  // reads sent and not yet returned
 
   typedef struct packed {
     logic [GLB_ROW_W-1:0]    row;
@@ -59,8 +63,18 @@ module cn_glb_fabric_node #(
     logic [GLB_ROW_W-1:0] row;
   } read_entry_t;
 
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic             second;
+  } tag_entry_t;
+
   logic [1:0] wr_here;
   logic [1:0] rd_here;
+  // Tag occupancy is read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] tag_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0][LINK_CREDIT_W-1:0] link_credit;  // free entries of the slice queue
 
   for (genvar l = 0; l < 2; l++) begin : g_decode
     assign wr_here[l] = wr_valid[l] && (wr_addr[l][GLB_GROW_W-1:NODE_LSB] == NODE_ID_W'(NODE));
@@ -71,22 +85,22 @@ module cn_glb_fabric_node #(
   // BANKS
   // ==========================================================================
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic         [               1:0] wr_push;
-    write_entry_t [               1:0] wr_push_data;
-    write_entry_t                      wr_head;
-    logic                              wr_empty;
-    logic                              wr_pop;
-    logic         [               1:0] rd_push;
-    read_entry_t  [               1:0] rd_push_data;
-    read_entry_t                       rd_head;
-    logic                              rd_empty;
-    logic                              rd_pop;
-    logic                              hold;
-    logic                              held_read;
-    logic                              last_read;
-    logic                              pick_read;
-    logic                              sel_read;
-    read_entry_t  [GLB_RD_LATENCY-1:0] pipe_entry;
+    logic         [              1:0] wr_push;
+    write_entry_t [              1:0] wr_push_data;
+    write_entry_t                     wr_head;
+    logic                             wr_empty;
+    logic                             wr_pop;
+    logic         [              1:0] rd_push;
+    read_entry_t  [              1:0] rd_push_data;
+    read_entry_t                      rd_head;
+    logic                             rd_empty;
+    logic                             rd_pop;
+    logic                             last_read;
+    logic                             pick_read;
+    logic                             send;
+    logic         [LINK_CREDIT_W-1:0] link_writes;  // sent and not yet granted
+    tag_entry_t                       tag_head;
+    logic                             tag_empty;
 
     // ---- queues -----------------------------------------------------------
     for (genvar l = 0; l < 2; l++) begin : g_lane
@@ -126,58 +140,70 @@ module cn_glb_fabric_node #(
         .empty    (rd_empty)
     );
 
-    // ---- request selection ------------------------------------------------
-    // Reads and writes alternate when both wait. A request that was not
-    // granted keeps its selection, so the slice sees it held and stable.
+    // ---- link -------------------------------------------------------------
+    // Reads and writes alternate when both wait. A credit that arrives this
+    // cycle can already send, which keeps one request a cycle in flight.
     assign pick_read = !rd_empty && (wr_empty || !last_read);
-    assign sel_read  = hold ? held_read : pick_read;
+    assign send      = (link_credit[b] != '0 || slice.credit[b]) && !(rd_empty && wr_empty);
+    assign wr_pop    = send && !pick_read;
+    assign rd_pop    = send && pick_read;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        hold      <= 1'b0;
-        held_read <= 1'b0;
-        last_read <= 1'b0;
+        link_credit[b] <= LINK_CREDIT_W'(LINK_DEPTH);
+        link_writes    <= '0;
+        last_read      <= 1'b0;
+        slice.valid[b] <= 1'b0;
       end else begin
-        hold      <= slice.req[b] && !slice.gnt[b];
-        held_read <= sel_read;
-        if (slice.gnt[b]) last_read <= sel_read;
+        link_credit[b] <= link_credit[b] + LINK_CREDIT_W'(slice.credit[b]) - LINK_CREDIT_W'(send);
+        link_writes <= link_writes + LINK_CREDIT_W'(wr_pop) - LINK_CREDIT_W'(slice.credit_write[b]);
+        slice.valid[b] <= send;
+        if (send) last_read <= pick_read;
       end
     end
 
-    assign slice.req[b]     = sel_read ? !rd_empty : !wr_empty;
-    assign slice.we[b]      = !sel_read;
-    assign slice.addr[b]    = sel_read ? rd_head.row : wr_head.row;
-    assign slice.wdata[b]   = wr_head.data;
-    assign slice.lane_we[b] = wr_head.lane_we;
+    always_ff @(posedge clk) begin
+      if (send) begin
+        slice.we[b]      <= !pick_read;
+        slice.addr[b]    <= pick_read ? rd_head.row : wr_head.row;
+        slice.wdata[b]   <= wr_head.data;
+        slice.lane_we[b] <= wr_head.lane_we;
+      end
+    end
 
-    assign wr_pop           = slice.gnt[b] && !sel_read;
-    assign rd_pop           = slice.gnt[b] && sel_read;
+    assign wr_open[b] = link_writes != '0;
 
     // ---- read tags --------------------------------------------------------
-    // Tags ride beside the slice's fixed read latency.
+    // The slice returns the reads of a bank in the order it took them.
+    cn_glb_queue #(
+        .WIDTH($bits(tag_entry_t)),
+        .DEPTH(TAG_DEPTH)
+    ) u_tag_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     ({1'b0, rd_pop}),
+        .push_data({tag_entry_t'('0), tag_entry_t'({rd_head.tag, rd_head.second})}),
+        .pop      (slice.rvalid[b]),
+        .pop_data (tag_head),
+        .empty    (tag_empty)
+    );
+
+    // ---- return ------------------------------------------------------------
+    // Read data leaves the slice from a register and goes into the order
+    // buffer without another stage, which keeps the read loop within the
+    // eight slots at one read a cycle.
+    assign ret_valid[b] = slice.rvalid[b];
+    assign ret_tag[b]   = tag_head.tag;
+    assign ret_row[b]   = tag_head.second;
+    assign ret_data[b]  = slice.rdata[b];
+    assign ret_err[b]   = slice.rerr[b];
+
     always_ff @(posedge clk) begin
-      pipe_entry <= {pipe_entry[GLB_RD_LATENCY-2:0], rd_head};
+      if (!rst_n) wr_release[b] <= 1'b0;
+      else wr_release[b] <= wr_pop;
     end
 
-    // ---- return stage -----------------------------------------------------
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        wr_release[b] <= 1'b0;
-        ret_valid[b]  <= 1'b0;
-      end else begin
-        wr_release[b] <= wr_pop;
-        ret_valid[b]  <= slice.rvalid[b];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (slice.rvalid[b]) begin
-        ret_tag[b]  <= pipe_entry[GLB_RD_LATENCY-1].tag;
-        ret_row[b]  <= pipe_entry[GLB_RD_LATENCY-1].second;
-        ret_data[b] <= slice.rdata[b];
-        ret_err[b]  <= slice.rerr[b];
-      end
-    end
+    assign tag_pending[b] = !tag_empty;
   end
 
   // ==========================================================================

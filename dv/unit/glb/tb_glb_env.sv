@@ -17,6 +17,7 @@ module tb_glb_env #(
   localparam int unsigned ROWS = GLB_BANK_ROWS;
   localparam int unsigned STATUS_DELAY = 2;
   localparam int unsigned BANK_INDEX_W = NODE_ID_W + 1;
+  localparam int unsigned LINK_DEPTH = 3;  // slice queue entries per bank
 
   typedef logic [GLB_ROW_BITS-1:0] row_t;
   typedef logic [GLB_LANES-1:0][ECC_CODE_W-1:0] flips_t;
@@ -98,13 +99,13 @@ module tb_glb_env #(
   logic [     NODES-1:0][    PORTS-1:0][GLB_ROW_BITS-1:0]                 p_rdata;
   logic [     NODES-1:0][    PORTS-1:0]                                   p_rerr;
 
+  // DMA queue heads at the banks
   logic [     NODES-1:0][          1:0]                                   s_req;
   logic [     NODES-1:0][          1:0]                                   s_gnt;
   logic [     NODES-1:0][          1:0]                                   s_we;
   logic [     NODES-1:0][          1:0][   GLB_ROW_W-1:0]                 s_addr;
   logic [     NODES-1:0][          1:0][GLB_ROW_BITS-1:0]                 s_wdata;
   logic [     NODES-1:0][          1:0][   GLB_LANES-1:0]                 s_lane_we;
-  logic [     NODES-1:0][          1:0]                                   s_rvalid;
   logic [     NODES-1:0][          1:0]                                   s_corrected;
   logic [     NODES-1:0][          1:0]                                   s_uncorrectable;
   logic [     NODES-1:0][GLB_ROW_W-1:0]                                   s_ecc_row;
@@ -149,13 +150,9 @@ module tb_glb_env #(
       assign p_rerr[n][i]     = ports[i].rerr;
     end
 
-    assign s_req[n]           = slice_if[n].req;
-    assign s_gnt[n]           = slice_if[n].gnt;
-    assign s_we[n]            = slice_if[n].we;
-    assign s_addr[n]          = slice_if[n].addr;
-    assign s_wdata[n]         = slice_if[n].wdata;
-    assign s_lane_we[n]       = slice_if[n].lane_we;
-    assign s_rvalid[n]        = slice_if[n].rvalid;
+    assign s_req[n]           = u_glb.dma_pending;
+    assign s_gnt[n]           = u_glb.dma_gnt;
+    assign s_we[n]            = u_glb.dma_we;
     assign s_corrected[n]     = slice_if[n].ecc_corrected;
     assign s_uncorrectable[n] = slice_if[n].ecc_uncorrectable;
     assign s_ecc_row[n]       = slice_if[n].ecc_row;
@@ -164,11 +161,14 @@ module tb_glb_env #(
     assign m_sweeping[n]      = !u_glb.init_done;
 
     for (genvar b = 0; b < 2; b++) begin : g_bank
-      assign m_gnt[n][b]    = u_glb.bank_gnt[b][PORTS+1];
-      assign m_we[n][b]     = u_glb.g_bank[b].maint_we;
-      assign m_row[n][b]    = u_glb.g_bank[b].sel_row;
-      assign m_wdata[n][b]  = u_glb.g_bank[b].sel_wdata;
-      assign m_stored[n][b] = u_glb.g_bank[b].stored_code;
+      assign s_addr[n][b]    = u_glb.dma_head[b].row;
+      assign s_wdata[n][b]   = u_glb.dma_head[b].data;
+      assign s_lane_we[n][b] = u_glb.dma_head[b].lane_we;
+      assign m_gnt[n][b]     = u_glb.bank_gnt[b][PORTS+1];
+      assign m_we[n][b]      = u_glb.g_bank[b].maint_we;
+      assign m_row[n][b]     = u_glb.g_bank[b].sel_row;
+      assign m_wdata[n][b]   = u_glb.g_bank[b].sel_wdata;
+      assign m_stored[n][b]  = u_glb.g_bank[b].stored_code;
 
       for (genvar l = 0; l < GLB_LANES; l++) begin : g_lane
         always @(negedge clk) begin
@@ -335,6 +335,8 @@ module tb_glb_env #(
   int reset_left;
   logic release_pending;
   injection_t inject_queue[$];  // directed injections, one per cycle
+  int contend_node;  // every port of this node requests contend_bank, or -1
+  int contend_bank;
   int port_grants[NODES*PORTS];
 
   // monitor-to-driver flags
@@ -354,6 +356,7 @@ module tb_glb_env #(
   int outside_accesses;  // DMA rows addressed beyond the instance
   int same_bank_pairs;  // DMA reads with both rows in one bank
   int write_ready_low;  // cycles the fabric held off a DMA write
+  int dma_grants[BANKS];
 
   // DMA drive
   logic [1:0] wr_valid;
@@ -421,12 +424,13 @@ module tb_glb_env #(
       for (int i = 0; i < PORTS; i++) begin
         if (!p_req[n][i] || p_granted[n][i]) begin
           p_req[n][i] = 1'b0;
-          if (chance(compute_rate) != 0) begin
+          if (n == contend_node || chance(compute_rate) != 0) begin
             p_req[n][i]     = 1'b1;
             p_we[n][i]      = 1'($urandom_range(1));
             p_addr[n][i]    = {1'($urandom_range(1)), pick_row()};
             p_wdata[n][i]   = random_row();
             p_lane_we[n][i] = pick_lanes();
+            if (n == contend_node) p_addr[n][i][GLB_BANK_BIT] = 1'(contend_bank);
           end
         end
       end
@@ -583,6 +587,7 @@ module tb_glb_env #(
         int k;
         k = 2 * n + b;
         dma_read_grant[n][b] = s_gnt[n][b] && !s_we[n][b];
+        if (s_gnt[n][b]) dma_grants[k]++;
         if (s_gnt[n][b] && s_we[n][b]) begin
           if (write_expect[k].size() == 0) begin
             check(1'b0, $sformatf("bank %0d wrote a DMA row never issued", k));
@@ -939,6 +944,73 @@ module tb_glb_env #(
   endtask
 
   // ==========================================================================
+  // DMA LINK
+  // ==========================================================================
+  // Every compute port of node 0 holds bank 0 while the DMA streams into it,
+  // so the slice queue and its credits fill and the fabric backs up. At a
+  // flush the compute requesters finish what they hold and the DMA stops
+  // issuing. Everything taken before then must reach the bank once, in
+  // order, and once compute is gone the bank must take one DMA access every
+  // cycle until the backlog is through. A reset instead drops every request
+  // on both sides of the link at once.
+  task automatic directed_link(input logic reset_in_traffic);
+    int window;
+    int grants_before;
+    int backlog;
+
+    quiesce();
+    stream_mode  = 1'b1;
+    stream_row   = 0;
+    contend_node = 0;
+    contend_bank = 0;
+    traffic(0, 100, 100, 0, 0);
+    repeat (20) @(negedge clk);
+    window        = 100 + $urandom_range(100);
+    grants_before = dma_grants[0];
+    repeat (window) @(negedge clk);
+    check(dma_grants[0] == grants_before, $sformatf(
+          "%0d DMA grants while every compute port held bank 0", dma_grants[0] - grants_before));
+    check(write_expect[0].size() + read_expect[0].size() > LINK_DEPTH, $sformatf(
+          "only %0d DMA rows waited at bank 0 under contention", write_expect[0].size() + read_expect[0].size()));
+
+    if (reset_in_traffic) begin
+      contend_node = -1;
+      traffic(0, 0, 0, 0, 0);
+      stream_mode = 1'b0;
+      reset_for(1 + $urandom_range(2));
+      wait_init();
+      quiesce();
+      directed_link(1'b0);
+      return;
+    end
+
+    // flush: held compute requests complete, nothing new is issued
+    contend_node = -1;
+    traffic(0, 0, 0, 0, 0);
+    stream_mode = 1'b0;
+    do begin
+      @(negedge clk);
+      #1;
+    end while (bank_requested(
+        0, 0
+    ));
+    backlog       = write_expect[0].size() + read_expect[0].size();
+    grants_before = dma_grants[0];
+    repeat (backlog) @(negedge clk);
+    check(dma_grants[0] - grants_before == backlog, $sformatf(
+          "bank 0 took %0d DMA accesses in the %0d cycles after compute left it", dma_grants[0] - grants_before, backlog
+          ));
+    quiesce();
+  endtask
+
+  function automatic logic bank_requested(input int n, input int b);
+    for (int i = 0; i < PORTS; i++) begin
+      if (p_req[n][i] && p_addr[n][i][GLB_BANK_BIT] == 1'(b)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
   // HARDWARE INJECTOR
   // ==========================================================================
   task automatic arm_injection(input int k, input int row, input int lane, input logic [ECC_CODE_W-1:0] mask);
@@ -1125,8 +1197,8 @@ module tb_glb_env #(
       p_req[n][4] = 1'b0;
 
       wait_scrub_row(blocked_row + 2);
-      check(!scrub_written[k][blocked_row], $sformatf(
-            "bank %0d row %0d written back over a newer write", k, blocked_row));
+      check(!scrub_written[k][blocked_row], $sformatf("bank %0d row %0d written back over a newer write", k, blocked_row
+            ));
       begin
         logic [3:0] single;
         logic [3:0] double;
@@ -1369,6 +1441,9 @@ module tb_glb_env #(
     outside_accesses       = 0;
     same_bank_pairs        = 0;
     write_ready_low        = 0;
+    contend_node           = -1;
+    contend_bank           = 0;
+    for (int k = 0; k < BANKS; k++) dma_grants[k] = 0;
     traffic(0, 0, 0, 0, 0);
     model_reset();
 
@@ -1402,6 +1477,10 @@ module tb_glb_env #(
     read_rate_seen = 2.0 * real'(response_count - start_responses) / real'(window);
     check(read_rate_seen >= 1.9, $sformatf("read stream at %0.3f rows per cycle", read_rate_seen));
     quiesce();
+
+    // ---- the DMA link under full contention, then a flush or a reset ----------------------
+    directed_link(1'b0);
+    directed_link(1'b1);
 
     // ---- every port and the DMA at once -------------------------------------------------
     traffic(30, 60, 60, 0, 64);
