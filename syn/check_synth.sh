@@ -6,6 +6,7 @@ shift
 total_cells=0
 total_area=0
 worst=
+worst_reset=
 status=0
 
 for run in "$@"; do
@@ -28,7 +29,24 @@ for run in "$@"; do
     continue
   fi
 
-  echo "$design x $count: $cells cells, $area um2, worst setup slack $slack ps at WC"
+  # A design without rst_n reports none, any other word is a missing figure.
+  reset=$(awk '$1 == "reset_slack_ps" { print $2 }' "$report")
+  case $reset in
+    none) reset_text="no rst_n" ;;
+    *)
+      if ! echo "$reset" | grep -Eq '^-?[0-9]+(\.[0-9]+)?$'; then
+        echo "FAIL synth $design: no reset slack in $report (${reset:-line missing})"
+        status=1
+        continue
+      fi
+      reset_text="reset slack $reset ps"
+      if [ -z "$worst_reset" ] || awk -v a="$reset" -v b="$worst_reset" 'BEGIN { exit !(a < b) }'; then
+        worst_reset=$reset
+      fi
+      ;;
+  esac
+
+  echo "$design x $count: $cells cells, $area um2, worst setup slack $slack ps, $reset_text at WC"
   total_cells=$((total_cells + count * cells))
   total_area=$(awk -v t="$total_area" -v n="$count" -v a="$area" 'BEGIN { printf "%.1f", t + n * a }')
   if [ -z "$worst" ] || awk -v a="$slack" -v b="$worst" 'BEGIN { exit !(a < b) }'; then
@@ -40,9 +58,14 @@ if [ "$status" -ne 0 ]; then
   exit 1
 fi
 
-# Worst setup slack at the slow corner before placement, reset paths excluded
-if awk -v slack="$worst" 'BEGIN { exit !(slack < 0) }'; then
-  echo "FAIL synth: $total_cells cells, $total_area um2, worst setup slack $worst ps at WC"
+# Worst setup slack at the slow corner before placement, reset paths included,
+# and the worst slack of the paths from rst_n on its own
+reset_text="no rst_n"
+[ -n "$worst_reset" ] && reset_text="worst reset slack $worst_reset ps"
+summary="$total_cells cells, $total_area um2, worst setup slack $worst ps, $reset_text at WC"
+if awk -v slack="$worst" 'BEGIN { exit !(slack < 0) }' ||
+  { [ -n "$worst_reset" ] && awk -v slack="$worst_reset" 'BEGIN { exit !(slack < 0) }'; }; then
+  echo "FAIL synth: $summary"
   exit 1
 fi
-echo "PASS synth: $total_cells cells, $total_area um2, worst setup slack $worst ps at WC"
+echo "PASS synth: $summary"

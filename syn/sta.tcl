@@ -44,19 +44,22 @@ set paths_file $::env(REPORTS_DIR)/synth_paths.rpt
 set path_count 50000
 
 # RESET
-set reset_slack {}
+# Paths from rst_n are timed like every other input and count in the worst
+# slack. Their own worst slack is listed as well, and a design with rst_n but
+# no timed path from it reports the figure as missing.
+set reset_slack none
 set reset_ports [get_ports -quiet rst_n]
 if { [llength $reset_ports] > 0 } {
+  set reset_slack missing
   set reset_paths [find_timing_paths -from $reset_ports -path_delay max -corner WC]
   if { [llength $reset_paths] > 0 } {
-    set reset_slack [get_property [lindex $reset_paths 0] slack]
+    set reset_slack [format %.1f [get_property [lindex $reset_paths 0] slack]]
   }
 }
 
 # BLOCK MODEL
 # A block that is linked into larger runs leaves a slow-corner model of its
-# ports and a pin outline for the linker. The model is written before the
-# reset paths are cut below.
+# ports and a pin outline for the linker.
 if { [lsearch -exact [env_var_or_empty SYN_MODEL_BLOCKS] $::env(DESIGN_NAME)] >= 0 } {
   set block $::env(DESIGN_NAME)
   write_timing_model -scene WC -library_name ${block}_WC -cell_name $block \
@@ -73,12 +76,6 @@ if { [lsearch -exact [env_var_or_empty SYN_MODEL_BLOCKS] $::env(DESIGN_NAME)] >=
   }
   puts $lef "END $block\n\nEND LIBRARY"
   close $lef
-}
-
-# The reset net is only buffered in placement, so its paths are left out of
-# the worst slack here and listed on their own line.
-if { [llength $reset_ports] > 0 } {
-  set_false_path -from $reset_ports
 }
 
 proc logic_depth { path_end } {
@@ -110,9 +107,7 @@ puts $out "cells $cells"
 puts $out [format "area_um2 %.1f" $area]
 puts $out [format "wns_ps %.1f" [worst_slack -corner WC -max]]
 puts $out [format "tns_ps %.1f" [total_negative_slack -corner WC -max]]
-if { $reset_slack != {} } {
-  puts $out "reset_slack_ps [format %.1f $reset_slack]"
-}
+puts $out "reset_slack_ps $reset_slack"
 
 # WORST PATHS
 # One line per endpoint: slack, cells between the launching and capturing
