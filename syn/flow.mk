@@ -39,6 +39,14 @@ SYN_PE_NETLIST = SYNTH_BLACKBOXES=cn_pe SYN_BLOCK_NETLISTS=$(call syn_netlist,cn
 orfs_cluster_flat = $(ORFS) DESIGN_NAME=cn_cluster DESIGN_NICKNAME=cn_cluster_flat $(SYN_PE_NETLIST) \
 	VERILOG_FILES='$(call unit_files,cn_cluster)'
 
+# The GLB link run puts the fabric and the eight slices under one top
+# (syn/cn_glb_link.sv), so the paths between them are timed whole rather than
+# against the port delays of two separate runs. It keeps every module, so
+# that the timing step can tell the fabric's registers from the slices' and
+# list the worst path across the link in each direction.
+orfs_glb_link = $(ORFS) DESIGN_NAME=cn_glb_link DESIGN_NICKNAME=cn_glb_link SYNTH_MINIMUM_KEEP_SIZE= \
+	SYN_LINK_SIDES='u_fabric g_node' VERILOG_FILES='$(call syn_files,rtl/glb) $(abspath syn/cn_glb_link.sv)'
+
 # BUILDS
 SYN_LAYOUT_SIZES := MESH_ROWS=1 MESH_COLS=2 PES=2 IACT_DEPTH=8 WGT_DEPTH=8 PSUM_DEPTH=4 DRAIN_DEPTH=2 \
 	PPU_LANE_WORDS=1 ROB_SLOTS=8 ROB_ORDER_DEPTH=8 WRITE_BURSTS=8
@@ -69,7 +77,7 @@ orfs_pnr_unit = $(ORFS) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(call pnr_nickname,$(1
 syn_sta = RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_3_sta run
 syn_signoff = RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=7_signoff run
 
-.PHONY: synth synth-layout synth-cn_cluster-flat pnr pnr-layout syn-clean
+.PHONY: synth synth-layout synth-cn_cluster-flat synth-glb-link pnr pnr-layout syn-clean
 .PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
 
 # SYNTHESIS
@@ -98,6 +106,11 @@ synth-cn_cluster-flat: synth-cn_pe
 	$(orfs_cluster_flat) $(call syn_netlist,cn_cluster_flat)
 	$(orfs_cluster_flat) $(syn_sta)
 	$(call syn_report,cn_cluster_flat)
+
+synth-glb-link:
+	$(orfs_glb_link) $(call syn_netlist,cn_glb_link)
+	$(orfs_glb_link) $(syn_sta)
+	$(call syn_report,cn_glb_link)
 
 synth-layout:
 	$(orfs_layout) $(call syn_netlist,cn_top_1x2)

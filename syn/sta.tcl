@@ -140,6 +140,41 @@ puts $out "worst endpoint per block"
 dict for {block path_end} $blocks {
   puts $out [path_line $path_end]
 }
+
+# LINK
+# A run that puts both ends of a link between units under one top names the
+# top-level instances of each end in SYN_LINK_SIDES (two name prefixes). The
+# worst path from the registers and macros of each end to those of the other
+# is listed, and a run whose ends have no such path fails.
+set link_sides [env_var_or_empty SYN_LINK_SIDES]
+if { [llength $link_sides] > 0 } {
+  if { [llength $link_sides] != 2 } {
+    error "SYN_LINK_SIDES needs two instance prefixes, not '$link_sides'"
+  }
+  set side_cells [dict create]
+  foreach side $link_sides {
+    dict set side_cells $side {}
+  }
+  foreach cell [all_registers -cells] {
+    set name [get_full_name $cell]
+    foreach side $link_sides {
+      if { [string first $side $name] == 0 } {
+        dict lappend side_cells $side $cell
+      }
+    }
+  }
+  puts $out ""
+  puts $out "link paths"
+  foreach {from to} [list {*}$link_sides {*}[lreverse $link_sides]] {
+    set link_paths [find_timing_paths -from [dict get $side_cells $from] -to [dict get $side_cells $to] \
+      -path_delay max -corner WC -group_path_count 1]
+    if { [llength $link_paths] == 0 } {
+      error "no timed path from $from to $to"
+    }
+    puts $out "link_slack_ps $from $to [format %.1f [get_property [lindex $link_paths 0] slack]]"
+    puts $out [path_line [lindex $link_paths 0]]
+  }
+}
 close $out
 
 report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
