@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it and
 reported only faults they could show. A second reading of the plan added
 cases S1 to S4, and our review of fully connected layers of any size added
 S5 to S8, and our review of depthwise node bands and pooling across tiles
-added S20 and S21. Each row gives the failing case, its severity, the fix now
+added S20 and S21. Faults found in testing after the release, each with
+its failing case, added S24 to S30. Each row gives the failing case, its severity, the fix now
 in the design, and the test or run that covers it. Where that test does not
 exist yet, the row says so.
 
@@ -489,3 +490,69 @@ exist yet, the row says so.
        and ``make shapes`` lists it as a known refusal. Weight stationary
        maps the same layer.
      - Mapper refusal checks of ``test_model.py`` (``make model-check``).
+   * - S24
+     - A load job poisoned in the middle of an unaligned run (a read error,
+       an uncorrectable GLB read of a source, or a discard at a preemption)
+       leaves the unfinished row of that run in the realigner, and the next
+       layer's first run ORs those bytes into its first GLB row.
+     - serious
+     - A run's first chunk merges no carried row, and a poisoned chunk and
+       the end of a job clear the partial row.
+     - Instance cases ``discard_load_error``, ``discard_ecc_compute``,
+       ``discard_preempt_unaligned`` and ``discard_preempt_elem_pad``, and
+       the cut-run test of ``unit-dma``.
+   * - S25
+     - A preemption that starts in the cycle the last compute tile starts
+       records tile 0, so the resumed layer computes and stores every tile
+       again.
+     - serious
+     - No compute tile starts while a preemption is requested, so the record
+       names the first tile that did not start.
+     - Instance cases ``tile_last_start_preempt_window`` (doorbells 8 to 22
+       cycles after the last tile's input) and ``tile_last_start_preempt``
+       (1 to 36, ``make top``), and the last-tile test of ``unit-cmd``.
+   * - S26
+     - An output with one copy (a plain output region, or the GLB psum region
+       as the final destination) is overwritten by the next compute tile
+       before its store has read it.
+     - serious
+     - Compute tile n waits for the store of tile n-1 wherever the output has
+       one copy (interface specification, Tile loop).
+     - Instance cases ``tile_plain_output_slow_store`` and
+       ``tile_glb_psum_slow_store``, the one-copy test of ``unit-cmd`` and
+       the model check of the tile order.
+   * - S27
+     - At a drain depth of 2 the sequencer's drain space count wraps on a
+       two-word INT4 step, which then issues into a full drain queue.
+     - serious
+     - The count has room for the depth plus one step.
+     - ``unit-cluster_reduced``, the cluster testbench at the sizes of the
+       1 x 2 build.
+   * - S28
+     - A tile whose post-processor or psum writer waits for a word the drain
+       never delivers hangs, because the cluster watchdog stops counting once
+       its sequencer and drain are idle.
+     - serious
+     - The watchdog counts for as long as the node holds the tile open.
+     - Instance cases ``watchdog_ppu_nest_extra_step`` and
+       ``watchdog_pool_no_pe``, and the open-tile test of ``unit-cluster``.
+   * - S29
+     - A FETCH fault on a descriptor beat records the beat's address, not the
+       ARADDR of the failing burst. A 1 x 2 build accepts a sequencer release
+       deeper than its register files.
+     - minor
+     - The record takes the address of the failing 256-byte read, and the
+       release check uses the build's depths.
+     - Instance cases ``fetch_fault_desc_first`` and
+       ``fetch_fault_desc_second``, the fetch-error test of ``unit-cmd`` and
+       the release-depth test of ``unit-cmd_reduced``.
+   * - S30
+     - The DMA link between the GLB fabric and each slice was a combinational
+       request, grant and pop across two synthesis tops, timed by no run, and
+       synthesis cut every path from ``rst_n``.
+     - serious
+     - The link is registered with credits and a slice queue of three per
+       bank, and reset paths are timed and fail ``make synth`` when
+       negative.
+     - ``make synth-glb-link`` (fabric with its slices), ``unit-glb`` and
+       the synthesis reports of ``make synth``.
