@@ -145,6 +145,25 @@ fixed order, then the DMA, then scrub. A DMA access can therefore never
 delay compute, and the length of a compute tile does not depend on memory
 latency.
 
+The DMA reaches the banks through the access fabric beside the mesh
+(``cn_glb_fabric``), and the link between the fabric and each slice is
+registered in both directions, so no combinational path crosses it twice:
+
+* per bank, the fabric sends at most one request a cycle from a register
+  and holds one credit for each entry of a three-deep DMA queue in the
+  slice;
+* the arbiter takes the DMA request at the head of that queue, and the slice
+  returns a registered credit for every granted request;
+* a credit can be spent in the cycle it arrives, so three entries cover the
+  loop from the request register through the grant and back, and a bank
+  that grants the DMA every cycle takes one DMA access a cycle;
+* read data, ECC pulses and the scrub and injection signals also cross
+  from registers, and the reads of a bank return in grant order, so the
+  fabric matches them to their tags with a queue per bank.
+
+A write counts as done for the DMA (``wr_idle``) once the slice has granted
+it.
+
 A descriptor carves each node's 64 KiB into regions. A static region is
 loaded once per layer in the prologue. A streaming region has two halves in
 the two banks of the node, selected by the tile's parity, so the DMA fills

@@ -22,17 +22,20 @@ against the port delays of the SDC:
 
 * the register-to-register paths inside a PE are timed in the PE run, and
   every path through a PE port in the node run;
-* paths from ``rst_n`` are left out of the worst slack, because the reset
-  net is buffered only in placement, and their slack is reported on a line
-  of its own;
-* paths between units are covered by the port delays only;
+* paths from ``rst_n`` are timed like those of every other input and count
+  in the worst slack, and their own worst slack is reported as the reset
+  slack;
+* paths between units are covered by the port delays only, except the link
+  between the GLB fabric and the slices, which ``make synth-glb-link``
+  times whole (section GLB link);
 * node 0 stands for all eight nodes, which differ only in constants that
   depend on NODE (configuration addresses and route matches).
 
 The instance figures are the runs times their instance counts, and a node
 counts its 16 PEs with their own netlist. The area counts the macros (64
-GLB banks and the PE register files). ``make synth`` fails when a report is
-missing or the worst slack is negative.
+GLB banks and the PE register files). ``make synth`` and every ``synth-*``
+target fail when a report is missing, when the worst slack or the reset
+slack is negative, or when a design with ``rst_n`` reports no reset slack.
 
 We ran the steps of ``make synth`` on this release's RTL as targets of
 their own (``make synth-cn_pe``, ``synth-cn_node`` and so on), two at a
@@ -48,6 +51,13 @@ streams. The DMA set-up then registers the stream fields that feed its
 multipliers and address adders, because the first run with the pad bytes
 ended at -16.2 ps on the store set-up path through the job selection.
 
+The runs of ``cn_glb_fabric``, ``cn_cmd`` and ``cn_csr`` are of the RTL
+with the registered GLB link and time the paths from ``rst_n``. The PE,
+node and DMA runs are older and were made with those paths cut, so they
+have no reset slack, their worst slack does not cover the reset paths,
+and the node run holds the slice before its DMA queues (about 4,100 cells
+fewer, section GLB link).
+
 .. list-table::
    :header-rows: 1
 
@@ -56,41 +66,49 @@ ended at -16.2 ps on the store set-up path through the job selection.
      - cells each
      - area each (um2)
      - worst setup slack (ps, WC)
+     - reset slack (ps, WC)
    * - ``make synth-cn_pe`` (register files as macros)
      - 128
      - 56,609
      - 8,016.8
      - +383.1
+     - not timed
    * - ``make synth-cn_node`` (the 16 PEs as the PE model)
      - 8
      - 1,860,643
      - 277,050.6
      - +62.2
+     - not timed
    * - ``make synth-cn_dma``
      - 1
      - 367,338
      - 61,486.8
      - +276.8
+     - not timed
    * - ``make synth-cn_glb_fabric``
      - 1
-     - 135,392
-     - 18,714.2
-     - +1,064.4
+     - 139,447
+     - 19,234.8
+     - +1,020.5
+     - +1,435.2
    * - ``make synth-cn_cmd``
      - 1
-     - 48,900
-     - 6,283.6
-     - +393.7
+     - 48,626
+     - 6,270.5
+     - +411.5
+     - +1,385.2
    * - ``make synth-cn_csr``
      - 1
-     - 25,044
-     - 3,465.0
-     - +328.9
+     - 25,205
+     - 3,485.5
+     - +483.3
+     - +1,078.8
    * - instance
      -
-     - 15,460,967 in all
-     - 2,306,171.3 in all
+     - 15,464,909 in all
+     - 2,306,699.3 in all
      - +62.2
+     - +1,078.8 on the runs that time it
 
 Node timing
 ~~~~~~~~~~~
@@ -123,6 +141,50 @@ a level-1 binary32 drain adder (41 cells), the path that the flat cluster
 run also reports, and the ``tile.abort`` path into the drain now has
 +362.6 ps.
 
+GLB link
+~~~~~~~~
+
+The fabric used to drive each bank's request from its queue heads without
+a register, and the slice returned the grant without one, so the round
+trip from the fabric's queues through a node's bank arbiter and back into
+the queue pointers fell between the fabric and node runs, and each run
+budgeted a fifth of the period for the other's part. The link is now
+registered in both directions (Cenote-NPU architecture, section Global
+buffer), and ``make synth-glb-link`` times it whole. It synthesizes
+``cn_glb_fabric`` and the eight ``cn_glb`` slices under one top
+(``syn/cn_glb_link.sv``), with the compute ports of every slice as top
+ports, and keeps every module so that its report can list the worst path
+across the link in each direction. Synthesis places no wires, so the link
+slack is the time left for the wire between the fabric and the farthest
+node.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure of ``make synth-glb-link``
+     - value (WC)
+   * - cells and area
+     - 255,628, 251,851.2 um2 with the 64 bank macros
+   * - worst setup slack
+     - +809.3 ps, compute ``port_req`` to ``port_gnt`` through a bank
+       arbiter
+   * - reset slack
+     - +822.9 ps
+   * - worst path from the fabric into a slice
+     - +1,475.1 ps, injection lane register to the write data of a macro
+       (11 cells)
+   * - worst path from a slice into the fabric
+     - +1,481.0 ps, the slice's ``rvalid`` register into an order-buffer
+       slot (11 cells)
+
+The credit return, the old round trip's second half, now starts at a
+slice register, and its worst path into the fabric's queue counters has
++1,310.3 ps in ``make synth-cn_glb_fabric`` against the port delay of the
+SDC. The three-deep DMA queues of the two banks add 4,127 cells to the
+slice (``make synth-cn_glb``, 14,002 against 9,875), and with the link
+registers, credit counters and tag queues the fabric run grew from 135,392
+to 139,447 cells.
+
 Other units
 ~~~~~~~~~~~
 
@@ -141,9 +203,9 @@ synth``.
      - 33,176.9
      - +436.3
    * - ``make synth-cn_glb`` (RAM macros included in the area)
-     - 9,875
-     - 28,345.8
-     - +737.9
+     - 14,002
+     - 28,943.4
+     - +738.9
    * - ``make synth-cn_pnoc``
      - 29,488
      - 3,834.7
@@ -157,8 +219,12 @@ synth``.
      - 204,051.2
      - +191.1
 
-The post-processor, GLB and psum network runs are of this release's RTL
-before its last merges, and the router run is of the previous release. The
+The post-processor and psum network runs are of this release's RTL before
+its last merges, and the router run is of the previous release. The GLB run
+is of the slice with its DMA queues and times the paths from ``rst_n``.
+Its worst path, at +738.9 ps, runs from ``rst_n`` through the bank grant,
+which is gated with it, into the write data of a macro, and that slack is
+also its reset slack. The
 worst path of the post-processor is the value decode of the pool lane from
 the GLB read data (28 cells). ``cn_cluster`` and ``cn_pnoc`` synthesized as
 their own tops take the default 144-bit width for the psum port interface.
