@@ -51,12 +51,15 @@ streams. The DMA set-up then registers the stream fields that feed its
 multipliers and address adders, because the first run with the pad bytes
 ended at -16.2 ps on the store set-up path through the job selection.
 
-The runs of ``cn_glb_fabric``, ``cn_cmd`` and ``cn_csr`` are of the RTL
-with the registered GLB link and time the paths from ``rst_n``. The PE,
-node and DMA runs are older and were made with those paths cut, so they
-have no reset slack, their worst slack does not cover the reset paths,
-and the node run holds the slice before its DMA queues (about 4,100 cells
-fewer, section GLB link).
+The runs of ``cn_glb_fabric``, ``cn_dma``, ``cn_cmd`` and ``cn_csr`` are of
+the current RTL (the DMA with the cleared partial row of the realigner and
+the command processor with its tile-loop and front-end mends). The DMA and
+command-processor runs reported the reset slack on its own line with the
+reset paths cut from the worst slack, and as their reset slack is the
+larger, their worst slack holds with the reset paths timed. The PE and node
+runs are older and were made with those paths cut, so they have no reset
+slack, and the node run holds neither the open-tile watchdog of the cluster
+nor the slice's DMA queues (about 4,100 cells, section GLB link).
 
 .. list-table::
    :header-rows: 1
@@ -81,10 +84,10 @@ fewer, section GLB link).
      - not timed
    * - ``make synth-cn_dma``
      - 1
-     - 367,338
-     - 61,486.8
+     - 368,224
+     - 61,572.5
      - +276.8
-     - not timed
+     - +1,338.5
    * - ``make synth-cn_glb_fabric``
      - 1
      - 139,447
@@ -93,10 +96,10 @@ fewer, section GLB link).
      - +1,435.2
    * - ``make synth-cn_cmd``
      - 1
-     - 48,626
-     - 6,270.5
-     - +411.5
-     - +1,385.2
+     - 48,549
+     - 6,253.5
+     - +392.7
+     - +1,380.7
    * - ``make synth-cn_csr``
      - 1
      - 25,205
@@ -105,8 +108,8 @@ fewer, section GLB link).
      - +1,078.8
    * - instance
      -
-     - 15,464,909 in all
-     - 2,306,699.3 in all
+     - 15,466,569 in all
+     - 2,306,951.1 in all
      - +62.2
      - +1,078.8 on the runs that time it
 
@@ -442,9 +445,9 @@ The synthesis of the two reduced units, on this release's RTL, gave:
      - 5,029.4
      - +378.9
    * - synthesis of ``make pnr-cn_cmd`` (``cn_cmd_1x2``)
-     - 45,467
-     - 5,810.1
-     - +408.2
+     - 46,032
+     - 5,866.5
+     - +377.3
 
 The ``cn_pe_1x2`` row comes from the synthesis and timing steps of ``make
 pnr-cn_pe``, run without the layout steps, and the ``cn_cmd_1x2`` row from
@@ -469,9 +472,9 @@ the synthesis step of the ``make pnr-cn_cmd`` run below.
      - +44.0 / +51.6
      - 0, no unrouted net
    * - ``make pnr-cn_csr``, 40% utilization
-     - 25,672
-     - +296.6 / +809.8
-     - +43.7 / +39.9
+     - 26,512
+     - +285.0 / +805.8
+     - +42.0 / +34.6
      - 0, no unrouted net
    * - ``make pnr-cn_glb``, 40% utilization, global route
      - 18,283
@@ -485,26 +488,34 @@ the synthesis step of the ``make pnr-cn_cmd`` run below.
      - detailed route not finished
    * - ``make pnr-cn_cmd PNR_STAGE=grt`` (``cn_cmd_1x2``), 40% utilization,
        global route
-     - 48,290
-     - +38.8 / +666.7
-     - +63.4 / +42.3
+     - 49,320
+     - +19.1 / +668.3
+     - +67.8 / +43.2
      - not detail-routed
 
-Only ``cn_noc_router`` and ``cn_csr`` have been routed and signed off, both
-on the RTL of an earlier release. The runs behind the table were:
+Only ``cn_noc_router`` and ``cn_csr`` have been routed and signed off. The
+runs behind the table were:
 
 * ``cn_noc_router``. The first run, at 40% utilization, left 3,962
   violations after the first pass of its detailed route, and the second
   pass was half done when the build was stopped after two hours (3.0 GB
   peak). Its figures come from the sign-off script on the global route with
   global-route parasitics, as ``PNR_STAGE=grt`` reports them, and are not a
-  sign-off. A second run, at 10%, finished.
+  sign-off. A second run, at 10%, finished. ``make pnr-cn_noc_router
+  SYN_CORES=2`` ran again on commit 4c2c420, whose router is that of the
+  current RTL, in 55 min (detailed route 46 min, 7.6 GB) and gave the same
+  figures.
 * ``cn_csr``. A first run, on a build machine loaded several times over,
   was stopped in its detailed route, as was the first router run. ``make
   pnr-cn_csr`` then ran to the end on the RTL of the previous release
   (before PERF_FIRST_WRITE_MAX) in 3 h 6 min at a load average of 3 to 28
   on 8 cores, of which the detailed route took 2 h 40 min and 8.0 GB.
-* ``cn_glb``. ``make pnr-cn_glb`` ran on the RTL of the previous release
+  ``make pnr-cn_csr SYN_CORES=2`` ran again on commit 4c2c420, whose
+  registers are those of the current RTL, in 2 h 13 min at a load average
+  of 4 to 15 (detailed route 1 h 29 min, 8.6 GB). Its row gives that run.
+* ``cn_glb``. The row is of the slice before the registered DMA link,
+  which adds a DMA queue of three entries per bank, and the current slice
+  has not been laid out. ``make pnr-cn_glb`` ran on the RTL of the previous release
   through global route, with 18,283 cells (buffers included) at 41.2%
   utilization, 9.99% routing usage and no overflow. Its detailed route was
   20% done after 36 minutes at 14 GB and was stopped to leave the machine
@@ -535,7 +546,12 @@ on the RTL of an earlier release. The runs behind the table were:
   2 h 49 min with two threads pinned to one core beside other runs. The
   first routing iteration took 1 h 42 min and left 11,433 violations at a
   peak of 13 GB, and the run was stopped at 20% of the second, so
-  ``cn_cmd`` has no routed figures and no DRC count.
+  ``cn_cmd`` has no routed figures and no DRC count. ``make pnr-cn_cmd
+  PNR_STAGE=grt SYN_CORES=2`` ran again on the RTL of the tile-loop and
+  front-end mends (commit 770459a) in about 50 minutes, and its row gives
+  that run: 43.1% utilization, 16.2% routing usage with no overflow and no
+  negative slack with global-route parasitics. As a run stopped after
+  global route, its sign-off step reports FAIL.
 
 GLB timing
 ~~~~~~~~~~
