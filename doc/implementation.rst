@@ -514,8 +514,12 @@ runs behind the table were:
   registers are those of the current RTL, in 2 h 13 min at a load average
   of 4 to 15 (detailed route 1 h 29 min, 8.6 GB). Its row gives that run.
 * ``cn_glb``. The row is of the slice before the registered DMA link,
-  which adds a DMA queue of three entries per bank, and the current slice
-  has not been laid out. ``make pnr-cn_glb`` ran on the RTL of the previous release
+  which adds a DMA queue of three entries per bank. ``make pnr-cn_glb
+  PNR_STAGE=grt SYN_CORES=2`` on the current slice (commit 1a9a91c)
+  stopped in clock tree synthesis after 18 minutes, when the hold repair
+  of the paths from the inputs into the queue registers reached the
+  maximum buffer count (RSZ-0060) with -284.4 ps of hold left, as the
+  input-side change of section GLB timing did. ``make pnr-cn_glb`` ran on the RTL of the previous release
   through global route, with 18,283 cells (buffers included) at 41.2%
   utilization, 9.99% routing usage and no overflow. Its detailed route was
   20% done after 36 minutes at 14 GB and was stopped to leave the machine
