@@ -9,6 +9,8 @@ worst=
 worst_reset=
 status=0
 
+less() { awk -v a="$1" -v b="$2" 'BEGIN { exit !(a < b) }'; }
+
 for run in "$@"; do
   design=${run%%:*}
   count=1
@@ -40,7 +42,7 @@ for run in "$@"; do
         continue
       fi
       reset_text="reset slack $reset ps"
-      if [ -z "$worst_reset" ] || awk -v a="$reset" -v b="$worst_reset" 'BEGIN { exit !(a < b) }'; then
+      if [ -z "$worst_reset" ] || less "$reset" "$worst_reset"; then
         worst_reset=$reset
       fi
       ;;
@@ -49,7 +51,7 @@ for run in "$@"; do
   echo "$design x $count: $cells cells, $area um2, worst setup slack $slack ps, $reset_text at WC"
   total_cells=$((total_cells + count * cells))
   total_area=$(awk -v t="$total_area" -v n="$count" -v a="$area" 'BEGIN { printf "%.1f", t + n * a }')
-  if [ -z "$worst" ] || awk -v a="$slack" -v b="$worst" 'BEGIN { exit !(a < b) }'; then
+  if [ -z "$worst" ] || less "$slack" "$worst"; then
     worst=$slack
   fi
 done
@@ -63,8 +65,7 @@ fi
 reset_text="no rst_n"
 [ -n "$worst_reset" ] && reset_text="worst reset slack $worst_reset ps"
 summary="$total_cells cells, $total_area um2, worst setup slack $worst ps, $reset_text at WC"
-if awk -v slack="$worst" 'BEGIN { exit !(slack < 0) }' ||
-  { [ -n "$worst_reset" ] && awk -v slack="$worst_reset" 'BEGIN { exit !(slack < 0) }'; }; then
+if less "$worst" 0 || { [ -n "$worst_reset" ] && less "$worst_reset" 0; }; then
   echo "FAIL synth: $summary"
   exit 1
 fi
