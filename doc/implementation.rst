@@ -37,29 +37,16 @@ GLB banks and the PE register files). ``make synth`` and every ``synth-*``
 target fail when a report is missing, when the worst slack or the reset
 slack is negative, or when a design with ``rst_n`` reports no reset slack.
 
-We ran the steps of ``make synth`` on this release's RTL as targets of
-their own (``make synth-cn_pe``, ``synth-cn_node`` and so on), two at a
-time on a shared 8-core machine. The node run is of the RTL as released.
-The DMA run is of the RTL with the merged slice pairs of loads, which left
-the worst slack as it was (into ``limit_m1`` of the store set-up) and
-added 851 cells.
-The other units were synthesized before the last changes to the cluster
-drain, which none of them contains, and to ``cn_fifo``, whose new ``BANKS``
-parameter they leave at its default of one array. ``cn_dma`` and
-``cn_cmd`` were synthesized again with the element pad bytes of the load
-streams. The DMA set-up then registers the stream fields that feed its
-multipliers and address adders, because the first run with the pad bytes
-ended at -16.2 ps on the store set-up path through the job selection.
-
-The runs of ``cn_glb_fabric``, ``cn_dma``, ``cn_cmd`` and ``cn_csr`` are of
-the current RTL (the DMA with the cleared partial row of the realigner and
-the command processor with its tile-loop and front-end mends). The DMA and
-command-processor runs reported the reset slack on its own line with the
-reset paths cut from the worst slack, and as their reset slack is the
-larger, their worst slack holds with the reset paths timed. The PE and node
-runs are older and were made with those paths cut, so they have no reset
-slack, and the node run holds neither the open-tile watchdog of the cluster
-nor the slice's DMA queues (about 4,100 cells, section GLB link).
+We ran ``make synth SYN_CORES=2`` on commit caf2a63, the RTL of the mends
+to the discarded loads, the tile loop, the drain count, the open-tile
+watchdog, the fault records and the GLB link. Its synthesis steps ran first
+as targets of their own on a shared 8-core machine, ``synth-cn_pe`` and
+``synth-cn_node`` in one chain (53 min) beside the other four units in a
+second, and ``make synth`` then found every netlist in place, repeated the
+timing steps and wrote the instance report (8 min 40 s). Every run times
+the reset paths. The DMA, fabric, command-processor and register runs gave
+the same figures as their runs on the same RTL before. The PE came out 771
+cells smaller than in its last run, a difference we have not traced.
 
 .. list-table::
    :header-rows: 1
@@ -72,16 +59,16 @@ nor the slice's DMA queues (about 4,100 cells, section GLB link).
      - reset slack (ps, WC)
    * - ``make synth-cn_pe`` (register files as macros)
      - 128
-     - 56,609
-     - 8,016.8
-     - +383.1
-     - not timed
+     - 55,838
+     - 7,934.7
+     - +375.8
+     - +1,492.4
    * - ``make synth-cn_node`` (the 16 PEs as the PE model)
      - 8
-     - 1,860,643
-     - 277,050.6
-     - +62.2
-     - not timed
+     - 1,883,859
+     - 279,161.8
+     - +73.6
+     - +422.9
    * - ``make synth-cn_dma``
      - 1
      - 368,224
@@ -106,12 +93,12 @@ nor the slice's DMA queues (about 4,100 cells, section GLB link).
      - 3,485.5
      - +483.3
      - +1,078.8
-   * - instance
+   * - instance (``make synth``)
      -
-     - 15,466,569 in all
-     - 2,306,951.1 in all
-     - +62.2
-     - +1,078.8 on the runs that time it
+     - 15,652,297 in all
+     - 2,323,840.7 in all
+     - +73.6
+     - +422.9
 
 Node timing
 ~~~~~~~~~~~
@@ -138,11 +125,11 @@ path into the cluster drain:
 The 16 PE queues of the drain are pushed and popped together, so they are
 now one queue under one set of pointers, with its storage kept as 16 arrays
 of 256-bit words (the ``BANKS`` parameter of ``cn_fifo``), and the pop
-drives a few flops. The node then met timing with +62.2 ps. Its worst path
-runs from the PE enable bits of the configuration into the align stage of
-a level-1 binary32 drain adder (41 cells), the path that the flat cluster
-run also reports, and the ``tile.abort`` path into the drain now has
-+362.6 ps.
+drives a few flops. The node then met timing with +62.2 ps. On the mended
+RTL it has +73.6 ps, and its worst path still runs from the PE enable bits
+of the configuration into the align stage of a level-1 binary32 drain adder
+(42 cells), the path that the flat cluster run also reports. The
+``tile.abort`` path now ends in the sequencer's drain count, with +292.3 ps.
 
 GLB link
 ~~~~~~~~
