@@ -7,7 +7,7 @@ reported only faults they could show. A second reading of the plan added
 cases S1 to S4, and our review of fully connected layers of any size added
 S5 to S8, and our review of depthwise node bands and pooling across tiles
 added S20 and S21. Faults found in testing after the release, each with
-its failing case, added S24 to S30. Each row gives the failing case, its severity, the fix now
+its failing case, added S24 to S31. Each row gives the failing case, its severity, the fix now
 in the design, and the test or run that covers it. Where that test does not
 exist yet, the row says so.
 
@@ -556,3 +556,12 @@ exist yet, the row says so.
        negative.
      - ``make synth-glb-link`` (fabric with its slices), ``unit-glb`` and
        the synthesis reports of ``make synth``.
+   * - S31
+     - With iact or weight files of 512 entries, a depth the cluster accepts,
+       the sequencer compares each release with the depth cast to the
+       nine-bit release width, which is zero. Every offset then saturates and
+       the first step of a tile never issues.
+     - minor
+     - The releases compare with the depths at 32 bits.
+     - ``unit-cluster_deep``, the cluster testbench with four PEs and
+       512-entry iact and weight files.

@@ -156,9 +156,11 @@ module cn_cluster_seq
   assign iact_entry = address[OUT_IACT][ADDR_W-1:BYTE_SEL_W];
   assign iact_low_sum = {1'b0, iact_entry[IACT_ADDR_W-1:0]} + {1'b0, iact_release_q[IACT_ADDR_W-1:0]};
   assign wgt_low_sum = {1'b0, address[OUT_WGT][WGT_ADDR_W-1:0]} + {1'b0, wgt_release_q[WGT_ADDR_W-1:0]};
-  assign iact_offset = (iact_entry >= IACT_ENTRY_W'(IACT_DEPTH) || iact_release_q >= RELEASE_W'(IACT_DEPTH))
+  // The releases compare with the depths at 32 bits, because a depth of 512
+  // cast to the release width is zero and would saturate every offset.
+  assign iact_offset = (iact_entry >= IACT_ENTRY_W'(IACT_DEPTH) || 32'(iact_release_q) >= IACT_DEPTH)
       ? IACT_OFFSET_W'(IACT_DEPTH) : iact_low_sum;
-  assign wgt_offset = (address[OUT_WGT] >= ADDR_W'(WGT_DEPTH) || wgt_release_q >= RELEASE_W'(WGT_DEPTH))
+  assign wgt_offset = (address[OUT_WGT] >= ADDR_W'(WGT_DEPTH) || 32'(wgt_release_q) >= WGT_DEPTH)
       ? WGT_OFFSET_W'(WGT_DEPTH) : wgt_low_sum;
 
   always_comb begin
