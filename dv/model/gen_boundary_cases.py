@@ -20,7 +20,7 @@ GENERATOR = "dv/model/gen_boundary_cases.py"
 ELEMENT_BYTES = (1, 2, 3, 4, 5, 7, 8, 9, 13, 14, 15, 16, 17, 23, 24, 31, 32, 33, 40, 47)
 ECC_ARM_DOUBLE = gen_dma_cases.ECC_ARM_DOUBLE
 BEATS_PER_BURST = 8
-SWEEP_OFFSETS = 44                # doorbell offsets 0 to 43 from the first beat of the last burst
+COARSE_OFFSETS = (0, 800, 20)     # doorbell offsets of a coarse sweep, as start, stop and step
 SWEEP_MAX_TILE_CYCLES = 600
 CODE_LOAD_ERROR = 4
 CODE_ECC = 6
@@ -375,7 +375,7 @@ def tile_code(d, n):
     return sum(t << 8 * level for level, t in enumerate(cn_hw.tile_indices(n, d.tile_counts)))
 
 
-def sweep_case(name, seed, last, offsets=range(SWEEP_OFFSETS)):
+def sweep_case(name, seed, last, offsets=range(*COARSE_OFFSETS)):
     """Doorbells of ring 0 at every cycle offset around the start of one tile of a multi-tile conv."""
     rng = np.random.default_rng(seed)
     drawers = [gen_random.draw_conv, gen_random.draw_channel_tiles, gen_random.draw_channel_tiles]
@@ -469,8 +469,7 @@ def sweep_case(name, seed, last, offsets=range(SWEEP_OFFSETS)):
             "completes": ["a", "b"], "script": script}
     if saved:
         spec["buffers"] = {"save": save_bytes}
-    return spec, {"tile": k, "tiles": mapping.tiles, "codes": (tile_code(d, k), tile_code(d, k + 1)),
-                  "saved": saved, "layer": layer}
+    return spec, {"tile": k, "tiles": mapping.tiles, "saved": saved, "layer": layer}
 
 
 def check_sweep(case_dir, tile):
@@ -518,6 +517,17 @@ def fine_window(log, margin=8):
 
 # FAMILY C: SINGLE-COPY OUTPUTS UNDER SLOW STORES
 
+def draw_wide_output(rng, number_format):
+    """A row-stationary 1 x 1 conv over eight nodes with 1 to 16 KiB of output a tile."""
+    strip = int(rng.choice([8, 16]))
+    layer = {"kind": "conv",
+             "shape": {"H": int(rng.integers(1, 3)), "W": strip * int(rng.integers(2, 5)), "C": int(rng.choice([8, 16])),
+                       "M": int(rng.choice([128, 256, 384, 512])), "R": 1, "S": 1, "stride": 1, "pads": [0, 0, 0, 0]},
+             "quant": {"pad_value": 0, "zero_point": int(rng.integers(-8, 9))},
+             "mapping": {"nodes": 8, "dataflow": "row stationary", "group": 1, "blocks": 8, "strip": strip}}
+    return gen_random.with_format(layer, rng, "int8" if number_format == "int4" else number_format)
+
+
 PLAIN_OUTPUT = [{"word": 56, "clear_bits": 0x4}, {"word": 122, "clear_bits": 0x2000}]
 
 
@@ -551,13 +561,14 @@ def slow_script(rng, names, rings, tiles, regions):
 def plain_output_case(name, seed, out_root):
     """Convolutions of several tiles whose output region and store are made plain after mapping."""
     rng = np.random.default_rng(seed)
-    drawers = [gen_random.draw_conv, gen_random.draw_channel_tiles, gen_random.draw_row_stationary]
+    drawers = [gen_random.draw_conv, gen_random.draw_channel_tiles, gen_random.draw_row_stationary,
+               draw_wide_output, draw_wide_output, draw_wide_output]
     for _ in range(20):
         layers = {}
         tiles = []
         for j in range(int(rng.integers(1, 4))):
             layer, mapping = draw_mapped(rng, drawers, ("int8", "int8", "int4", "e4m3", "e5m2"),
-                                         lambda m: 3 <= m.tiles <= 12 and m.descriptor.ppu.enable
+                                         lambda m: 2 <= m.tiles <= 12 and m.descriptor.ppu.enable
                                          and m.descriptor.ppu.out_streaming and m.descriptor.store.streaming)
             layer["corrupt"] = PLAIN_OUTPUT
             layers[f"layer{j}"] = layer
@@ -698,8 +709,6 @@ def family_cases(seed, families, out_root, counts):
                     continue
             spec, info = sweep_case(name, base + 100 + k, last, offsets)
             check_sweep(write_spec(name, spec, out_root), info["tile"])
-            (out_root / name / "sweep.json").write_text(json.dumps({"ring_codes": info["codes"],
-                                                                    "tile": info["tile"]}) + "\n")
             print(f"{name}: tile {info['tile']} of {info['tiles']}, save {info['saved']}, "
                   f"{info['layer']['shape']} {info['layer']['mapping']} {info['layer'].get('format', 'int8')}")
             written.append(name)
@@ -717,7 +726,8 @@ def family_cases(seed, families, out_root, counts):
     return written
 
 
-SUITE_SWEEPS = (("boundary_sweep_last", 4104, True), ("boundary_sweep_middle", 4105, False))
+SUITE_SWEEPS = (("boundary_sweep_last", 4104, True), ("boundary_sweep_middle", 4105, False),
+                ("boundary_sweep_last_psum", 2100, True))
 
 
 def suite(scratch, calibration):
@@ -727,7 +737,7 @@ def suite(scratch, calibration):
     """
     if calibration is None:
         for name, seed, last in SUITE_SWEEPS:
-            spec, info = sweep_case(name, seed, last, range(0, 800, 20))
+            spec, info = sweep_case(name, seed, last)
             check_sweep(write_spec(name, spec, scratch), info["tile"])
             print(f"{name}: coarse sweep written to {scratch}")
         return
@@ -758,7 +768,7 @@ def main():
     parser.add_argument("--repeats", type=int, default=10)
     parser.add_argument("--sweeps", type=int, default=2)
     parser.add_argument("--slow", type=int, default=4)
-    parser.add_argument("--offsets", type=int, nargs=3, default=[0, SWEEP_OFFSETS, 1],
+    parser.add_argument("--offsets", type=int, nargs=3, default=list(COARSE_OFFSETS),
                         help="doorbell offsets of the sweeps, as start, stop and step")
     parser.add_argument("--calibration", type=Path,
                         help="logs of a coarse sweep, whose first change of outcome places the fine sweep")
