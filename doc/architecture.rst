@@ -737,6 +737,11 @@ takes the defaults below.
      - 8
      - DMA write bursts awaiting B
 
+``DRAIN_DEPTH`` and ``WRITE_BURSTS`` must be at least 2, because an INT4
+drain step pushes two words into each PE queue and the DMA write side keeps
+two acknowledgement entries in reserve. Elaboration stops with an error
+below that.
+
 With one lane word the post-processor takes one drain word per cycle, as in
 FP8 mode, and its unit testbench passes at that size when built with
 ``-GLANE_WORDS=1``. The 1 x 2 build is not simulated. Only ``make lint`` and

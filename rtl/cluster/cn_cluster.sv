@@ -121,6 +121,11 @@ module cn_cluster
     $error("cn_cluster: register file depths must be powers of two");
   end
 
+  // An INT4 drain step pushes two words into every PE queue at once.
+  if (DRAIN_DEPTH < 2) begin : g_bad_drain
+    $error("cn_cluster: DRAIN_DEPTH must be at least 2");
+  end
+
   // ==========================================================================
   // CONFIGURATION
   // ==========================================================================

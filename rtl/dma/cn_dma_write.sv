@@ -84,6 +84,11 @@ module cn_dma_write
   ack_entry_t ack_in;
   logic [AXI_DATA_W-1:0] byte_mask;
 
+  // The room check below keeps two acknowledgement entries in reserve.
+  if (ACK_DEPTH < 2) begin : g_bad_ack_depth
+    $error("cn_dma_write: ACK_DEPTH must be at least 2");
+  end
+
   always_comb begin
     for (int i = 0; i < AXI_STRB_W; i++) byte_mask[8*i+:8] = {8{piece.strb[i]}};
     cut = piece.last || (piece.ecc_error && !dropping);
