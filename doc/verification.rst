@@ -75,7 +75,9 @@ Performance cases
 
 The figures below come from simulation of the full 2 x 4 instance with
 DRAM latency random between 100 and 400 cycles and 10% random
-back-pressure on every AXI channel, seed 1, measured by ``make top``.
+back-pressure on every AXI channel, seed 1, measured by ``make top
+JOBS=3 CASE_JOBS=3`` on commit caf2a63. Figures stated as earlier ones
+come from earlier runs on older RTL and were not measured again.
 Utilization and the measurement windows are defined in the Cenote-NPU
 architecture, section Performance targets.
 
@@ -87,23 +89,24 @@ architecture, section Performance targets.
      - measured
    * - ``perf_conv3x3_56``, INT8 3x3 conv, C = M = 64, 56 x 56 output
      - at least 85% utilization
-     - 90.1% (125,288 cycles)
+     - 90.0% (125,374 cycles)
    * - ``perf_depthwise3x3_28``, 3x3 depthwise, 128 channels
      - at least 60%
      - 63.0% over the compute window (1,400 cycles of BUSY_CYCLES, two
        tiles). BUSY_CYCLES counts only cycles in which a tile computes, so
        the wait for the input of the second band between the tiles is left
        out, as the input is taken as resident. End to end the layer runs at
-       9.4% (9,371 cycles, was 6.4% before loads merged slice pairs and
+       9.1% (9,643 cycles, was 6.4% before loads merged slice pairs and
        2.0% before slice-mode stores), against a DRAM bound of 7,181 cycles
        for its 229,792 bytes at 32 bytes per cycle, of which the run
-       reaches 76.6%. Seeds 2 and 3 (``SEED=2`` and ``SEED=3``) give 74.2%
-       (9,674 cycles) and 74.4% (9,658 cycles)
+       reaches 74.5%. Seeds 2 and 3 (``SEED=2`` and ``SEED=3``) have not
+       run on this RTL. On the earlier RTL, which gave 76.6% (9,371 cycles)
+       on seed 1, they gave 74.2% (9,674 cycles) and 74.4% (9,658 cycles)
    * - ``perf_depthwise3x3_28_c256``, 3x3 depthwise, 256 channels, 28 x
        28, two channel tiles of two bands each, ``"serial_loads": true``
      - at least 60%, the figure of the 128-channel target
      - 63.0% over the compute window (2,800 cycles of BUSY_CYCLES, four
-       tiles), 8.1% end to end (21,797 cycles, 66.4% of the DRAM bound).
+       tiles), 8.1% end to end (21,896 cycles, 66.1% of the DRAM bound).
        Before loads merged slice pairs, the default mapping, whose next
        load overlaps the compute tile, reached 57.1% (3,088 cycles) and
        7.2% end to end (24,629 cycles), because the load writes both banks
@@ -112,129 +115,132 @@ architecture, section Performance targets.
        blocks of 16 columns storing 14 each, default mapping
      - none
      - 55.6% over the compute window (4,405 cycles of BUSY_CYCLES, two
-       tiles), 16.8% end to end (14,552 cycles). The blocks compute 32
+       tiles), 16.9% end to end (14,478 cycles). The blocks compute 32
        columns for 28. Before loads merged slice pairs, ``"serial_loads":
        true`` kept the window at 4,405 cycles while the layer took 24,887
        cycles
    * - ``perf_fc_bandwidth``, batch-1 fully connected
      - at least 90% of the read bound
-     - 90.7% (1,082,144 bytes in 37,275 cycles), with no stall injected on
+     - 91.0% (1,082,144 bytes in 37,144 cycles), with no stall injected on
        R as the target specifies and 10% on the other channels. The case
-       then runs the layer again with 10% on R too and prints 82.6%
-       (40,956 cycles) beside it
+       then runs the layer again with 10% on R too and prints 82.4%
+       (41,038 cycles) beside it
    * - ``preempt_latency_tile``, ``preempt_latency``,
        ``preempt_latency_early``, ``preempt_latency_pool_rows``,
-       priority-0 preemption latency
+       ``preempt_latency_static``, priority-0 preemption latency
      - at most TILE_LIMIT + 2,048 cycles
-     - 1,397 cycles to the first weight read, the worst of 21 doorbells
+     - 1,336 cycles to the first weight read, the worst of 21 doorbells
        near the start, the middle and the end of 3,746-cycle tiles of a
        conv with no live psums. The first weight data of the new job came
-       at most 1,543 cycles after its doorbell, its first GLB write at most
-       4,917 cycles (PERF_FIRST_WRITE_MAX), and the old ring read PREEMPTED
-       at most 5,267 cycles after it. With a conv that carries psums across
+       at most 1,494 cycles after its doorbell, its first GLB write at most
+       5,046 cycles (PERF_FIRST_WRITE_MAX), and the old ring read PREEMPTED
+       at most 5,385 cycles after it. With a conv that carries psums across
        tiles the worst of 20 doorbells (14 across a tile, 3 during a save,
-       3 during a restore) was 2,042 cycles, and PREEMPTED came at most
-       5,349 cycles after the doorbell. With no back-pressure on AW and W
-       the worst was 2,439 cycles, and a first weight read came before the
-       last AW of the old save at 15 of 17 doorbells (PERF_FIRST_WRITE_MAX
-       5,429, against TILE_LIMIT + 4,096). With a conv that pools across
+       3 during a restore) was 1,697 cycles, and PREEMPTED came at most
+       6,095 cycles after the doorbell. With no back-pressure on AW and W
+       the worst was 1,655 cycles, and a first weight read came before the
+       last AW of the old save at 17 of 17 doorbells (PERF_FIRST_WRITE_MAX
+       5,472, against TILE_LIMIT + 4,096). With a conv that pools across
        row tiles (3 x 3 stride-2 max pool, 2,892-cycle tiles) the worst of
-       14 doorbells was 1,236 cycles, first weight data 1,415 cycles,
-       PREEMPTED 3,568 cycles and PERF_FIRST_WRITE_MAX 3,221
+       14 doorbells was 1,184 cycles, first weight data 1,335 cycles,
+       PREEMPTED 3,604 cycles and PERF_FIRST_WRITE_MAX 3,258. With a conv
+       without a psum region, which needs no save, the worst of 20
+       doorbells was 1,328 cycles and PREEMPTED came at most 2,212 cycles
+       after the doorbell
    * - ``perf_conv3x3_56_int4``, the INT8 conv shape with INT4 weights
      - at least 85% of 2,048 MACs per cycle
-     - 85.4% (66,100 cycles), as a row split into two bands on the mesh
+     - 85.4% (66,126 cycles), as a row split into two bands on the mesh
        rows with one block of 16 channels per column, the two iact planes
        of a band on separate banks and the bands sent from nodes that send
        no weights (was 82.8% with both planes on one bank, 75.8% as four
        psum chains of two)
    * - ``perf_conv3x3_56_e4m3``, the INT8 conv shape in E4M3
      - at least 85% of 512 MACs per cycle
-     - 94.9% (237,856 cycles)
+     - 94.8% (238,079 cycles)
    * - ``perf_fc_bandwidth_int4``, batch-1 fully connected with INT4
        weights
      - at least 90% of the read bound
-     - 91.3%
+     - 91.1%
    * - ``perf_fc_k4096_n4096``, batch-1 fully connected, K = N = 4,096
      - at least 90% of the read bound
-     - 97.9% (17,039,904 bytes in 543,901 cycles), on eight nodes of two
+     - 97.8% (17,039,904 bytes in 544,307 cycles), on eight nodes of two
        PEs in 32 N tiles and 4 K tiles of 1,024. Against the 16,814,080
        bytes of the weights, input and parameters alone the run reaches
-       96.6%, because the input and the parameters are read again for
+       96.5%, because the input and the parameters are read again for
        every tile
    * - ``perf_fc_k1280_n1000``, batch-1 fully connected, K = 1,280, N =
        1,000
      - at least 90% of the read bound
-     - 90.1% (1,332,768 bytes in 46,211 cycles), on eight nodes of four
+     - 90.1% (1,332,768 bytes in 46,248 cycles), on eight nodes of four
        PEs in 4 overlapping N tiles and 2 K tiles of 640. Against the
-       1,289,280 bytes of the tensors alone it reaches 87.2%, because 24
+       1,289,280 bytes of the tensors alone it reaches 87.1%, because 24
        outputs are computed twice. The same layer on seven nodes of six
        PEs, the mapper's earlier choice, reached 79.8%, and on seven nodes
        of eight PEs 82.4%
    * - ``perf_conv3x3_56_maxpool``, the INT8 conv shape with a fused 3 x 3
        stride-2 max pool (pad 1)
      - at most 10% more cycles than the convolution alone (137,816)
-     - 132,490 cycles, 5.7% more than ``perf_conv3x3_56``
+     - 132,540 cycles, 5.7% more than ``perf_conv3x3_56``
    * - ``perf_grouped3x3_28``, 3x3 grouped conv, 28 x 28
      - none
-     - 46.1% end to end (15,320 cycles), 68.4% over the compute window
+     - 45.0% end to end (15,680 cycles), 68.4% over the compute window
        (10,318 cycles), with the two iact planes on separate banks and
        merged slice pairs on loads (was 37.7% with single slices, and 36.9%
        and 61.2% with both planes on one bank)
    * - ``perf_conv3x3_c512_chain``, 3x3 conv, C = 512, M = 8, 14 x 14, one
        psum chain of eight
      - none
-     - 39.7% end to end (17,764 cycles), 53.9% over the compute window
+     - 40.1% end to end (17,586 cycles), 53.9% over the compute window
        (13,090 cycles). The clusters wait on a psum entry for 32,200 of
        their 64,512 MAC steps (PERF_STALL_DRAIN), because strips of two
        pixels update one psum entry every second step
    * - ``perf_conv3x3_38_c64``, INT8 3x3 conv, C = M = 64, 38 x 38 output
        (strips of 5, the last one past the edge)
      - at least 70%
-     - 81.7% (63,657 cycles)
+     - 81.6% (63,724 cycles)
    * - ``perf_conv3x3_90x160_c64``, INT8 3x3 conv, C = M = 64, 90 x 160
        output in two width tiles
      - at least 70%
-     - 87.8% (590,286 cycles)
+     - 87.8% (590,448 cycles)
    * - ``perf_conv3x3_19_c128``, INT8 3x3 conv, C = M = 128, 19 x 19
        output in 7 strips of 3
      - at least 70%
-     - 43.5% (119,577 cycles) in seven strips, on the RTL with disabled
+     - 43.4% (119,886 cycles) in seven strips, on the RTL with disabled
        PEs holding their register files clear (Design review, S6 and S13).
        Before that fix ``cn_pe_rf_checker`` stopped the run. With every PE
        enabled
-       (``mapping_conv3x3_19_c128_eight_strips``) it reaches 42.0% (123,626
+       (``mapping_conv3x3_19_c128_eight_strips``) it reaches 42.0% (123,657
        cycles), reloading the weights of both output-channel tiles for every
        tile. With resident weights in seven strips
        (``mapping_conv3x3_19_c128_resident``, the planner's choice) it
-       reaches 62.4% (83,359 cycles against 69,120 MAC cycles, 75.2% ideal),
-       the best figure, below the target. In eight strips it reached 62.1%
-       (83,733 cycles)
+       reaches 62.3% (83,397 cycles against 69,120 MAC cycles, 75.2% ideal),
+       the best figure, below the target. In eight strips, in an earlier
+       run, it reached 62.1% (83,733 cycles)
    * - ``perf_conv3x3_28_c256_maxpool``, INT8 3x3 conv, C = M = 256, 28 x 28
        output, 2 x 2 stride-2 max pool, output-channel and channel tiles
      - at least 70%
-     - 64.5% (700,547 cycles) in 7 strips of 4, on the RTL with disabled
+     - 64.5% (700,572 cycles) in 7 strips of 4, on the RTL with disabled
        PEs holding their register files clear. With every PE enabled
        (``mapping_conv3x3_28_c256_maxpool_eight_strips``) it reaches 61.8%
-       (730,790 cycles against 516,096 MAC cycles, 87.5% ideal), below the
+       (731,239 cycles against 516,096 MAC cycles, 87.5% ideal), below the
        target. Two channel tiles keep the weights out of the GLB, so every
        tile loads its own
    * - ``perf_stem_conv3x3_s2_c3_112``, 3x3 stride-2 conv, C = 3, M = 32,
        112 x 112 output
      - none
-     - 3.5% (303,733 cycles) in INT8. Three channels fill 3 of the 16
+     - 4.0% (266,647 cycles) in INT8. Three channels fill 3 of the 16
        channels of an iact entry and 32 output channels half the lanes of
        eight nodes
    * - ``perf_stem_conv3x3_s2_c3_112_e4m3``, the stem in E4M3, mapped by
        the planner
      - none
-     - 6.9% of 512 MACs per cycle (305,411 cycles), in 112 tiles of 2,016
+     - 6.9% of 512 MACs per cycle (305,347 cycles), in 112 tiles of 2,016
        MAC cycles (9.4% estimated)
    * - ``preempt_restore_eight``, psum save and restore of eight nodes
        (32 KiB)
      - none
-     - save at most 2,647 cycles (first AW to last B), restore at most
-       2,429 cycles (first AR to last R beat), over three preemptions
+     - save at most 2,941 cycles (first AW to last B), restore at most
+       2,414 cycles (first AR to last R beat), over three preemptions
 
 The known issues of the release that concern performance show in the
 measured cases as follows:
@@ -242,14 +248,15 @@ measured cases as follows:
 * The input load of ``perf_depthwise3x3_28`` is walked two 16-byte slices
   a cycle as merged pairs, and the slice-rate test of ``unit-dma`` reads
   the same pattern at 0.892, 0.883 and 0.896 R beats a cycle on seeds 1 to
-  3 (0.46 with single slices). The layer still takes 9,371 cycles end to
+  3 (0.46 with single slices). The layer still takes 9,643 cycles end to
   end against the 7,181 cycles of its DRAM traffic. We have not measured
   where the remaining cycles go. Slice stores other than 16-byte slices
   with an even slice count form full bursts at one GLB row a cycle.
 * A depthwise tile computes more slowly while the next tile's load writes
   the GLB. Over the four tiles of ``perf_depthwise3x3_28_c256`` this cost
-  288 cycles (3,088 against 2,800) with the default mapping, which is why
-  that case holds each load until the compute tile before it ends.
+  288 cycles (3,088 against 2,800) with the default mapping before loads
+  merged slice pairs, which is why that case holds each load until the
+  compute tile before it ends.
 * In the depthwise compute window the iact reads of every strip, with their
   halo of S - 1 pixels, and one write per output pixel come to about one
   access per bank and cycle, and each tile starts by filling R - 1 rows
@@ -271,7 +278,7 @@ measured cases as follows:
   cycles against 14,322).
 * The pooling pass runs after the last output of a tile and before the
   tile ends, on every node at once, so its cycles add to every tile. It
-  adds 7,202 cycles to the 28 tiles of ``perf_conv3x3_56_maxpool``. It
+  adds 7,166 cycles to the 28 tiles of ``perf_conv3x3_56_maxpool``. It
   halves its work by pooling only the unit of a pixel that holds the eight
   channels of the node.
 * A layer that pools across row tiles resumes by computing the row tile
