@@ -45,10 +45,11 @@ exist yet, the row says so.
        ``unit-cmd`` (``preempting layer loads while the old tile and save
        finish``) checks that its first load is taken inside the old tile.
        ``preempt_latency_early`` requires a first weight AR before the last
-       AW of the old save (15 of its 17 points). ``preempt_latency_tile``
-       (21 doorbells across a tile, worst 1,397 cycles) and
+       AW of the old save (17 of its 17 points in ``make top`` on commit
+       caf2a63). ``preempt_latency_tile``
+       (21 doorbells across a tile, worst 1,336 cycles) and
        ``preempt_latency`` (20 doorbells with live psums, during saves and
-       restores too, worst 2,042 cycles) measure the bound of 6,144
+       restores too, worst 1,697 cycles) measure the bound of 6,144
        cycles.
    * - R3
      - Held reorder-buffer data of a new layer drains into a region that
@@ -116,7 +117,7 @@ exist yet, the row says so.
        sit in different banks and the fabric writes two rows per cycle.
      - ``unit-glb`` measures two rows per cycle. The DMA walks one run per
        cycle, so the fully connected mapping uses 32-byte runs that change
-       node every run. ``perf_fc_bandwidth`` reaches 90.7% of the bound.
+       node every run. ``perf_fc_bandwidth`` reaches 91.0% of the bound.
    * - R8
      - Full-size register files make a two-cluster layout about a million
        cells.
@@ -196,7 +197,7 @@ exist yet, the row says so.
        preemption test.
      - The mapper refuses a mapping whose tile estimate exceeds the
        case's TILE_LIMIT. ``conv3x3_c_split_psum`` runs the split mapping,
-       and it and the four ``preempt_latency*`` cases run with TILE_LIMIT
+       and it and the five ``preempt_latency*`` cases run with TILE_LIMIT
        4,096 and expect TILE_OVERRUNS to read 0 at the end.
    * - R19
      - A 19 x 19 conv in strips of 7, 7 and 5 with a fused 3 x 3 stride-2
