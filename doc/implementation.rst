@@ -48,6 +48,14 @@ the reset paths. The DMA, fabric, command-processor and register runs gave
 the same figures as their runs on the same RTL before. The PE came out 771
 cells smaller than in its last run, a difference we have not traced.
 
+The sequencer's release compare changed after that run, so that a
+512-entry register file does not saturate every offset. A Yosys
+equivalence check (``equiv_simple`` and ``equiv_induct``) of
+``cn_cluster_seq`` before and after the change, at the shipped sizes and at
+those of the 1 x 2 build, proved the two equivalent, and the guards added
+with it stop elaboration of a drain depth or write-burst count below 2
+without adding logic. We ran that check by hand, and it has no make target.
+
 .. list-table::
    :header-rows: 1
 
