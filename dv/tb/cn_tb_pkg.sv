@@ -10,6 +10,7 @@ package cn_tb_pkg;
   longint unsigned last_progress;  // cycle of the last step of the script or on the links
   longint unsigned longest_stall;
   int unsigned fail_messages_left = 200;
+  bit finished;  // the result has been printed
 
   // Functional cover points, created by tb_top before the models.
   typedef class cn_tb_cover;
@@ -40,7 +41,12 @@ package cn_tb_pkg;
     last_progress = cycle;
   endfunction
 
+  // $finish ends the run at the end of the time step, so the caller of an
+  // abort goes on until then and can reach the end of the script as well.
+  // The result is printed once, by the first of them.
   function automatic void finish_run();
+    if (finished) return;
+    finished = 1'b1;
     note_progress();
     if (points != null) points.report();
     $display("longest stall %0d cycles", longest_stall);
