@@ -493,44 +493,15 @@ of a line exclusion is missing from its file or found there more than once,
 or when an exclusion matches nothing. Figures are rounded down. The points
 never reached are listed in ``build/cov/merged.info.missed``.
 
-The ``make coverage`` run on the RTL of commit 99432d5 built every model
-and ran the ten unit testbenches and all 226 instance cases, and every one
-of them passed. It counted 100% of lines (4,422) and 98.5% of branches
-(21,720 of 22,038).
-
-We then aimed tests at the 34 points that run missed in every instance and
-at the error logic of nodes 1, 2 and 4 to 7:
-
-* ``tb_ppu`` rounds a scaled significand up into the next binade and
-  average-pools float windows that hold one infinity;
-* ``tb_noc`` aborts a tile while the GLB holds its grants past the flush
-  window;
-* ``tb_cmd`` saturates the tile and wait counters, holds a shadow behind
-  the store group, runs a FENCE behind a layer that gives way, and checks
-  the node mask on a second command processor built for four nodes;
-* ``tb_csr`` saturates the first-write latency;
-* ``tb_dma`` takes a store job of a disabled stream;
-* the six cases from ``ecc_scrub_single_nodes`` to ``abort_flush_resume``
-  (Cenote-NPU verification, section System cases) put ECC errors, a scrub,
-  a cluster watchdog and a flush on the other nodes.
-
-The FENCE test failed on the RTL of the run, and the command processor was
-corrected (the front end now drops a FENCE fetched ahead of a yielding
-ring). Four lines got exclusions with their reasons: the two arms of
-``cn_pe_rf`` taken with ``issue`` low (``cn_cluster`` tied it high, and the
-input has since been removed with its arms and exclusions), the route-walk
-arm of ``cn_cmd_front`` in F_CHECK and the two done-with-error arms of
-``cn_cmd_tiles``.
-
-The figures below were measured on the instance data of that run, with the
-six new cases run on its instance coverage model (``scripts/run_cases.sh``
-with ``COVERAGE=1``), the unit data of every changed testbench replaced by
-``make cov-unit-cmd cov-unit-csr cov-unit-dma cov-unit-ppu cov-unit-noc
-cov-unit-cluster`` on the corrected RTL, and ``make cov-report`` over the
-242 data files. The instance data is therefore of the RTL before the
-correction of ``cn_cmd_front.sv``, and the six ``sem_pulse_fence`` cases
-that check it, which came later, were not run on a coverage model. Every
-folder passes the 90% target for lines and branches.
+We ran ``make coverage JOBS=4 CASE_JOBS=4`` on commit caf2a63, the RTL of
+the mends to the discarded loads, the tile loop, the drain count, the
+open-tile watchdog, the fault records and the GLB link, in a clean clone
+on the shared 8-core machine beside synthesis, layout and ``make top``
+runs. It took 2 h 16 min 47 s. It built every model, ran the twelve unit
+testbenches and started all 372 instance cases on seed 1, and merged 384 data
+files. Every unit testbench passed. Of the cases 361 passed and the 11
+known issues failed as listed. The line and branch report passed, and
+every folder meets the 90% target for lines and for branches.
 
 .. list-table::
    :header-rows: 1
@@ -539,53 +510,58 @@ folder passes the 90% target for lines and branches.
      - lines
      - branches
    * - ``cluster``
-     - 100% (303 of 303)
-     - 99.7% (1,518 of 1,522)
+     - 100% (297 of 297)
+     - 99.3% (1,904 of 1,917)
    * - ``cmd``
-     - 100% (918 of 918)
-     - 91.9% (2,892 of 3,145)
+     - 100% (931 of 931)
+     - 90.4% (4,614 of 5,103)
    * - ``common``
      - 100% (128 of 128)
-     - 99.7% (2,083 of 2,089)
+     - 99.6% (2,347 of 2,355)
    * - ``csr``
-     - 100% (441 of 441)
-     - 99.2% (1,082 of 1,090)
+     - 100% (444 of 444)
+     - 99.2% (1,088 of 1,096)
    * - ``dma``
-     - 100% (1,069 of 1,069)
-     - 98.7% (2,641 of 2,674)
+     - 100% (1,109 of 1,109)
+     - 96.8% (3,284 of 3,392)
    * - ``glb``
-     - 100% (317 of 317)
-     - 97.4% (3,525 of 3,617)
+     - 100% (323 of 323)
+     - 97.3% (3,744 of 3,845)
    * - ``mac``
-     - 100% (106 of 106)
-     - 100% (429 of 429)
+     - 100% (108 of 108)
+     - 99.3% (576 of 580)
    * - ``noc``
      - 100% (288 of 288)
      - 99.3% (4,297 of 4,327)
    * - ``ppu``
-     - 100% (783 of 783)
-     - 99.7% (3,750 of 3,760)
+     - 100% (789 of 789)
+     - 99.7% (3,767 of 3,777)
    * - top (``cn_top``, ``cn_node``)
-     - 100% (64 of 64)
-     - 100% (278 of 278)
+     - 100% (71 of 71)
+     - 100% (342 of 342)
    * - total
-     - 100% (4,417 of 4,417)
-     - 98.0% (22,495 of 22,931)
+     - 100% (4,488 of 4,488)
+     - 97.1% (25,963 of 26,734)
 
-The four-node command processor of ``tb_cmd`` adds 901 branch points of
-its own, of which it reaches only those of the node-mask test, so the
-``cmd`` folder falls from 98.3% to 91.9%. Without it, 186 points would
-remain, against 318 after the tests of the previous run.
+The report misses 771 branch points that have neither a test nor an
+exclusion. We read ``build/cov/merged.dat`` by hand for the points on those
+lines, and each of them is reached in at least one other instance of its
+module, so no branch is missed in every instance. Most of the misses lie
+in the command processors of the unit testbenches ``tb_cmd`` (which also
+builds a second processor of four nodes) and ``tb_cmd_reduced``, each
+counted as instances of their own, so the ``cmd`` folder has the least
+margin. The rest are mostly in the GLBs of the instance and in the DMA
+walks of the instance and of ``tb_dma``.
 
-The report still misses 436 branch points that have neither a test nor an
-exclusion. 433 of them are reached in another instance of the same module
-and missed in the others: 250 in the four-node command processor of
-``tb_cmd``, 92 in the GLBs and the rest mostly on nodes 1 to 7 of the
-instance testbench. One arm was missed in all three instances of its module,
-the arm of ``cn_cmd_layer`` in which a FENCE waited for earlier writes of
-its ring. A FENCE now ends without waiting, and the bound checker of
-``cn_cmd`` asserts that its ring has no write without a B response
-(Cenote-NPU architecture, section Command processor).
+The functional report of that run failed. The six pooling cases that
+``make cases`` leaves ungenerated (Known issues of the README) each printed
+their cover points twice, because the testbench printed its result both at
+the abort for the missing script and at the end of the empty script in the
+same time step. The testbench now prints it once, and those six cases have
+not been run on the corrected testbench with coverage. The figures below
+are over the other 366 case logs of the run. The commits after caf2a63
+also add the ``cluster_deep`` unit testbench and the eight random boundary
+cases, which were not part of the run.
 
 Functional cover points
 -----------------------
@@ -597,7 +573,7 @@ model of ``make top`` counts them as well as the coverage model, and ``make
 coverage`` prints each with its count. It fails on a point that was never
 hit unless ``dv/coverage/holes.txt`` lists it with its reason.
 
-Over the 232 case logs of the coverage report above,
+Over the 366 case logs of the coverage report above,
 ``scripts/functional_coverage.py`` counted:
 
 .. list-table::
@@ -607,32 +583,19 @@ Over the 232 case logs of the coverage report above,
      - hit
      - listed holes
      - missed
-   * - 210
-     - 120
+   * - 214
+     - 124
      - 90
      - 0
 
-The 210 points are the 208 of the crosses in the test plan and the two
-``idle`` contexts of the ECC injections (``error.ecc_single.idle`` and
-``error.ecc_double.idle``), which the testbench adds when they are first
-hit. Every hole is listed in ``dv/coverage/holes.txt`` with the reason no
-case can reach it. Most are combinations of layer kind, format and network
-mode that the reference mapper never produces, and the file says so where
-the limit is the mapper's rather than the specification's. The preemption
-instant ``drain`` cannot be told from ``compute`` at the ports and stays a
-listed hole.
-
-An earlier count, over the logs of the release's ``.ci/run`` (every case of
-``make top``, 222 cases on seed 1 on the normal instance model, and the ten
-random layers and preemptions of ``make random``), gave the same figures
-with::
-
-   python3 scripts/functional_coverage.py --holes dv/coverage/holes.txt build/tb/logs/*.log
-
-In that run ``preempt_pool_across_tiles`` still read CTX_TILE of ring 0 in
-place of ring 3 and failed that one check. The case was corrected and
-passed on its own afterwards. The count is the same without its log and
-with the log of the corrected case in its place.
+Besides the crosses of the test plan, the testbench adds the two ``idle``
+contexts of the ECC injections (``error.ecc_single.idle`` and
+``error.ecc_double.idle``) when they are first hit. Every hole is listed in
+``dv/coverage/holes.txt`` with the reason no case can reach it. Most are
+combinations of layer kind, format and network mode that the reference
+mapper never produces, and the file says so where the limit is the
+mapper's rather than the specification's. The preemption instant ``drain``
+cannot be told from ``compute`` at the ports and stays a listed hole.
 
 Formal proofs
 -------------
