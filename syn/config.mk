@@ -4,6 +4,7 @@ SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
 export PLATFORM = asap7
 export SDC_FILE = $(SYN_DIR)constraint.sdc
+export PRE_CTS_TCL = $(SYN_DIR)cts.tcl
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

@@ -33,6 +33,13 @@ if { !$global_scope && [file exists $final_odb] && [file exists $spef] } {
 }
 set_propagated_clock [all_clocks]
 
+# PORT DELAYS
+# The references are taken again on the final clock tree.
+source [file join [file dirname $::env(SDC_FILE)] port_delays.tcl]
+set port_report $::env(REPORTS_DIR)/signoff_port_delays.rpt
+reference_port_delays $port_report
+puts $out [exec cat $port_report]
+
 # Fill, tap and decap cells are left out of the count.
 set cells 0
 foreach inst [[ord::get_db_block] getInsts] {
