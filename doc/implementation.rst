@@ -5,9 +5,12 @@ We implement Cenote-NPU with the OpenROAD reference flow on ASAP7 at
 2.08 ns, from one configuration (``syn/config.mk``) and one SDC
 (``syn/constraint.sdc``). Every input and output has 20% of the period as
 its maximum delay and 5% as its minimum, and there are no timing
-exceptions. The RAM wrappers, the macros and the cells of a PE and a node
-are described in the Cenote-NPU architecture, section Implementation, and
-the reduced sizes of the layout build in its section Reduced sizes.
+exceptions. Up to placement the port delays are taken from the clock at
+the clock port, and from clock tree synthesis on from the clock at the
+unit's own registers (section Port delays). The RAM wrappers, the macros
+and the cells of a PE and a node are described in the Cenote-NPU
+architecture, section Implementation, and the reduced sizes of the layout
+build in its section Reduced sizes.
 
 Synthesis
 ---------
@@ -307,6 +310,45 @@ negative slack, and it is not detail-routed. Every unit is placed at 40%
 core utilization except the router, which has 1,468 ports for about 6,500
 cells and is placed at 10% so that its die edge has room for the pins.
 
+Port delays
+~~~~~~~~~~~
+
+A port of a unit faces a register of a neighbouring unit or of the SoC, and
+on the SoC both registers are clocked from balanced trees, so the far
+register sees the clock about as late as the near one. Before clock tree
+synthesis the clock is ideal and the port delays are taken from the clock
+port. After it, the registers and macros of a unit receive the clock
+hundreds of picoseconds after the port, and a delay still taken from the
+port turns every input path into a hold violation of that size and takes
+the same time off every output path.
+
+The flow therefore takes the port delays again once the clock tree is
+built, in front of the setup and hold repair of clock tree synthesis
+(``syn/cts.tcl``, run through the ``PRE_CTS_TCL`` hook of the flow), and
+the sign-off script does the same on the routed tree. The budgets stay at
+20% and 5% of the period. Each port delay is referenced to the clock pin
+of a register or macro that the port meets (``-reference_pin`` of
+``set_input_delay`` and ``set_output_delay``):
+
+* an input is referenced to the latest of the registers it feeds;
+* an output is referenced to the earliest of the registers that drive it;
+* where another of those registers is later (input) or earlier (output) in
+  the other corner, the maximum delay grows by the difference.
+
+No setup check across a port is then easier than with the neighbour
+clocked like any register of the unit that the port meets. The hold check
+across a port assumes the neighbour clocked like the chosen register, so
+the 5% minimum delay covers clock-to-output and wire only, and the skew
+between units is left to the SoC clock tree. Paths inside a unit see its
+own skew as before. The sign-off report lists the ports referenced, the
+range of their reference clocks and the clock latency of the unit at each
+corner, so that the integration can compare them with its own tree.
+
+The change applies to every layout from clock tree synthesis on. The
+synthesis runs time an ideal clock and are not affected. The sign-offs of
+``cn_noc_router`` and ``cn_csr`` and the global-route runs of ``cn_pe``
+and ``cn_cmd`` below were made with the delays taken from the clock port.
+
 1 x 2 build
 ~~~~~~~~~~~
 
@@ -477,10 +519,10 @@ the synthesis step of the ``make pnr-cn_cmd`` run below.
      - +42.0 / +34.6
      - 0, no unrouted net
    * - ``make pnr-cn_glb``, 40% utilization, global route
-     - 18,283
-     - -25.8 / +634.5
-     - +19.2 / -20.1
-     - not detail-routed
+     - 17,464
+     - +93.5 / +593.3
+     - +91.9 / +0.1
+     - not finished, 5,305 violations open in the second iteration
    * - ``make pnr-cn_pe`` (``cn_pe_1x2``), 40% utilization, global route
      - 39,536
      - +240.8 / not reported
@@ -504,7 +546,14 @@ runs behind the table were:
   sign-off. A second run, at 10%, finished. ``make pnr-cn_noc_router
   SYN_CORES=2`` ran again on commit 4c2c420, whose router is that of the
   current RTL, in 55 min (detailed route 46 min, 7.6 GB) and gave the same
-  figures.
+  figures. With the port delays of section Port delays, ``make
+  pnr-cn_noc_router SYN_CORES=2`` reached global route in 8 minutes, with
+  +752.8 / +1,136.3 ps of setup and +105.6 / +52.5 ps of hold (WC / BC) from
+  the sign-off script on the global route, 7,409 cells and no overflow. Its
+  detailed route ran beside that of ``cn_glb`` and was stopped after
+  30 minutes, in its third iteration with 934 violations left by the
+  second, when the two routes left less than 1.5 GB of free memory. The row
+  is still the run with the delays taken from the clock port.
 * ``cn_csr``. A first run, on a build machine loaded several times over,
   was stopped in its detailed route, as was the first router run. ``make
   pnr-cn_csr`` then ran to the end on the RTL of the previous release
@@ -513,20 +562,18 @@ runs behind the table were:
   ``make pnr-cn_csr SYN_CORES=2`` ran again on commit 4c2c420, whose
   registers are those of the current RTL, in 2 h 13 min at a load average
   of 4 to 15 (detailed route 1 h 29 min, 8.6 GB). Its row gives that run.
-* ``cn_glb``. The row is of the slice before the registered DMA link,
-  which adds a DMA queue of three entries per bank. ``make pnr-cn_glb
-  PNR_STAGE=grt SYN_CORES=2`` on the current slice (commit 1a9a91c)
-  stopped in clock tree synthesis after 18 minutes, when the hold repair
-  of the paths from the inputs into the queue registers reached the
-  maximum buffer count (RSZ-0060) with -284.4 ps of hold left, as the
-  input-side change of section GLB timing did. ``make pnr-cn_glb`` ran on the RTL of the previous release
-  through global route, with 18,283 cells (buffers included) at 41.2%
-  utilization, 9.99% routing usage and no overflow. Its detailed route was
-  20% done after 36 minutes at 14 GB and was stopped to leave the machine
-  to the release checks, so the figures of its row come from the sign-off
-  script on the global route. They miss by 25.8 ps of setup at WC and
-  20.1 ps of hold at BC, which the repair of the detailed route may or may
-  not close.
+  It was not run again with the port delays of section Port delays.
+* ``cn_glb``. ``make pnr-cn_glb SYN_CORES=2`` ran on the slice with its
+  DMA queues and the port delays of section Port delays (commit 6f89b5e).
+  Floorplan, placement, clock tree and global route took 29 minutes and
+  added 256 hold buffers in all. The detailed route peaked at 19.8 GB,
+  more than the 18 GB given above for 60,000 cells. Its first iteration
+  took 37 minutes and left 6,592 violations, and the build was ended by a
+  termination signal from outside it after 56 minutes, 40% into the second
+  iteration with 5,305 violations open. The slice therefore has no routed
+  sign-off, DRC count or unrouted-net count, and the figures of its row
+  come from the sign-off script on the global route of that build. The
+  runs before the change are described in section GLB timing.
 * ``cn_pe``. ``make pnr-cn_pe`` ran on this release's RTL through global
   route: 39,536 cells after synthesis, 5,208 um2 of cells at 42%
   utilization, 13.8% routing usage with no overflow, and a worst setup
@@ -560,22 +607,58 @@ runs behind the table were:
 GLB timing
 ~~~~~~~~~~
 
-``make pnr-cn_glb PNR_STAGE=grt`` on commit 4848bbf, whose GLB is that of
-the release, gave the same figures as the row above. The worst setup path
-runs from ``port[3].req`` through the bank 1 grant, the write data mux and
-the check-bit encoder into ``wd_in[38]`` of a lane macro and carries about
-25 hold buffers. In that global-route database the clock reaches a lane
-macro 479 ps (WC) and 358 ps (BC) after the clock port, while every input
-has a minimum delay of 104 ps, so each path from an input to a macro pin is
-padded up to the macro insertion delay. The netlist holds 4,061 hold
-buffers in its 18,283 cells. These figures come from OpenSTA queries on the
-database, not from a make target.
+On the RTL of the release before the DMA queues, ``make pnr-cn_glb
+PNR_STAGE=grt`` (commit 4848bbf) missed 25.8 ps of setup at WC and 20.1 ps
+of hold at BC. The clock reached a lane macro 479 ps (WC) and 358 ps (BC)
+after the clock port, while every input had a minimum delay of 104 ps taken
+from the port, so the hold repair padded each path from an input to a
+macro pin up to the macro insertion delay. The netlist held 4,061 hold
+buffers in its 18,283 cells, and the worst setup path, from
+``port[3].req`` through the bank 1 grant, the write data mux and the
+check-bit encoder into ``wd_in[38]`` of a lane macro, carried about 25 of
+them. These figures come from OpenSTA queries on that database, not from
+a make target. With the DMA queues (commit 1a9a91c) the same repair ran
+into the buffer limit of the resizer (RSZ-0060) at -284.4 ps. An earlier
+try at encoding the write data and matching the injection and scrub rows
+ahead of arbitration gained 193 ps in synthesis (+931.3 ps, 13,553 cells)
+but stopped the same way at -101.6 ps, because shorter input paths need
+more padding, and it was not kept.
 
-We tried encoding the write data and matching the injection and scrub rows
-ahead of arbitration, and decoding the grants apart from the bank mux
-selects. Synthesis gained 193 ps (+931.3 ps, 13,553 cells), but the layout
-of that RTL stopped in clock tree synthesis when its hold repair reached
-the maximum buffer count (RSZ-0060) at -101.6 ps, because shorter input
-paths need more padding. The change was not kept. The options left are a
-lower insertion delay at the macros, input delays that include it, or a
-higher buffer limit, and each changes the flow or the SDC of every unit.
+The hold repair stops at a share of the cells of the design
+(``-max_buffer_percent`` of ``repair_timing``, which the flow does not
+expose). Raising it would keep the padding, which grows with the insertion
+delay of every unit, and we did not try it. Nor does a lower insertion
+delay remove the cause. We ran clock tree synthesis on the placed slice
+outside the make targets with a shorter buffer distance, smaller sink
+clusters and level balancing. The latest register came at most 51 ps
+earlier (616 against 667 ps at WC) and stayed 270 to 290 ps behind the
+earliest macro. The port delays are now referenced to the unit's own clock
+tree instead (section Port delays), and the RTL is unchanged.
+
+``make pnr-cn_glb SYN_CORES=2`` on commit 6f89b5e gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells after synthesis
+     - 14,002 (+738.9 ps at WC before placement)
+   * - clock latency after clock tree synthesis
+     - 368 to 667 ps (WC), 223 to 499 ps (BC), from a lane macro to the
+       fabric read data registers
+   * - hold buffers
+     - 3 in clock tree synthesis, 253 in global routing
+   * - global route
+     - 17,464 cells, 40.8% utilization, 9.46% routing usage, no overflow,
+       setup +93.5 / +593.3 ps and hold +91.9 / +0.1 ps (WC / BC)
+   * - detailed route
+     - stopped after 56 minutes at 19.8 GB, 40% into the second iteration
+       with 5,305 violations open
+
+The global-route row comes from the sign-off script run on the global
+route of the same build with ``PNR_SIGNOFF_SCOPE=global``, outside the
+make target. The hold buffers of global routing sit on paths from the scrub
+data registers into the write data of the macros. The macros are clocked
+about 100 ps after those registers at BC and hold their data 50 ps, which
+is skew inside the slice rather than at its ports.
