@@ -52,15 +52,16 @@ proc register_clock_pins { pins } {
 
 # REFERENCED PORT DELAYS
 # After clock tree synthesis the unit's registers receive the clock hundreds of
-# picoseconds after the clock port, and the register of the neighbouring unit
-# on the far side of a port is clocked by a balanced SoC tree of the same
-# insertion delay. Each port delay is therefore referenced to the clock pin of
-# a register that the port meets. An input takes the latest of the registers
-# it feeds and an output the earliest of the registers that drive it, so that
-# no setup check across a port is easier than with the neighbour clocked like
-# any of those registers. Where another register is later (input) or earlier
-# (output) in a second corner, the difference is added to the maximum delay.
-# Ports that meet no register keep the ideal clock at the port.
+# picoseconds after the clock port, while the registers of the neighbouring
+# unit on the far side of a port are clocked by the same balanced SoC tree.
+# Each port delay is therefore referenced to the clock pin of a register that
+# the port meets, and the reference is chosen so that every check across the
+# port is at least as hard as with the neighbour clocked like any of those
+# registers. The maximum delay of an input takes the latest register it feeds
+# and its minimum delay the earliest, and an output the other way round.
+# Where another register is further out in a second corner, the difference
+# is added to the maximum delay or taken from the minimum delay. Ports that
+# meet no register keep the ideal clock at the port.
 proc reference_port_delays { report_file } {
   lassign [port_delay_budget] io_max io_min
   set corners $::env(CORNERS)
@@ -69,6 +70,7 @@ proc reference_port_delays { report_file } {
   set referenced 0
   set unreferenced 0
   set worst_margin 0.0
+  set worst_spread 0.0
   set reference_min {}
   set reference_max {}
 
@@ -89,10 +91,12 @@ proc reference_port_delays { report_file } {
         continue
       }
 
-      # The extreme register of the port in each corner
-      set reference {}
+      # Latest and earliest register of the port in each corner
+      set late_pin {}
+      set early_pin {}
       foreach corner $corners {
-        set extreme($corner) {}
+        set latest($corner) {}
+        set earliest($corner) {}
       }
       foreach pin $clock_pins {
         foreach corner $corners {
@@ -101,29 +105,44 @@ proc reference_port_delays { report_file } {
             set arrival($key) [clock_arrival $pin $corner]
           }
           set value $arrival($key)
-          set current $extreme($corner)
-          if { $current == {}
-               || ($direction == "input" && $value > $current)
-               || ($direction == "output" && $value < $current) } {
-            set extreme($corner) $value
+          if { $latest($corner) == {} || $value > $latest($corner) } {
+            set latest($corner) $value
             if { $corner == $first_corner } {
-              set reference $pin
+              set late_pin $pin
+            }
+          }
+          if { $earliest($corner) == {} || $value < $earliest($corner) } {
+            set earliest($corner) $value
+            if { $corner == $first_corner } {
+              set early_pin $pin
             }
           }
         }
       }
-      set margin 0.0
-      foreach corner $corners {
-        set reference_arrival $arrival([get_full_name $reference] $corner)
-        if { $direction == "input" } {
-          set difference [expr {$extreme($corner) - $reference_arrival}]
-        } else {
-          set difference [expr {$reference_arrival - $extreme($corner)}]
-        }
-        set margin [expr {max($margin, $difference)}]
+
+      # The tool keeps one reference pin a port, so both delays take that of
+      # the maximum delay, and the minimum delay is lowered by the spread to
+      # the register at the other extreme in the worst corner.
+      if { $direction == "input" } {
+        set pin $late_pin
+      } else {
+        set pin $early_pin
       }
-      set worst_margin [expr {max($worst_margin, $margin)}]
-      set first_arrival $arrival([get_full_name $reference] $first_corner)
+      set max_margin 0.0
+      set spread 0.0
+      foreach corner $corners {
+        set reference_arrival $arrival([get_full_name $pin] $corner)
+        if { $direction == "input" } {
+          set max_margin [expr {max($max_margin, $latest($corner) - $reference_arrival)}]
+          set spread [expr {max($spread, $reference_arrival - $earliest($corner))}]
+        } else {
+          set max_margin [expr {max($max_margin, $reference_arrival - $earliest($corner))}]
+          set spread [expr {max($spread, $latest($corner) - $reference_arrival)}]
+        }
+      }
+      set worst_margin [expr {max($worst_margin, $max_margin)}]
+      set worst_spread [expr {max($worst_spread, $spread)}]
+      set first_arrival $arrival([get_full_name $pin] $first_corner)
       if { $reference_min == {} || $first_arrival < $reference_min } {
         set reference_min $first_arrival
       }
@@ -131,8 +150,8 @@ proc reference_port_delays { report_file } {
         set reference_max $first_arrival
       }
 
-      set_${direction}_delay -clock clk -max [expr {$io_max + $margin}] -reference_pin $reference $port
-      set_${direction}_delay -clock clk -min $io_min -reference_pin $reference $port
+      set_${direction}_delay -clock clk -max [expr {$io_max + $max_margin}] -reference_pin $pin $port
+      set_${direction}_delay -clock clk -min [expr {$io_min - $spread}] -reference_pin $pin $port
       incr referenced
     }
   }
@@ -145,6 +164,7 @@ proc reference_port_delays { report_file } {
   puts $out "ports meeting no register $unreferenced"
   puts $out [format "reference arrival %s %.1f to %.1f ps" $first_corner $reference_min $reference_max]
   puts $out [format "largest corner margin %.1f ps" $worst_margin]
+  puts $out [format "largest register spread %.1f ps" $worst_spread]
   foreach corner $corners {
     sta::redirect_string_begin
     report_clock_latency -clocks clk -scenes $corner
