@@ -328,13 +328,16 @@ of a register or macro that the port meets (``-reference_pin`` of
 * an input is referenced to the latest of the registers it feeds;
 * an output is referenced to the earliest of the registers that drive it;
 * where another of those registers is later (input) or earlier (output) in
-  the other corner, the maximum delay grows by the difference.
+  the other corner, the maximum delay grows by the difference;
+* the minimum delay shares the reference pin, because OpenSTA keeps one
+  reference a port, and is lowered by the spread from that pin to the
+  register at the other extreme (the earliest for an input, the latest for
+  an output) in the worst corner.
 
-No setup check across a port is then easier than with the neighbour
-clocked like any register of the unit that the port meets. The hold check
-across a port assumes the neighbour clocked like the chosen register, so
-the 5% minimum delay covers clock-to-output and wire only, and the skew
-between units is left to the SoC clock tree. Paths inside a unit see its
+Every setup and hold check across a port is then at least as hard as with
+the neighbour clocked like any register or macro of the unit that the port
+meets, and the skew between that range and the neighbour's own tree is
+left to the SoC clock tree. Paths inside a unit see its
 own skew as before. The sign-off report lists the ports referenced, the
 range of their reference clocks and the clock latency of the unit at each
 corner, so that the integration can compare them with its own tree.
@@ -516,7 +519,7 @@ the synthesis step of the ``make pnr-cn_cmd`` run below.
    * - ``make pnr-cn_glb``, 40% utilization, global route
      - 17,464
      - +93.5 / +593.3
-     - +91.9 / +0.1
+     - +82.1 / +0.1
      - not finished, 5,305 violations open in the second iteration
    * - ``make pnr-cn_pe`` (``cn_pe_1x2``), 40% utilization, global route
      - 39,536
@@ -544,7 +547,8 @@ runs behind the table were:
   figures. With the port delays of section Port delays, ``make
   pnr-cn_noc_router SYN_CORES=2`` reached global route in 8 minutes, with
   +752.8 / +1,136.3 ps of setup and +105.6 / +52.5 ps of hold (WC / BC) from
-  the sign-off script on the global route, 7,409 cells and no overflow. Its
+  the sign-off script on the global route, 7,409 cells and no overflow,
+  with and without the spread of the minimum delays. Its
   detailed route ran beside that of ``cn_glb`` and was stopped after
   30 minutes, in its third iteration with 934 violations left by the
   second, when the two routes left less than 1.5 GB of free memory. The row
@@ -563,12 +567,17 @@ runs behind the table were:
   Floorplan, placement, clock tree and global route took 29 minutes and
   added 256 hold buffers in all. The detailed route peaked at 19.8 GB,
   more than the 18 GB given above for 60,000 cells. Its first iteration
-  took 37 minutes and left 6,592 violations, and the build was ended by a
-  termination signal from outside it after 56 minutes, 40% into the second
-  iteration with 5,305 violations open. The slice therefore has no routed
-  sign-off, DRC count or unrouted-net count, and the figures of its row
-  come from the sign-off script on the global route of that build. The
-  runs before the change are described in section GLB timing.
+  took 37 minutes and left 6,592 violations, and we stopped the build by
+  hand after 56 minutes, 40% into the second iteration with 5,305
+  violations open, to leave the machine to the CI run. The slice therefore
+  has no routed sign-off, DRC count or unrouted-net count, and the figures
+  of its row come from the sign-off script on the global route of that
+  build. That build took its minimum port delays at the same registers as
+  the maximum delays, without the spread of section Port delays. The
+  sign-off script with the spread gave the same figures on its global
+  route, apart from +82.1 ps of hold at WC (+91.9 ps without it), and
+  +3.2 ps of hold at BC on the worst path from a port. The runs before the
+  change are described in section GLB timing.
 * ``cn_pe``. ``make pnr-cn_pe`` ran on this release's RTL through global
   route: 39,536 cells after synthesis, 5,208 um2 of cells at 42%
   utilization, 13.8% routing usage with no overflow, and a worst setup
@@ -646,7 +655,7 @@ tree instead (section Port delays), and the RTL is unchanged.
      - 3 in clock tree synthesis, 253 in global routing
    * - global route
      - 17,464 cells, 40.8% utilization, 9.46% routing usage, no overflow,
-       setup +93.5 / +593.3 ps and hold +91.9 / +0.1 ps (WC / BC)
+       setup +93.5 / +593.3 ps and hold +82.1 / +0.1 ps (WC / BC)
    * - detailed route
      - stopped after 56 minutes at 19.8 GB, 40% into the second iteration
        with 5,305 violations open

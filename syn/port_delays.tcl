@@ -55,13 +55,13 @@ proc register_clock_pins { pins } {
 # picoseconds after the clock port, while the registers of the neighbouring
 # unit on the far side of a port are clocked by the same balanced SoC tree.
 # Each port delay is therefore referenced to the clock pin of a register that
-# the port meets, and the reference is chosen so that every check across the
-# port is at least as hard as with the neighbour clocked like any of those
-# registers. The maximum delay of an input takes the latest register it feeds
-# and its minimum delay the earliest, and an output the other way round.
-# Where another register is further out in a second corner, the difference
-# is added to the maximum delay or taken from the minimum delay. Ports that
-# meet no register keep the ideal clock at the port.
+# the port meets, so that every check across the port is at least as hard as
+# with the neighbour clocked like any of those registers. An input takes the
+# latest register it feeds and an output the earliest that drives it. Where
+# another register lies further out in a second corner, the difference is
+# added to the maximum delay, and the minimum delay is lowered by the spread
+# to the register at the other extreme. Ports that meet no register keep the
+# ideal clock at the port.
 proc reference_port_delays { report_file } {
   lassign [port_delay_budget] io_max io_min
   set corners $::env(CORNERS)
