@@ -553,15 +553,17 @@ counted as instances of their own, so the ``cmd`` folder has the least
 margin. The rest are mostly in the GLBs of the instance and in the DMA
 walks of the instance and of ``tb_dma``.
 
-The functional report of that run failed. The six pooling cases that
-``make cases`` leaves ungenerated (Known issues of the README) each printed
-their cover points twice, because the testbench printed its result both at
-the abort for the missing script and at the end of the empty script in the
-same time step. The testbench now prints it once, and those six cases have
-not been run on the corrected testbench with coverage. The figures below
-are over the other 366 case logs of the run. The commits after caf2a63
-also add the ``cluster_deep`` unit testbench and the eight random boundary
-cases, which were not part of the run.
+The functional report of that run failed on the logs of the six pooling
+cases that ``make cases`` leaves ungenerated (Known issues of the README).
+Each printed its cover points twice, because the testbench printed its
+result both at the abort for the missing script and at the end of the
+empty script in the same time step. The testbench now prints it once. We
+rebuilt the coverage model of the instance with that change, ran the six
+cases on it again (``scripts/run_cases.sh`` with ``COVERAGE=1``), and ``make
+cov-report`` then passed over the 384 data files with the figures above and
+those below. The commits after caf2a63 also add the ``cluster_deep`` unit
+testbench and the eight random boundary cases, which were not part of the
+run.
 
 Functional cover points
 -----------------------
@@ -573,7 +575,7 @@ model of ``make top`` counts them as well as the coverage model, and ``make
 coverage`` prints each with its count. It fails on a point that was never
 hit unless ``dv/coverage/holes.txt`` lists it with its reason.
 
-Over the 366 case logs of the coverage report above,
+Over the 372 case logs of the coverage report above,
 ``scripts/functional_coverage.py`` counted:
 
 .. list-table::
