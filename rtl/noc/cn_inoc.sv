@@ -19,7 +19,8 @@ module cn_inoc
     output cn_noc_word_t [1:0][          3:0] mesh_out_data,
     output logic         [1:0][          3:0] mesh_out_valid,
     output logic         [1:0]                credit_out,
-    input  logic         [1:0][MAX_NODES-1:0] credit_in
+    input  logic         [1:0][MAX_NODES-1:0] credit_in,
+    output logic                              sent
 );
 
   cn_noc_pair #(
@@ -39,7 +40,8 @@ module cn_inoc
       .mesh_out_data (mesh_out_data),
       .mesh_out_valid(mesh_out_valid),
       .credit_out    (credit_out),
-      .credit_in     (credit_in)
+      .credit_in     (credit_in),
+      .sent          (sent)
   );
 
 endmodule

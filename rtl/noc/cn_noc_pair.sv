@@ -20,7 +20,8 @@ module cn_noc_pair
     output cn_noc_word_t [1:0][          3:0] mesh_out_data,
     output logic         [1:0][          3:0] mesh_out_valid,
     output logic         [1:0]                credit_out,
-    input  logic         [1:0][MAX_NODES-1:0] credit_in
+    input  logic         [1:0][MAX_NODES-1:0] credit_in,
+    output logic                              sent  // a source put a word on the network
 );
 
   localparam int unsigned NODES = MESH_ROWS * MESH_COLS;
@@ -99,6 +100,7 @@ module cn_noc_pair
   logic [PLANES-1:0] busy;
   logic [PLANES-1:0] idle;
   logic [PLANES-1:0][NUM_DIRS-1:0] router_valid;
+  logic [PLANES-1:0] plane_sent;
 
   assign source_start = tile.start && !flush ? source_on : '0;
 
@@ -126,6 +128,7 @@ module cn_noc_pair
 
   assign tile.fault_code = tile.fault ? FAULT_ECC : FAULT_NONE;
   assign tile.empty = (&idle) && (router_valid == '0);
+  assign sent = |plane_sent;
 
   // ==========================================================================
   // PLANES
@@ -164,6 +167,7 @@ module cn_noc_pair
         .idle      (idle[p])
     );
 
+    assign plane_sent[p] = word_valid;
     assign glb[p].we = 1'b0;
     assign glb[p].wdata = '0;
     assign glb[p].lane_we = '0;

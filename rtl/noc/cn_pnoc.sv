@@ -22,7 +22,8 @@ module cn_pnoc
     output logic [          3:0][PSUM_WORD_W-1:0] mesh_out_data,
     output logic [          3:0]                  mesh_out_valid,
     output logic                                  credit_out,
-    input  logic [MAX_NODES-1:0]                  credit_in
+    input  logic [MAX_NODES-1:0]                  credit_in,
+    output logic                                  sent  // the drain queue put a word on the network
 );
 
   localparam int unsigned NODES = MESH_ROWS * MESH_COLS;
@@ -214,6 +215,7 @@ module cn_pnoc
   // meant for a writer that is disabled are dropped, so the drain cannot hang.
   assign send = psum_source && queue_valid && credit_ready && !flush;
   assign queue_pop = psum_source ? send : to_writer ? writer_pop : (queue_valid && !flush);
+  assign sent = send;
 
   cn_noc_credit #(
       .NODES(NODES)

@@ -219,7 +219,8 @@ module tb_noc_mesh
         .mesh_out_data (w_out_data[n]),
         .mesh_out_valid(w_out_valid[n]),
         .credit_out    (w_credit_out[n]),
-        .credit_in     (w_credit)
+        .credit_in     (w_credit),
+        .sent          (unit_sent[n][0])
     );
 
     cn_inoc #(
@@ -238,7 +239,8 @@ module tb_noc_mesh
         .mesh_out_data (i_out_data[n]),
         .mesh_out_valid(i_out_valid[n]),
         .credit_out    (i_credit_out[n]),
-        .credit_in     (i_credit)
+        .credit_in     (i_credit),
+        .sent          (unit_sent[n][1])
     );
 
     cn_pnoc #(
@@ -260,7 +262,8 @@ module tb_noc_mesh
         .mesh_out_data (p_out_data[n]),
         .mesh_out_valid(p_out_valid[n]),
         .credit_out    (p_credit_out[n]),
-        .credit_in     (p_credit)
+        .credit_in     (p_credit),
+        .sent          (unit_sent[n][2])
     );
   end
 
@@ -273,6 +276,10 @@ module tb_noc_mesh
   int ready_pct;
   logic [11:0] salt;
   bit inject_error;
+  logic [NODES-1:0][UNITS-1:0] unit_sent;
+  int sent_count[NODES][UNITS];
+  int exp_sent[NODES][UNITS];  // words of the busier plane
+  int exp_sent_total[NODES][UNITS];
   int error_node;
   int error_port;
   bit gnt_block;  // no grant on any port
@@ -392,6 +399,13 @@ module tb_noc_mesh
           end
         end
       end
+    end
+  end
+
+  // SENT WORDS
+  always @(posedge clk) begin
+    for (int n = 0; n < NODES; n++) begin
+      for (int u = 0; u < UNITS; u++) if (rst_n && unit_sent[n][u]) sent_count[n][u]++;
     end
   end
 
@@ -794,18 +808,30 @@ module tb_noc_mesh
       exp_write[n].delete();
       exp_psum_in[n].delete();
       drain_queue[n].delete();
+      for (int u = 0; u < UNITS; u++) begin
+        sent_count[n][u] = 0;
+        exp_sent[n][u] = 0;
+        exp_sent_total[n][u] = 0;
+      end
     end
 
     // weight and iact planes
     for (int p = 0; p < NOC_PLANES; p++) begin
       logic [31:0] t = desc[DW_ROUTE+p];
       bit enabled = desc[DW_SRC+SRC_WORDS*p][15];
+      bit [NODES-1:0] sending = '0;
       for (int d = 0; d < NODES; d++) begin
         int s = int'(t[4*d+:3]);
         if (t[4*d+3] && enabled && node_mask[s]) begin
           wide_t words[$];
           source_words(p, s, half, words);
           foreach (words[i]) exp_word[d][p].push_back(words[i]);
+          // a multicast word is sent once
+          if (!sending[s]) begin
+            if (words.size() > exp_sent[s][p/2]) exp_sent[s][p/2] = words.size();
+            exp_sent_total[s][p/2] += words.size();
+          end
+          sending[s] = 1'b1;
         end
       end
     end
@@ -828,6 +854,8 @@ module tb_noc_mesh
           drain_queue[n].push_back(w);
           exp_word[dest][PLANE_PSUM].push_back(w);
         end
+        exp_sent[n][2] = words;
+        exp_sent_total[n][2] = words;
       end else if (desc[DW_PSUM_WR][15] && (!last || to_glb)) begin
         logic [10:0] rows[$];
         psum_rows(DW_PSUM_WR, rows);
@@ -909,6 +937,16 @@ module tb_noc_mesh
     end
     check_quiet("tile end");
     for (int n = 0; n < NODES; n++) for (int u = 0; u < UNITS; u++) faults += fault_count[n][u];
+    // Both planes of a stop may send in one cycle, which gives one pulse.
+    if (!expect_fault) begin
+      for (int n = 0; n < NODES; n++) begin
+        for (int u = 0; u < UNITS; u++) begin
+          check(sent_count[n][u] >= exp_sent[n][u] && sent_count[n][u] <= exp_sent_total[n][u], $sformatf(
+                "node %0d unit %0d reported %0d cycles with a word sent, expected %0d to %0d", n, u,
+                sent_count[n][u], exp_sent[n][u], exp_sent_total[n][u]));
+        end
+      end
+    end
     check(expect_fault ? faults == 1 : faults == 0, $sformatf("%0d faults reported", faults));
   endtask
 
