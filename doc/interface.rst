@@ -1942,8 +1942,11 @@ passes through, and 3 cycles later for a psum-network add. The output rates
 stay as above. A reduction group above one PE takes at most two drain steps
 in three cycles, which is more than the FP8 step rate.
 
-The cluster watchdog counts cycles of a running tile without a sequencer
-step or a drained word. It faults the tile when the count reaches
+The cluster watchdog counts cycles of a running tile in which no unit of
+its node makes progress. A sequencer step, a drained word, a word sent by
+one of the node's weight, iact or psum sources, a post-processor GLB access
+(the reads and writes of a pooling pass included) and a psum writer write
+each count as progress. The watchdog faults the tile when the count reaches
 WATCHDOG_ACTIVE. Words that reach a cluster while no tile runs there are
 dropped and their credits returned.
 

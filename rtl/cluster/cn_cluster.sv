@@ -23,6 +23,7 @@ module cn_cluster
 
     // the node has not ended the tile
     input logic node_tile_open,
+    input logic node_progress,  // registered, another unit of the node moved a word
 
     // performance events
     output logic perf_step,
@@ -67,6 +68,7 @@ module cn_cluster
   logic                                                                    watchdog_fired;
   logic                                                                    watchdog_trip;
   logic                                                                    watchdog_counting;
+  logic                                                                    cluster_progress;
   logic                                                                    progress;
 
   // FILL
@@ -189,13 +191,22 @@ module cn_cluster
   end
 
   // WATCHDOG
-  // The counter runs down from the limit, so the fault is raised in the
-  // limit-th cycle without progress and no wide add sits before the compare.
-  // It keeps counting after the sequencer and drain are idle for as long as
-  // the node holds the tile open, so a post-processor or psum writer that
-  // waits for words the drain never delivers faults the tile.
+  // The counter runs down from the limit, so no wide add sits before the
+  // compare. It keeps counting after the sequencer and drain are idle for as
+  // long as the node holds the tile open, so a post-processor or psum writer
+  // that waits for words the drain never delivers faults the tile.
+  // Words moved by the other units of the node arrive through a register in
+  // the node. The cluster's own steps and drained words are registered too,
+  // so every word is counted a cycle late and the fault is raised in the
+  // cycle after the limit-th cycle without progress.
   assign watchdog_counting = state == TILE_RUN || (state == TILE_IDLE && node_tile_open);
-  assign progress = issue || (out_valid && out_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cluster_progress <= 1'b0;
+    else cluster_progress <= issue || (out_valid && out_ready);
+  end
+
+  assign progress = cluster_progress || node_progress;
   assign watchdog_trip = watchdog_counting && !watchdog_fired && !progress && tile.watchdog_limit != '0
       && watchdog_left == 1;
 

@@ -153,6 +153,26 @@ module cn_node
 
   assign cluster_tile_open = tile_open && !(&done_now);
 
+  // NODE PROGRESS
+  // Every unit that can hold the tile open reports the words it moves, so
+  // that the cluster watchdog sees a pooling pass or a source still sending
+  // after the cluster is idle. The grants come late from the GLB arbiter, so
+  // the pulse is registered before it reaches the cluster.
+  logic wnoc_sent;
+  logic inoc_sent;
+  logic pnoc_sent;
+  logic glb_moved;
+  logic node_progress;
+
+  assign glb_moved = (glb_port[GLB_REQ_PSUM_WR].req && glb_port[GLB_REQ_PSUM_WR].gnt) ||
+      (glb_port[GLB_REQ_PPU_PARAM].req && glb_port[GLB_REQ_PPU_PARAM].gnt) ||
+      (glb_port[GLB_REQ_PPU_OUT].req && glb_port[GLB_REQ_PPU_OUT].gnt);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) node_progress <= 1'b0;
+    else node_progress <= wnoc_sent || inoc_sent || pnoc_sent || glb_moved;
+  end
+
   // ==========================================================================
   // GLOBAL-BUFFER SLICE
   // ==========================================================================
@@ -184,7 +204,8 @@ module cn_node
       .mesh_out_data (wnoc_out_data),
       .mesh_out_valid(wnoc_out_valid),
       .credit_out    (wnoc_credit_out),
-      .credit_in     (wnoc_credit_in)
+      .credit_in     (wnoc_credit_in),
+      .sent          (wnoc_sent)
   );
 
   cn_inoc #(
@@ -203,7 +224,8 @@ module cn_node
       .mesh_out_data (inoc_out_data),
       .mesh_out_valid(inoc_out_valid),
       .credit_out    (inoc_credit_out),
-      .credit_in     (inoc_credit_in)
+      .credit_in     (inoc_credit_in),
+      .sent          (inoc_sent)
   );
 
   cn_pnoc #(
@@ -225,7 +247,8 @@ module cn_node
       .mesh_out_data (pnoc_out_data),
       .mesh_out_valid(pnoc_out_valid),
       .credit_out    (pnoc_credit_out),
-      .credit_in     (pnoc_credit_in)
+      .credit_in     (pnoc_credit_in),
+      .sent          (pnoc_sent)
   );
 
   // ==========================================================================
@@ -250,6 +273,7 @@ module cn_node
       .drain_ppu (drain_ppu),
       .drain_pnoc(drain_pnoc),
       .node_tile_open  (cluster_tile_open),
+      .node_progress   (node_progress),
       .perf_step       (perf_step),
       .perf_stall_input(perf_stall_input),
       .perf_stall_drain(perf_stall_drain)

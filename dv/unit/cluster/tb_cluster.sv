@@ -53,6 +53,7 @@ module tb_cluster
   cn_drain_if drain_ppu ();
   cn_drain_if drain_pnoc ();
   logic node_tile_open;
+  logic node_progress;
 
   cn_cluster #(
       .NODE       (NODE),
@@ -72,7 +73,8 @@ module tb_cluster
       .glb_psum      (glb_psum),
       .drain_ppu     (drain_ppu),
       .drain_pnoc    (drain_pnoc),
-      .node_tile_open(node_tile_open)
+      .node_tile_open(node_tile_open),
+      .node_progress (node_progress)
   );
 
   initial begin
@@ -1100,6 +1102,64 @@ module tb_cluster
     abort_tile(scenario_name);
   endtask
 
+  // After the cluster's done the node holds the tile open while another of
+  // its units moves a word every few cycles, as a pooling pass does, for
+  // much longer than the limit. The watchdog must stay quiet until those
+  // words stop and then fault the tile within the limit.
+  task automatic run_watchdog_progress(input int limit);
+    int     waited;
+    longint last_pulse_cycle;
+    longint quiet;
+    scenario_name = $sformatf("node units move words, watchdog limit %0d", limit);
+    if (REDUCED) map_drain_run(16'd1);
+    else map_multicast(16'hFFFF, 2);
+    configure();
+    compute_expected(1'b1, 1'b1);
+    hold_open = 1'b1;
+    start_tile(1'b1, 1'b1, limit);
+    waited = 0;
+    while (done_count == 0 && waited < TILE_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(done_count == 1, $sformatf("%s: cluster done seen %0d times", scenario_name, done_count));
+    check(received.size() == expected_words.size(), $sformatf(
+          "%s: %0d words drained, %0d expected", scenario_name, received.size(), expected_words.size()));
+    check(fault_count == 0, $sformatf("%s: fault before the cluster's done", scenario_name));
+
+    // pulses for ten limits
+    last_pulse_cycle = cycle;
+    waited = 0;
+    while (waited < 10 * limit) begin
+      int gap;
+      gap = $urandom_range(1, limit / 4);
+      repeat (gap - 1) @(negedge clk);
+      node_progress = 1'b1;
+      last_pulse_cycle = cycle;
+      @(negedge clk);
+      node_progress = 1'b0;
+      waited += gap;
+    end
+    check(fault_count == 0, $sformatf("%s: watchdog fired while words moved", scenario_name));
+
+    // pulses stop
+    waited = 0;
+    while (fault_count == 0 && waited < 2 * limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(fault_count == 1, $sformatf("%s: watchdog did not fire", scenario_name));
+    check(last_fault_code == FAULT_WATCHDOG, $sformatf("%s: fault code %0d", scenario_name, last_fault_code));
+    quiet = fault_cycle - last_pulse_cycle;
+    check(quiet >= longint'(limit) && quiet <= longint'(limit + 2), $sformatf(
+          "%s: fired %0d cycles after the last word", scenario_name, quiet));
+    repeat (2 * limit) @(negedge clk);
+    check(fault_count == 1, $sformatf("%s: watchdog fired %0d times", scenario_name, fault_count));
+    check(done_count == 1, $sformatf("%s: done pulsed again", scenario_name));
+    hold_open = 1'b0;
+    abort_tile(scenario_name);
+  endtask
+
   // ==========================================================================
   // TEST
   // ==========================================================================
@@ -1128,6 +1188,7 @@ module tb_cluster
     tile.half = 1'b0;
     tile.watchdog_limit = '0;
     node_tile_open = 1'b0;
+    node_progress = 1'b0;
     hold_open = 1'b0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -1137,6 +1198,7 @@ module tb_cluster
     check(!drain_ppu.valid && !drain_pnoc.valid, "drain valid after reset");
 
     if (REDUCED) begin
+      run_watchdog_progress(200);
       run_reduced();
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
@@ -1241,6 +1303,7 @@ module tb_cluster
     // watchdog while only the node holds the tile
     run_watchdog_open(300, 1'b0);
     run_watchdog_open(300, 1'b1);
+    run_watchdog_progress(300);
     scenario_name = "conv after watchdog";
     map_conv(16'hFFFF, 0, 1'b0, 1'b0);
     configure();
