@@ -146,23 +146,27 @@ delay compute, and the length of a compute tile does not depend on memory
 latency.
 
 The DMA reaches the banks through the access fabric beside the mesh
-(``cn_glb_fabric``), and the link between the fabric and each slice is
-registered in both directions, so no combinational path crosses it twice:
+(``cn_glb_fabric``). Every path across the link between the fabric and a
+slice starts at a register on one side and ends at a register on the
+other, and none crosses it twice in a cycle:
 
-* per bank, the fabric sends at most one request a cycle from a register
-  and holds one credit for each entry of a three-deep DMA queue in the
-  slice;
+* per bank, the fabric sends at most one request a cycle from the heads of
+  its queues, and a write that finds its queue empty is sent in the cycle
+  it arrives;
+* the request is registered in a three-deep DMA queue in the slice, and the
+  fabric holds one credit for each entry;
 * the arbiter takes the DMA request at the head of that queue, and the slice
   returns a registered credit for every granted request;
-* a credit can be spent in the cycle it arrives, so three entries cover the
-  loop from the request register through the grant and back, and a bank
-  that grants the DMA every cycle takes one DMA access a cycle;
+* the fabric decides to send on its own registers only, so a credit is
+  spent the cycle after it arrives. Three entries cover that loop, and a
+  bank that grants the DMA every cycle takes one DMA access a cycle;
 * read data, ECC pulses and the scrub and injection signals also cross
   from registers, and the reads of a bank return in grant order, so the
   fabric matches them to their tags with a queue per bank.
 
 A write counts as done for the DMA (``wr_idle``) once the slice has granted
-it.
+it. With no compute traffic, ``wr_idle`` rises 4 cycles after the last
+write is accepted (``make unit-glb``).
 
 A descriptor carves each node's 64 KiB into regions. A static region is
 loaded once per layer in the prologue. A streaming region has two halves in

@@ -3,11 +3,13 @@ interface cn_glb_slice_if;
   import cn_pkg::*;
 
   // The slice queues up to LINK_DEPTH DMA requests per bank, and the fabric
-  // holds one credit per entry. Three cover the round trip from a request
-  // register through a grant and a credit back into the next send.
+  // holds one credit per entry. A request is registered in the slice queue,
+  // granted from its head and credited back from a register, and the fabric
+  // spends a credit the cycle after it arrives, so three keep one request a
+  // cycle going.
   localparam int unsigned LINK_DEPTH = 3;
 
-  logic [            1:0]                   valid;  // per bank, one request, registered
+  logic [            1:0]                   valid;  // per bank, one request, from the fabric's queue heads
   logic [            1:0]                   we;
   logic [            1:0][   GLB_ROW_W-1:0] addr;
   logic [            1:0][GLB_ROW_BITS-1:0] wdata;

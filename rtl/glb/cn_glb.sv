@@ -159,7 +159,7 @@ module cn_glb #(
     dma_entry_t                                      dma_in;
 
     // ---- DMA queue --------------------------------------------------------
-    // Requests arrive from the fabric's register and wait here, so that the
+    // Requests from the fabric are registered here on arrival, so that the
     // arbiter never sees a fabric signal. Every grant returns a credit.
     assign dma_in.we      = fabric.we[b];
     assign dma_in.row     = fabric.addr[b];

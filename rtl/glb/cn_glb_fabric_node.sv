@@ -12,8 +12,8 @@ module cn_glb_fabric_node #(
     input logic [1:0][cn_pkg::GLB_GROW_W-1:0] wr_addr,
     input logic [1:0][cn_pkg::GLB_ROW_BITS-1:0] wr_data,
     input logic [1:0][cn_pkg::GLB_LANES-1:0] wr_lane_we,
-    output logic [1:0] wr_release,  // per bank, a queued write was sent to the slice
-    output logic [1:0] wr_open,  // per bank, a sent write is not yet granted
+    output logic [1:0] wr_release,  // per bank, a write was sent to the slice
+    output logic [1:0] wr_open,  // per bank, a sent write stays ungranted after this cycle's credit
     // reads from the fabric output stage
     input logic rd_valid,
     input logic [1:0] rd_row_valid,
@@ -87,9 +87,13 @@ module cn_glb_fabric_node #(
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic         [              1:0] wr_push;
     write_entry_t [              1:0] wr_push_data;
+    logic         [              1:0] wr_store;
     write_entry_t                     wr_head;
     logic                             wr_empty;
     logic                             wr_pop;
+    logic                             wr_waiting;
+    logic                             wr_send;
+    write_entry_t                     wr_next;
     logic         [              1:0] rd_push;
     read_entry_t  [              1:0] rd_push_data;
     read_entry_t                      rd_head;
@@ -120,7 +124,7 @@ module cn_glb_fabric_node #(
     ) u_write_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     (wr_push),
+        .push     (wr_store),
         .push_data(wr_push_data),
         .pop      (wr_pop),
         .pop_data (wr_head),
@@ -141,37 +145,41 @@ module cn_glb_fabric_node #(
     );
 
     // ---- link -------------------------------------------------------------
-    // Reads and writes alternate when both wait. A credit that arrives this
-    // cycle can already send, which keeps one request a cycle in flight.
-    assign pick_read = !rd_empty && (wr_empty || !last_read);
-    assign send      = (link_credit[b] != '0 || slice.credit[b]) && !(rd_empty && wr_empty);
-    assign wr_pop    = send && !pick_read;
-    assign rd_pop    = send && pick_read;
+    // Reads and writes alternate when both wait. The link is driven straight
+    // from the queue heads and the slice queue registers it. A write that
+    // reaches an empty queue leaves in the same cycle, and only the second of
+    // two such writes is stored. Send looks at fabric registers only, so no
+    // path runs from the slice through the fabric and back within a cycle.
+    assign wr_waiting = !wr_empty || wr_push != '0;
+    assign wr_next    = !wr_empty ? wr_head : wr_push[0] ? wr_push_data[0] : wr_push_data[1];
+    assign pick_read  = !rd_empty && (!wr_waiting || !last_read);
+    assign send       = link_credit[b] != '0 && (!rd_empty || wr_waiting);
+    assign wr_send    = send && !pick_read;
+    assign rd_pop     = send && pick_read;
+    assign wr_pop     = wr_send && !wr_empty;
+    assign wr_store   = (wr_send && wr_empty) ? {&wr_push, 1'b0} : wr_push;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         link_credit[b] <= LINK_CREDIT_W'(LINK_DEPTH);
         link_writes    <= '0;
         last_read      <= 1'b0;
-        slice.valid[b] <= 1'b0;
       end else begin
         link_credit[b] <= link_credit[b] + LINK_CREDIT_W'(slice.credit[b]) - LINK_CREDIT_W'(send);
-        link_writes <= link_writes + LINK_CREDIT_W'(wr_pop) - LINK_CREDIT_W'(slice.credit_write[b]);
-        slice.valid[b] <= send;
+        link_writes <= link_writes + LINK_CREDIT_W'(wr_send) - LINK_CREDIT_W'(slice.credit_write[b]);
         if (send) last_read <= pick_read;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (send) begin
-        slice.we[b]      <= !pick_read;
-        slice.addr[b]    <= pick_read ? rd_head.row : wr_head.row;
-        slice.wdata[b]   <= wr_head.data;
-        slice.lane_we[b] <= wr_head.lane_we;
-      end
-    end
+    assign slice.valid[b]   = send;
+    assign slice.we[b]      = !pick_read;
+    assign slice.addr[b]    = pick_read ? rd_head.row : wr_next.row;
+    assign slice.wdata[b]   = wr_next.data;
+    assign slice.lane_we[b] = wr_next.lane_we;
 
-    assign wr_open[b] = link_writes != '0;
+    // The write credit of this cycle already counts towards wr_idle, which
+    // saves a cycle on the completion of every load.
+    assign wr_open[b] = link_writes != LINK_CREDIT_W'(slice.credit_write[b]);
 
     // ---- read tags --------------------------------------------------------
     // The slice returns the reads of a bank in the order it took them.
@@ -200,7 +208,7 @@ module cn_glb_fabric_node #(
 
     always_ff @(posedge clk) begin
       if (!rst_n) wr_release[b] <= 1'b0;
-      else wr_release[b] <= wr_pop;
+      else wr_release[b] <= wr_send;
     end
 
     assign tag_pending[b] = !tag_empty;

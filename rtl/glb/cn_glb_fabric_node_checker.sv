@@ -13,9 +13,9 @@ module cn_glb_fabric_node_checker #(
 );
 
   // LINK CREDIT BOUND
-  // Requests on the link register, in the slice queue or behind a credit
-  // not yet counted. The count is a bit wider than the credit count, so a
-  // wrap of the credit count shows as a sum other than the queue depth.
+  // Requests in the slice queue or behind a credit not yet counted. The count
+  // is a bit wider than the credit count, so a wrap of the credit count shows
+  // as a sum other than the queue depth.
   logic [1:0][LINK_CREDIT_W:0] outstanding;
 
   always_ff @(posedge clk) begin
@@ -29,15 +29,13 @@ module cn_glb_fabric_node_checker #(
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic [LINK_CREDIT_W:0] in_flight;
-
-    assign in_flight = outstanding[b] + (LINK_CREDIT_W + 1)'(valid[b]);
-
-    assert property (@(posedge clk) disable iff (!rst_n) in_flight <= (LINK_CREDIT_W + 1)'(LINK_DEPTH))
+    assert property (@(posedge clk) disable iff (!rst_n) outstanding[b] <= (LINK_CREDIT_W + 1)'(LINK_DEPTH))
     else $error("bank %0d requests in flight beyond the slice queue depth", b);
     assert property (@(posedge clk) disable iff (!rst_n)
-        (LINK_CREDIT_W + 1)'(link_credit[b]) + in_flight == (LINK_CREDIT_W + 1)'(LINK_DEPTH))
+        (LINK_CREDIT_W + 1)'(link_credit[b]) + outstanding[b] == (LINK_CREDIT_W + 1)'(LINK_DEPTH))
     else $error("bank %0d link credits and requests in flight do not add up to the queue depth", b);
+    assert property (@(posedge clk) disable iff (!rst_n) valid[b] |-> link_credit[b] != '0)
+    else $error("bank %0d request sent without a link credit", b);
     assert property (@(posedge clk) disable iff (!rst_n) credit[b] |-> outstanding[b] != '0)
     else $error("bank %0d credit returned with no request in the slice", b);
     assert property (@(posedge clk) disable iff (!rst_n) credit[b] |-> link_credit[b] < LINK_CREDIT_W'(LINK_DEPTH))

@@ -356,6 +356,9 @@ module tb_glb_env #(
   int outside_accesses;  // DMA rows addressed beyond the instance
   int same_bank_pairs;  // DMA reads with both rows in one bank
   int write_ready_low;  // cycles the fabric held off a DMA write
+  int last_write_cycle;  // acceptance of the latest DMA write
+  logic write_unsettled;  // wr_idle has not risen since then
+  int idle_latency;  // cycles from that acceptance to wr_idle, or -1
   int dma_grants[BANKS];
 
   // DMA drive
@@ -739,11 +742,17 @@ module tb_glb_env #(
 
     // ---- DMA accepts --------------------------------------------------------------
     check(!dma.wr_idle || write_queues_empty(), "wr_idle with a write not yet granted");
+    if (dma.wr_idle && write_unsettled) begin
+      write_unsettled = 1'b0;
+      idle_latency    = cycle - last_write_cycle;
+    end
     for (int l = 0; l < 2; l++) begin
       if (wr_valid[l] && !dma.wr_ready[l]) write_ready_low++;
       if (wr_valid[l] && dma.wr_ready[l]) begin
         wr_accepted[l] = 1'b1;
         accepted_rows++;
+        last_write_cycle = cycle;
+        write_unsettled  = 1'b1;
         if (int'(wr_addr[l][GLB_GROW_W-1:GLB_BANK_BIT+1]) >= NODES) outside_accesses++;
         if (int'(wr_addr[l][GLB_GROW_W-1:GLB_BANK_BIT+1]) < NODES) begin
           dma_write_t w;
@@ -1373,6 +1382,41 @@ module tb_glb_env #(
     while (!write_queues_empty()) @(negedge clk);
   endtask
 
+  // ==========================================================================
+  // WRITE COMPLETION
+  // ==========================================================================
+  // A load ends when wr_idle rises after its last write, so the cycles from
+  // the acceptance of the last write of a burst to wr_idle are timed with no
+  // compute traffic. The limit of 4 is the latency of the unregistered link
+  // that the stated performance figures were measured with.
+  localparam int WR_IDLE_LATENCY = 4;
+
+  int idle_latency_max;
+
+  task automatic directed_write_idle();
+    idle_latency_max = 0;
+    for (int burst = 0; burst < 6; burst++) begin
+      quiesce();
+      idle_latency = -1;
+      if (burst == 0) begin
+        dma_write({NODE_ID_W'($urandom_range(NODES - 1)), 1'($urandom_range(1)), pick_row()}, random_row(), '1);
+      end else begin
+        stream_mode = 1'b1;
+        stream_row  = $urandom_range(ROWS - 1);
+        traffic(0, 100, 0, 0, 0);
+        repeat (burst == 1 ? 1 : 2 + $urandom_range(40)) @(negedge clk);
+        traffic(0, 0, 0, 0, 0);
+        stream_mode = 1'b0;
+      end
+      quiesce();
+      @(negedge clk);  // the monitor samples wr_idle a cycle after quiesce sees it
+      check(idle_latency >= 0 && idle_latency <= WR_IDLE_LATENCY, $sformatf(
+            "wr_idle %0d cycles after the last write of burst %0d, at most %0d allowed", idle_latency, burst,
+            WR_IDLE_LATENCY));
+      idle_latency_max = idle_latency > idle_latency_max ? idle_latency : idle_latency_max;
+    end
+  endtask
+
   task automatic wait_init();
     while (cycle < ROWS + 4) @(negedge clk);
     check(first_grant_cycle == ROWS, $sformatf("access held through the sweep granted at cycle %0d", first_grant_cycle
@@ -1441,6 +1485,9 @@ module tb_glb_env #(
     outside_accesses       = 0;
     same_bank_pairs        = 0;
     write_ready_low        = 0;
+    last_write_cycle       = 0;
+    write_unsettled        = 1'b0;
+    idle_latency           = -1;
     contend_node           = -1;
     contend_bank           = 0;
     for (int k = 0; k < BANKS; k++) dma_grants[k] = 0;
@@ -1478,6 +1525,9 @@ module tb_glb_env #(
     check(read_rate_seen >= 1.9, $sformatf("read stream at %0.3f rows per cycle", read_rate_seen));
     quiesce();
 
+    // ---- wr_idle after a burst of DMA writes ---------------------------------------------
+    directed_write_idle();
+
     // ---- the DMA link under full contention, then a flush or a reset ----------------------
     directed_link(1'b0);
     directed_link(1'b1);
@@ -1510,6 +1560,7 @@ module tb_glb_env #(
     $display(
         "NODES=%0d: DMA streams at %0.3f rows per cycle written and %0.3f read, %0d DMA reads, %0d errors injected",
         NODES, write_rate_seen, read_rate_seen, next_read_id, injections);
+    $display("NODES=%0d: wr_idle at most %0d cycles after the last write of a burst", NODES, idle_latency_max);
     finished = 1'b1;
   end
 
