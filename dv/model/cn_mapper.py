@@ -2394,11 +2394,14 @@ def depthwise_strip_max(r, s, stride):
 
 
 def depthwise_strip(q_out, mapping, strip_max=cn_hw.PSUM_DEPTH):
-    """(strip, strips) of one column tile: the mapping's strip, the most strips up to eight that divide Q,
-    or the narrowest strip that holds Q in eight."""
+    """(strip, strips) of one column tile: the mapping's strip (and strips, else as many as Q needs up to
+    eight), the most strips up to eight that divide Q, or the narrowest strip that holds Q in eight."""
     if "strip" in mapping:
         strip = mapping["strip"]
-        return strip, min(8, -(-q_out // strip))
+        strips = mapping.get("strips", min(8, -(-q_out // strip)))
+        if not 1 <= strips <= 8:
+            raise MappingError("a depthwise column tile holds one to eight strips")
+        return strip, strips
     for strips in range(8, 0, -1):
         if q_out % strips == 0 and q_out // strips <= strip_max:
             return q_out // strips, strips
