@@ -343,9 +343,9 @@ range of their reference clocks and the clock latency of the unit at each
 corner, so that the integration can compare them with its own tree.
 
 The change applies to every layout from clock tree synthesis on. The
-synthesis runs time an ideal clock and are not affected. The sign-offs of
-``cn_noc_router`` and ``cn_csr`` and the global-route runs of ``cn_pe``
-and ``cn_cmd`` below were made with the delays taken from the clock port.
+synthesis runs time an ideal clock and are not affected. The global-route
+runs of ``cn_pe`` and ``cn_cmd`` below were made with the delays taken from
+the clock port.
 
 1 x 2 build
 ~~~~~~~~~~~
@@ -501,20 +501,15 @@ the synthesis step of the ``make pnr-cn_cmd`` run below.
      - setup WC / BC (ps)
      - hold WC / BC (ps)
      - route DRC
-   * - ``make pnr-cn_noc_router``, global route, 40% utilization
-     - 7,304
-     - +844.2 / +1,202.1
-     - +46.4 / +52.5
-     - not detail-routed
    * - ``make pnr-cn_noc_router``, 10% utilization
-     - 7,518
-     - +969.4 / +1,317.4
-     - +44.0 / +51.6
+     - 7,409
+     - +811.2 / +1,204.8
+     - +104.2 / +51.6
      - 0, no unrouted net
    * - ``make pnr-cn_csr``, 40% utilization
-     - 26,512
-     - +285.0 / +805.8
-     - +42.0 / +34.6
+     - 25,463
+     - +184.3 / +793.7
+     - +74.7 / +35.4
      - 0, no unrouted net
    * - ``make pnr-cn_glb``, 40% utilization, global route
      - 17,464
@@ -533,38 +528,24 @@ the synthesis step of the ``make pnr-cn_cmd`` run below.
      - +67.8 / +43.2
      - not detail-routed
 
-Only ``cn_noc_router`` and ``cn_csr`` have been routed and signed off. The
-runs behind the table were:
+``cn_noc_router`` and ``cn_csr`` are routed and signed off under the port
+delays of section Port delays. The runs behind the table were:
 
-* ``cn_noc_router``. The first run, at 40% utilization, left 3,962
-  violations after the first pass of its detailed route, and the second
-  pass was half done when the build was stopped after two hours (3.0 GB
-  peak). Its figures come from the sign-off script on the global route with
-  global-route parasitics, as ``PNR_STAGE=grt`` reports them, and are not a
-  sign-off. A second run, at 10%, finished. ``make pnr-cn_noc_router
-  SYN_CORES=2`` ran again on commit 4c2c420, whose router is that of the
-  current RTL, in 55 min (detailed route 46 min, 7.6 GB) and gave the same
-  figures. With the port delays of section Port delays, ``make
-  pnr-cn_noc_router SYN_CORES=2`` reached global route in 8 minutes, with
-  +752.8 / +1,136.3 ps of setup and +105.6 / +52.5 ps of hold (WC / BC) from
-  the sign-off script on the global route, 7,409 cells and no overflow,
-  with and without the spread of the minimum delays. Its
-  detailed route ran beside that of ``cn_glb`` and was stopped after
-  30 minutes, in its third iteration with 934 violations left by the
-  second, when the two routes left less than 1.5 GB of free memory. The row
-  is still the run with the delays taken from the clock port.
-* ``cn_csr``. A first run, on a build machine loaded several times over,
-  was stopped in its detailed route, as was the first router run. ``make
-  pnr-cn_csr`` then ran to the end on the RTL of the previous release
-  (before PERF_FIRST_WRITE_MAX) in 3 h 6 min at a load average of 3 to 28
-  on 8 cores, of which the detailed route took 2 h 40 min and 8.0 GB.
-  ``make pnr-cn_csr SYN_CORES=2`` ran again on commit 4c2c420, whose
-  registers are those of the current RTL, in 2 h 13 min at a load average
-  of 4 to 15 (detailed route 1 h 29 min, 8.6 GB). Its row gives that run.
-  It was not run again with the port delays of section Port delays.
+* ``cn_noc_router``. ``make pnr-cn_noc_router SYN_CORES=2`` ran on commit
+  69b2161, whose router is that of the present RTL, in 55 minutes, of which
+  the detailed route took 49 minutes at a peak of 7.5 GB. The router is
+  placed at 10%, because at 40% an earlier run left 3,962 violations after
+  the first pass of its detailed route. The sign-off reports 1,467 ports
+  referenced to register clocks that arrive 147.3 to 172.6 ps after the
+  clock port at WC.
+* ``cn_csr``. ``make pnr-cn_csr SYN_CORES=3`` ran on commit 69b2161, whose
+  registers are those of the present RTL, in 1 h 3 min, of which the
+  detailed route took 46 minutes at a peak of 8.8 GB. The sign-off
+  references 1,393 ports. The other 46 ports meet no register of the
+  unit, so their delays stay taken from the clock port.
 * ``cn_glb``. ``make pnr-cn_glb SYN_CORES=2`` ran on the slice with its
   DMA queues and the port delays of section Port delays (commit 6f89b5e).
-  Floorplan, placement, clock tree and global route took 29 minutes and
+  The slice has changed only in comments since. Floorplan, placement, clock tree and global route took 29 minutes and
   added 256 hold buffers in all. The detailed route peaked at 19.8 GB,
   more than the 18 GB given above for 60,000 cells. Its first iteration
   took 37 minutes and left 6,592 violations, and we stopped the build by
