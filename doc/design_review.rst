@@ -7,7 +7,7 @@ reported only faults they could show. A second reading of the plan added
 cases S1 to S4, and our review of fully connected layers of any size added
 S5 to S8, and our review of depthwise node bands and pooling across tiles
 added S20 and S21. Faults found in testing after the release, each with
-its failing case, added S24 to S31. Each row gives the failing case, its severity, the fix now
+its failing case, added S24 to S33. Each row gives the failing case, its severity, the fix now
 in the design, and the test or run that covers it. Where that test does not
 exist yet, the row says so.
 
@@ -566,3 +566,28 @@ exist yet, the row says so.
      - The releases compare with the depths at 32 bits.
      - ``unit-cluster_deep``, the cluster testbench with four PEs and
        512-entry iact and weight files.
+   * - S32
+     - A legal pooled layer whose pooling pass runs longer than
+       WATCHDOG_ACTIVE cycles after the cluster's last drained word faults
+       with WATCHDOG, because the cluster counted only its own steps and
+       drained words as progress while the node held the tile open.
+     - serious
+     - Every word moved by a unit of the node counts as progress: a source
+       word sent, a post-processor GLB access and a psum writer write, as
+       well as the cluster's steps and drained words.
+     - Instance cases ``watchdog_pool_pass_static`` and
+       ``watchdog_pool_pass_conv`` (WATCHDOG 2,000), and the node-progress
+       test of ``unit-cluster`` and ``unit-cluster_reduced``.
+   * - S33
+     - With the GLB link registered, every load completed three cycles
+       later, because its last write waited in a send register and in the
+       slice queue and the grant came back through two registers before
+       ``wr_idle`` rose. Layers whose tiles wait for their loads slowed by up
+       to 1%.
+     - minor
+     - The fabric drives the link from its queue heads into the slice
+       queue, a write reaching an empty queue leaves at once, and
+       ``wr_idle`` counts the credit of the same cycle.
+     - Instance case ``tile_load_wait_depthwise`` (cycles of a 196-tile
+       layer and of its last tile), the completion-latency test of
+       ``unit-glb`` and ``make synth-glb-link``.
