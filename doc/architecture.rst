@@ -151,8 +151,8 @@ slice starts at a register on one side and ends at a register on the
 other, and none crosses it twice in a cycle:
 
 * per bank, the fabric sends at most one request a cycle from the heads of
-  its queues, and a write that finds its queue empty is sent in the cycle
-  it arrives;
+  its read and write queues, and a read or write that finds its queue empty
+  is sent in the cycle it arrives;
 * the request is registered in a three-deep DMA queue in the slice, and the
   fabric holds one credit for each entry;
 * the arbiter takes the DMA request at the head of that queue, and the slice
@@ -166,7 +166,8 @@ other, and none crosses it twice in a cycle:
 
 A write counts as done for the DMA (``wr_idle``) once the slice has granted
 it. With no compute traffic, ``wr_idle`` rises 4 cycles after the last
-write is accepted (``make unit-glb``).
+write is accepted, and a lone DMA read of idle banks is answered 5 cycles
+after it is accepted (``make unit-glb``).
 
 A descriptor carves each node's 64 KiB into regions. A static region is
 loaded once per layer in the prologue. A streaming region has two halves in

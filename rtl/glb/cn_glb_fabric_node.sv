@@ -96,9 +96,13 @@ module cn_glb_fabric_node #(
     write_entry_t                     wr_next;
     logic         [              1:0] rd_push;
     read_entry_t  [              1:0] rd_push_data;
+    logic         [              1:0] rd_store;
     read_entry_t                      rd_head;
     logic                             rd_empty;
     logic                             rd_pop;
+    logic                             rd_waiting;
+    logic                             rd_send;
+    read_entry_t                      rd_next;
     logic                             last_read;
     logic                             pick_read;
     logic                             send;
@@ -137,7 +141,7 @@ module cn_glb_fabric_node #(
     ) u_read_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     (rd_push),
+        .push     (rd_store),
         .push_data(rd_push_data),
         .pop      (rd_pop),
         .pop_data (rd_head),
@@ -146,18 +150,22 @@ module cn_glb_fabric_node #(
 
     // ---- link -------------------------------------------------------------
     // Reads and writes alternate when both wait. The link is driven straight
-    // from the queue heads and the slice queue registers it. A write that
+    // from the queue heads and the slice queue registers it. A request that
     // reaches an empty queue leaves in the same cycle, and only the second of
-    // two such writes is stored. Send looks at fabric registers only, so no
+    // two such requests is stored. Send looks at fabric registers only, so no
     // path runs from the slice through the fabric and back within a cycle.
     assign wr_waiting = !wr_empty || wr_push != '0;
     assign wr_next    = !wr_empty ? wr_head : wr_push[0] ? wr_push_data[0] : wr_push_data[1];
-    assign pick_read  = !rd_empty && (!wr_waiting || !last_read);
-    assign send       = link_credit[b] != '0 && (!rd_empty || wr_waiting);
+    assign rd_waiting = !rd_empty || rd_push != '0;
+    assign rd_next    = !rd_empty ? rd_head : rd_push[0] ? rd_push_data[0] : rd_push_data[1];
+    assign pick_read  = rd_waiting && (!wr_waiting || !last_read);
+    assign send       = link_credit[b] != '0 && (rd_waiting || wr_waiting);
     assign wr_send    = send && !pick_read;
-    assign rd_pop     = send && pick_read;
+    assign rd_send    = send && pick_read;
     assign wr_pop     = wr_send && !wr_empty;
+    assign rd_pop     = rd_send && !rd_empty;
     assign wr_store   = (wr_send && wr_empty) ? {&wr_push, 1'b0} : wr_push;
+    assign rd_store   = (rd_send && rd_empty) ? {&rd_push, 1'b0} : rd_push;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -173,7 +181,7 @@ module cn_glb_fabric_node #(
 
     assign slice.valid[b]   = send;
     assign slice.we[b]      = !pick_read;
-    assign slice.addr[b]    = pick_read ? rd_head.row : wr_next.row;
+    assign slice.addr[b]    = pick_read ? rd_next.row : wr_next.row;
     assign slice.wdata[b]   = wr_next.data;
     assign slice.lane_we[b] = wr_next.lane_we;
 
@@ -189,8 +197,8 @@ module cn_glb_fabric_node #(
     ) u_tag_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .push     ({1'b0, rd_pop}),
-        .push_data({tag_entry_t'('0), tag_entry_t'({rd_head.tag, rd_head.second})}),
+        .push     ({1'b0, rd_send}),
+        .push_data({tag_entry_t'('0), tag_entry_t'({rd_next.tag, rd_next.second})}),
         .pop      (slice.rvalid[b]),
         .pop_data (tag_head),
         .empty    (tag_empty)

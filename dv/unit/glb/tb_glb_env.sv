@@ -359,6 +359,8 @@ module tb_glb_env #(
   int last_write_cycle;  // acceptance of the latest DMA write
   logic write_unsettled;  // wr_idle has not risen since then
   int idle_latency;  // cycles from that acceptance to wr_idle, or -1
+  int last_read_cycle;  // acceptance of the latest DMA read
+  int read_latency;  // cycles from that acceptance to the latest response, or -1
   int dma_grants[BANKS];
 
   // DMA drive
@@ -766,12 +768,13 @@ module tb_glb_env #(
 
     if (rd_valid && dma.rd_ready) begin
       dma_read_t rec;
-      rd_accepted   = 1'b1;
-      rec.filled    = '0;
-      rec.to_bank   = '0;
-      rec.data      = '0;
-      rec.bad_lanes = '0;
-      rec.err       = '0;
+      rd_accepted     = 1'b1;
+      last_read_cycle = cycle;
+      rec.filled      = '0;
+      rec.to_bank     = '0;
+      rec.data        = '0;
+      rec.bad_lanes   = '0;
+      rec.err         = '0;
       for (int r = 0; r < 2; r++) begin
         if (rd_row_valid[r] && int'(rd_addr[r][GLB_GROW_W-1:GLB_BANK_BIT+1]) >= NODES) outside_accesses++;
         if (rd_row_valid[r] && int'(rd_addr[r][GLB_GROW_W-1:GLB_BANK_BIT+1]) < NODES) begin
@@ -796,6 +799,7 @@ module tb_glb_env #(
     // ---- DMA responses --------------------------------------------------------------
     if (dma.rsp_valid) begin
       response_count++;
+      read_latency = cycle - last_read_cycle;
       if (read_order.size() == 0) begin
         check(1'b0, "DMA response without a request");
       end else begin
@@ -1417,6 +1421,40 @@ module tb_glb_env #(
     end
   endtask
 
+  // ==========================================================================
+  // READ LATENCY
+  // ==========================================================================
+  // A store waits for the data of every DMA read, so the cycles from the
+  // acceptance of a lone read to its response are timed on idle banks, with
+  // one row and with two rows in different banks. The limit of 6 is the
+  // latency of the unregistered link that the stated performance figures were
+  // measured with.
+  localparam int RD_RSP_LATENCY = 6;
+
+  int read_latency_max;
+
+  task automatic directed_read_latency();
+    read_latency_max = 0;
+    for (int trial = 0; trial < 8; trial++) begin
+      logic [BANK_INDEX_W-1:0] first_bank;
+      logic [BANK_INDEX_W-1:0] second_bank;
+      quiesce();
+      first_bank   = BANK_INDEX_W'($urandom_range(BANKS - 1));
+      second_bank  = BANK_INDEX_W'((int'(first_bank) + 1 + $urandom_range(BANKS - 2)) % BANKS);
+      read_latency = -1;
+      @(negedge clk);
+      rd_valid     = 1'b1;
+      rd_row_valid = trial % 2 == 0 ? 2'b01 : 2'b11;
+      rd_addr[0]   = {first_bank, pick_row()};
+      rd_addr[1]   = {second_bank, pick_row()};
+      quiesce();
+      check(read_latency >= 0 && read_latency <= RD_RSP_LATENCY, $sformatf(
+            "DMA read %0d answered %0d cycles after acceptance, at most %0d allowed", trial, read_latency,
+            RD_RSP_LATENCY));
+      read_latency_max = read_latency > read_latency_max ? read_latency : read_latency_max;
+    end
+  endtask
+
   task automatic wait_init();
     while (cycle < ROWS + 4) @(negedge clk);
     check(first_grant_cycle == ROWS, $sformatf("access held through the sweep granted at cycle %0d", first_grant_cycle
@@ -1488,6 +1526,8 @@ module tb_glb_env #(
     last_write_cycle       = 0;
     write_unsettled        = 1'b0;
     idle_latency           = -1;
+    last_read_cycle        = 0;
+    read_latency           = -1;
     contend_node           = -1;
     contend_bank           = 0;
     for (int k = 0; k < BANKS; k++) dma_grants[k] = 0;
@@ -1528,6 +1568,9 @@ module tb_glb_env #(
     // ---- wr_idle after a burst of DMA writes ---------------------------------------------
     directed_write_idle();
 
+    // ---- response time of a lone DMA read -------------------------------------------------
+    directed_read_latency();
+
     // ---- the DMA link under full contention, then a flush or a reset ----------------------
     directed_link(1'b0);
     directed_link(1'b1);
@@ -1561,6 +1604,7 @@ module tb_glb_env #(
         "NODES=%0d: DMA streams at %0.3f rows per cycle written and %0.3f read, %0d DMA reads, %0d errors injected",
         NODES, write_rate_seen, read_rate_seen, next_read_id, injections);
     $display("NODES=%0d: wr_idle at most %0d cycles after the last write of a burst", NODES, idle_latency_max);
+    $display("NODES=%0d: DMA read answered at most %0d cycles after acceptance", NODES, read_latency_max);
     finished = 1'b1;
   end
 
