@@ -586,8 +586,8 @@ exist yet, the row says so.
        to 1%.
      - minor
      - The fabric drives the link from its queue heads into the slice
-       queue, a write reaching an empty queue leaves at once, and
+       queue, a read or write reaching an empty queue leaves at once, and
        ``wr_idle`` counts the credit of the same cycle.
      - Instance case ``tile_load_wait_depthwise`` (cycles of a 196-tile
-       layer and of its last tile), the completion-latency test of
-       ``unit-glb`` and ``make synth-glb-link``.
+       layer and of its last tile), the completion and read latency tests
+       of ``unit-glb`` and ``make synth-glb-link``.

@@ -9,7 +9,7 @@ interface cn_glb_slice_if;
   // cycle going.
   localparam int unsigned LINK_DEPTH = 3;
 
-  logic [            1:0]                   valid;  // per bank, one request, from the fabric's queue heads
+  logic [            1:0]                   valid;  // per bank, one request, driven by the fabric without a register
   logic [            1:0]                   we;
   logic [            1:0][   GLB_ROW_W-1:0] addr;
   logic [            1:0][GLB_ROW_BITS-1:0] wdata;
