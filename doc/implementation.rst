@@ -40,19 +40,21 @@ GLB banks and the PE register files). ``make synth`` and every ``synth-*``
 target fail when a report is missing, when the worst slack or the reset
 slack is negative, or when a design with ``rst_n`` reports no reset slack.
 
-We ran ``make synth SYN_CORES=2`` on commit caf2a63, the RTL of the mends
-to the discarded loads, the tile loop, the drain count, the open-tile
-watchdog, the fault records and the GLB link. Its synthesis steps ran first
-as targets of their own on a shared 8-core machine, ``synth-cn_pe`` and
-``synth-cn_node`` in one chain (53 min) beside the other four units in a
-second, and ``make synth`` then found every netlist in place, repeated the
-timing steps and wrote the instance report (8 min 40 s). Every run times
-the reset paths. The DMA, fabric, command-processor and register runs gave
-the same figures as their runs on the same RTL before. The PE came out 771
-cells smaller than in its last run, a difference we have not traced.
+We ran ``make synth SYN_CORES=3`` on commit bffe25a, the RTL of the
+cluster watchdog's node progress and of the first change to the GLB link,
+in 1 h 5 min on a shared 8-core machine (peak 5.6 GB). The link then
+changed once more, in ``cn_glb_fabric_node`` only, which no run but the
+fabric's reads, so ``make synth-cn_glb_fabric SYN_CORES=2`` ran again on
+commit 36eb3c7 and the instance report was written again from the six
+reports (``syn/check_synth.sh``). Every run times the reset paths. The PE,
+DMA, command-processor and register runs gave the same figures as on
+commit caf2a63. The node's worst path is the same path as before, from
+the PE enable bits into a level-1 binary32 drain adder, and lost 51.8 ps
+in the buffering of the enable bits' fan-out, which the mends do not
+touch.
 
-The sequencer's release compare changed after that run, so that a
-512-entry register file does not saturate every offset. A Yosys
+The sequencer's release compare was changed after the run on commit
+caf2a63, so that a 512-entry register file does not saturate every offset. A Yosys
 equivalence check (``equiv_simple`` and ``equiv_induct``) of
 ``cn_cluster_seq`` before and after the change, at the shipped sizes and at
 those of the 1 x 2 build, proved the two equivalent, and the guards added
@@ -76,10 +78,10 @@ without adding logic. We ran that check by hand, and it has no make target.
      - +1,492.4
    * - ``make synth-cn_node`` (the 16 PEs as the PE model)
      - 8
-     - 1,883,859
-     - 279,161.8
-     - +73.6
-     - +422.9
+     - 1,886,100
+     - 279,299.4
+     - +21.8
+     - +439.7
    * - ``make synth-cn_dma``
      - 1
      - 368,224
@@ -88,10 +90,10 @@ without adding logic. We ran that check by hand, and it has no make target.
      - +1,338.5
    * - ``make synth-cn_glb_fabric``
      - 1
-     - 139,447
-     - 19,234.8
+     - 146,532
+     - 19,259.6
      - +1,020.5
-     - +1,435.2
+     - +1,430.3
    * - ``make synth-cn_cmd``
      - 1
      - 48,549
@@ -106,10 +108,10 @@ without adding logic. We ran that check by hand, and it has no make target.
      - +1,078.8
    * - instance (``make synth``)
      -
-     - 15,652,297 in all
-     - 2,323,840.7 in all
-     - +73.6
-     - +422.9
+     - 15,677,310 in all
+     - 2,324,966.3 in all
+     - +21.8
+     - +439.7
 
 Node timing
 ~~~~~~~~~~~
@@ -136,8 +138,8 @@ path into the cluster drain:
 The 16 PE queues of the drain are pushed and popped together, so they are
 now one queue under one set of pointers, with its storage kept as 16 arrays
 of 256-bit words (the ``BANKS`` parameter of ``cn_fifo``), and the pop
-drives a few flops. The node then met timing with +62.2 ps. On the mended
-RTL it has +73.6 ps, and its worst path still runs from the PE enable bits
+drives a few flops. The node then met timing with +62.2 ps. On the present
+RTL it has +21.8 ps, and its worst path still runs from the PE enable bits
 of the configuration into the align stage of a level-1 binary32 drain adder
 (42 cells), the path that the flat cluster run also reports. The
 ``tile.abort`` path now ends in the sequencer's drain count, with +292.3 ps.
@@ -145,13 +147,13 @@ of the configuration into the align stage of a level-1 binary32 drain adder
 GLB link
 ~~~~~~~~
 
-The fabric used to drive each bank's request from its queue heads without
-a register, and the slice returned the grant without one, so the round
-trip from the fabric's queues through a node's bank arbiter and back into
-the queue pointers fell between the fabric and node runs, and each run
-budgeted a fifth of the period for the other's part. The link is now
-registered in both directions (Cenote-NPU architecture, section Global
-buffer), and ``make synth-glb-link`` times it whole. It synthesizes
+The link between the fabric and each slice is timed whole by ``make
+synth-glb-link``, because the fabric and node runs each budget a fifth of
+the period for the other's part. Every path across it starts at a register
+on one side and ends at one on the other (Cenote-NPU architecture, section
+Global buffer): the fabric drives a request from its queue registers or
+its output stage into the slice's DMA queue, and the slice returns grants,
+credits and read data from registers. The run synthesizes
 ``cn_glb_fabric`` and the eight ``cn_glb`` slices under one top
 (``syn/cn_glb_link.sv``), with the compute ports of every slice as top
 ports, and keeps every module so that its report can list the worst path
@@ -162,29 +164,27 @@ node.
 .. list-table::
    :header-rows: 1
 
-   * - figure of ``make synth-glb-link``
+   * - figure of ``make synth-glb-link`` (commit 179b794)
      - value (WC)
    * - cells and area
-     - 255,628, 251,851.2 um2 with the 64 bank macros
+     - 262,037, 251,654.1 um2 with the 64 bank macros
    * - worst setup slack
      - +809.3 ps, compute ``port_req`` to ``port_gnt`` through a bank
        arbiter
    * - reset slack
      - +822.9 ps
    * - worst path from the fabric into a slice
-     - +1,475.1 ps, injection lane register to the write data of a macro
-       (11 cells)
+     - +1,302.5 ps, a node read-queue count into the slice's DMA queue
+       (15 cells)
    * - worst path from a slice into the fabric
-     - +1,481.0 ps, the slice's ``rvalid`` register into an order-buffer
-       slot (11 cells)
+     - +1,412.7 ps, the slice's ``credit_write`` register into
+       ``wr_idle`` (10 cells)
 
-The credit return, the old round trip's second half, now starts at a
-slice register, and its worst path into the fabric's queue counters has
-+1,310.3 ps in ``make synth-cn_glb_fabric`` against the port delay of the
-SDC. The three-deep DMA queues of the two banks add 4,127 cells to the
-slice (``make synth-cn_glb``, 14,002 against 9,875), and with the link
-registers, credit counters and tag queues the fabric run grew from 135,392
-to 139,447 cells.
+Of the files this run reads, commit 36eb3c7 changes only a comment.
+In ``make synth-cn_glb_fabric`` against the port delays of the SDC, the
+worst path out to a slice has +1,085.3 ps and the worst path in from a
+slice +1,165.9 ps (the second from a timing query on that run's netlist,
+because its report does not list slice inputs).
 
 Other units
 ~~~~~~~~~~~
