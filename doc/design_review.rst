@@ -46,10 +46,10 @@ exist yet, the row says so.
        finish``) checks that its first load is taken inside the old tile.
        ``preempt_latency_early`` requires a first weight AR before the last
        AW of the old save (17 of its 17 points in ``make top`` on commit
-       caf2a63). ``preempt_latency_tile``
-       (21 doorbells across a tile, worst 1,336 cycles) and
+       36eb3c7). ``preempt_latency_tile``
+       (21 doorbells across a tile, worst 1,377 cycles) and
        ``preempt_latency`` (20 doorbells with live psums, during saves and
-       restores too, worst 1,697 cycles) measure the bound of 6,144
+       restores too, worst 1,598 cycles) measure the bound of 6,144
        cycles.
    * - R3
      - Held reorder-buffer data of a new layer drains into a region that
@@ -117,7 +117,7 @@ exist yet, the row says so.
        sit in different banks and the fabric writes two rows per cycle.
      - ``unit-glb`` measures two rows per cycle. The DMA walks one run per
        cycle, so the fully connected mapping uses 32-byte runs that change
-       node every run. ``perf_fc_bandwidth`` reaches 91.0% of the bound.
+       node every run. ``perf_fc_bandwidth`` reaches 90.4% of the bound.
    * - R8
      - Full-size register files make a two-cluster layout about a million
        cells.
@@ -152,7 +152,7 @@ exist yet, the row says so.
      - Measured over the compute window with data resident; the end-to-end
        figure is reported beside it.
      - ``perf_depthwise3x3_28`` reports both figures: 63.0% over the
-       compute window and 9.4% end to end (``make top``).
+       compute window and 9.5% end to end (``make top``).
    * - R13
      - Two one-port reorder-buffer banks cannot take a write and a read
        every cycle with interleaved IDs.
@@ -252,7 +252,7 @@ exist yet, the row says so.
        bound at decode. ``perf_depthwise3x3_28`` splits its store over two
        tiles to stay under it. ``preempt_latency_tile`` reads
        PERF_FIRST_WRITE_MAX, the worst time from a doorbell to the new
-       job's first GLB write (5,156 cycles), and checks it against
+       job's first GLB write (4,792 cycles), and checks it against
        TILE_LIMIT + 4,096 cycles.
    * - S2
      - Skipping the second save after a resume loses a whole layer when the
@@ -447,7 +447,7 @@ exist yet, the row says so.
        56 x 56 took 29,606 cycles on eight nodes against 14,787 on one.
      - minor
      - The mapper stores a full-width band pixel by pixel within each
-       node's band (slice 0, one element a run), and the layer takes 14,723
+       node's band (slice 0, one element a run), and the layer takes 14,353
        cycles (``depthwise3x3_c8_56_row_split``, ``make top``). Node bands
        cut its MAC cycles from 4,032 to 486, but the end to end time of
        such small layers is set by their loads, stores and DRAM latency (a

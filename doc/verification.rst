@@ -76,7 +76,7 @@ Performance cases
 The figures below come from simulation of the full 2 x 4 instance with
 DRAM latency random between 100 and 400 cycles and 10% random
 back-pressure on every AXI channel, seed 1, measured by ``make top
-JOBS=3 CASE_JOBS=3`` on commit caf2a63. Figures stated as earlier ones
+JOBS=4 CASE_JOBS=4`` on commit 36eb3c7. Figures stated as earlier ones
 come from earlier runs on older RTL and were not measured again.
 Utilization and the measurement windows are defined in the Cenote-NPU
 architecture, section Performance targets.
@@ -89,24 +89,24 @@ architecture, section Performance targets.
      - measured
    * - ``perf_conv3x3_56``, INT8 3x3 conv, C = M = 64, 56 x 56 output
      - at least 85% utilization
-     - 90.0% (125,374 cycles)
+     - 90.2% (125,127 cycles)
    * - ``perf_depthwise3x3_28``, 3x3 depthwise, 128 channels
      - at least 60%
      - 63.0% over the compute window (1,400 cycles of BUSY_CYCLES, two
        tiles). BUSY_CYCLES counts only cycles in which a tile computes, so
        the wait for the input of the second band between the tiles is left
        out, as the input is taken as resident. End to end the layer runs at
-       9.1% (9,643 cycles, was 6.4% before loads merged slice pairs and
+       9.5% (9,306 cycles, was 6.4% before loads merged slice pairs and
        2.0% before slice-mode stores), against a DRAM bound of 7,181 cycles
        for its 229,792 bytes at 32 bytes per cycle, of which the run
-       reaches 74.5%. Seeds 2 and 3 (``SEED=2`` and ``SEED=3``) have not
+       reaches 77.2%. Seeds 2 and 3 (``SEED=2`` and ``SEED=3``) have not
        run on this RTL. On the earlier RTL, which gave 76.6% (9,371 cycles)
        on seed 1, they gave 74.2% (9,674 cycles) and 74.4% (9,658 cycles)
    * - ``perf_depthwise3x3_28_c256``, 3x3 depthwise, 256 channels, 28 x
        28, two channel tiles of two bands each, ``"serial_loads": true``
      - at least 60%, the figure of the 128-channel target
      - 63.0% over the compute window (2,800 cycles of BUSY_CYCLES, four
-       tiles), 8.1% end to end (21,896 cycles, 66.1% of the DRAM bound).
+       tiles), 8.1% end to end (21,786 cycles, 66.5% of the DRAM bound).
        Before loads merged slice pairs, the default mapping, whose next
        load overlaps the compute tile, reached 57.1% (3,088 cycles) and
        7.2% end to end (24,629 cycles), because the load writes both banks
@@ -115,132 +115,132 @@ architecture, section Performance targets.
        blocks of 16 columns storing 14 each, default mapping
      - none
      - 55.6% over the compute window (4,405 cycles of BUSY_CYCLES, two
-       tiles), 16.9% end to end (14,478 cycles). The blocks compute 32
+       tiles), 17.1% end to end (14,305 cycles). The blocks compute 32
        columns for 28. Before loads merged slice pairs, ``"serial_loads":
        true`` kept the window at 4,405 cycles while the layer took 24,887
        cycles
    * - ``perf_fc_bandwidth``, batch-1 fully connected
      - at least 90% of the read bound
-     - 91.0% (1,082,144 bytes in 37,144 cycles), with no stall injected on
+     - 90.4% (1,082,144 bytes in 37,408 cycles), with no stall injected on
        R as the target specifies and 10% on the other channels. The case
-       then runs the layer again with 10% on R too and prints 82.4%
-       (41,038 cycles) beside it
+       then runs the layer again with 10% on R too and prints 82.7%
+       (40,913 cycles) beside it
    * - ``preempt_latency_tile``, ``preempt_latency``,
        ``preempt_latency_early``, ``preempt_latency_pool_rows``,
        ``preempt_latency_static``, priority-0 preemption latency
      - at most TILE_LIMIT + 2,048 cycles
-     - 1,336 cycles to the first weight read, the worst of 21 doorbells
-       near the start, the middle and the end of 3,746-cycle tiles of a
+     - 1,377 cycles to the first weight read, the worst of 21 doorbells
+       near the start, the middle and the end of 3,744-cycle tiles of a
        conv with no live psums. The first weight data of the new job came
-       at most 1,494 cycles after its doorbell, its first GLB write at most
-       5,046 cycles (PERF_FIRST_WRITE_MAX), and the old ring read PREEMPTED
-       at most 5,385 cycles after it. With a conv that carries psums across
+       at most 1,487 cycles after its doorbell, its first GLB write at most
+       4,792 cycles (PERF_FIRST_WRITE_MAX), and the old ring read PREEMPTED
+       at most 5,140 cycles after it. With a conv that carries psums across
        tiles the worst of 20 doorbells (14 across a tile, 3 during a save,
-       3 during a restore) was 1,697 cycles, and PREEMPTED came at most
-       6,095 cycles after the doorbell. With no back-pressure on AW and W
-       the worst was 1,655 cycles, and a first weight read came before the
+       3 during a restore) was 1,598 cycles, and PREEMPTED came at most
+       5,145 cycles after the doorbell. With no back-pressure on AW and W
+       the worst was 1,648 cycles, and a first weight read came before the
        last AW of the old save at 17 of 17 doorbells (PERF_FIRST_WRITE_MAX
-       5,472, against TILE_LIMIT + 4,096). With a conv that pools across
-       row tiles (3 x 3 stride-2 max pool, 2,892-cycle tiles) the worst of
-       14 doorbells was 1,184 cycles, first weight data 1,335 cycles,
-       PREEMPTED 3,604 cycles and PERF_FIRST_WRITE_MAX 3,258. With a conv
+       4,842, against TILE_LIMIT + 4,096). With a conv that pools across
+       row tiles (3 x 3 stride-2 max pool, 2,891-cycle tiles) the worst of
+       14 doorbells was 1,382 cycles, first weight data 1,576 cycles,
+       PREEMPTED 3,551 cycles and PERF_FIRST_WRITE_MAX 3,193. With a conv
        without a psum region, which needs no save, the worst of 20
-       doorbells was 1,328 cycles and PREEMPTED came at most 2,212 cycles
+       doorbells was 1,230 cycles and PREEMPTED came at most 2,125 cycles
        after the doorbell
    * - ``perf_conv3x3_56_int4``, the INT8 conv shape with INT4 weights
      - at least 85% of 2,048 MACs per cycle
-     - 85.4% (66,126 cycles), as a row split into two bands on the mesh
+     - 85.4% (66,086 cycles), as a row split into two bands on the mesh
        rows with one block of 16 channels per column, the two iact planes
        of a band on separate banks and the bands sent from nodes that send
        no weights (was 82.8% with both planes on one bank, 75.8% as four
        psum chains of two)
    * - ``perf_conv3x3_56_e4m3``, the INT8 conv shape in E4M3
      - at least 85% of 512 MACs per cycle
-     - 94.8% (238,079 cycles)
+     - 95.0% (237,739 cycles)
    * - ``perf_fc_bandwidth_int4``, batch-1 fully connected with INT4
        weights
      - at least 90% of the read bound
-     - 91.1%
+     - 91.3%
    * - ``perf_fc_k4096_n4096``, batch-1 fully connected, K = N = 4,096
      - at least 90% of the read bound
-     - 97.8% (17,039,904 bytes in 544,307 cycles), on eight nodes of two
+     - 97.9% (17,039,904 bytes in 543,688 cycles), on eight nodes of two
        PEs in 32 N tiles and 4 K tiles of 1,024. Against the 16,814,080
        bytes of the weights, input and parameters alone the run reaches
-       96.5%, because the input and the parameters are read again for
+       96.6%, because the input and the parameters are read again for
        every tile
    * - ``perf_fc_k1280_n1000``, batch-1 fully connected, K = 1,280, N =
        1,000
      - at least 90% of the read bound
-     - 90.1% (1,332,768 bytes in 46,248 cycles), on eight nodes of four
+     - 90.3% (1,332,768 bytes in 46,142 cycles), on eight nodes of four
        PEs in 4 overlapping N tiles and 2 K tiles of 640. Against the
-       1,289,280 bytes of the tensors alone it reaches 87.1%, because 24
+       1,289,280 bytes of the tensors alone it reaches 87.3%, because 24
        outputs are computed twice. The same layer on seven nodes of six
        PEs, the mapper's earlier choice, reached 79.8%, and on seven nodes
        of eight PEs 82.4%
    * - ``perf_conv3x3_56_maxpool``, the INT8 conv shape with a fused 3 x 3
        stride-2 max pool (pad 1)
      - at most 10% more cycles than the convolution alone (137,816)
-     - 132,540 cycles, 5.7% more than ``perf_conv3x3_56``
+     - 132,606 cycles, 6.0% more than ``perf_conv3x3_56``
    * - ``perf_grouped3x3_28``, 3x3 grouped conv, 28 x 28
      - none
-     - 45.0% end to end (15,680 cycles), 68.4% over the compute window
+     - 46.1% end to end (15,294 cycles), 68.4% over the compute window
        (10,318 cycles), with the two iact planes on separate banks and
        merged slice pairs on loads (was 37.7% with single slices, and 36.9%
        and 61.2% with both planes on one bank)
    * - ``perf_conv3x3_c512_chain``, 3x3 conv, C = 512, M = 8, 14 x 14, one
        psum chain of eight
      - none
-     - 40.1% end to end (17,586 cycles), 53.9% over the compute window
+     - 39.7% end to end (17,751 cycles), 53.9% over the compute window
        (13,090 cycles). The clusters wait on a psum entry for 32,200 of
        their 64,512 MAC steps (PERF_STALL_DRAIN), because strips of two
        pixels update one psum entry every second step
    * - ``perf_conv3x3_38_c64``, INT8 3x3 conv, C = M = 64, 38 x 38 output
        (strips of 5, the last one past the edge)
      - at least 70%
-     - 81.6% (63,724 cycles)
+     - 82.0% (63,429 cycles)
    * - ``perf_conv3x3_90x160_c64``, INT8 3x3 conv, C = M = 64, 90 x 160
        output in two width tiles
      - at least 70%
-     - 87.8% (590,448 cycles)
+     - 87.9% (590,059 cycles)
    * - ``perf_conv3x3_19_c128``, INT8 3x3 conv, C = M = 128, 19 x 19
        output in 7 strips of 3
      - at least 70%
-     - 43.4% (119,886 cycles) in seven strips, on the RTL with disabled
+     - 43.4% (119,653 cycles) in seven strips, on the RTL with disabled
        PEs holding their register files clear (Design review, S6 and S13).
        Before that fix ``cn_pe_rf_checker`` stopped the run. With every PE
        enabled
-       (``mapping_conv3x3_19_c128_eight_strips``) it reaches 42.0% (123,657
+       (``mapping_conv3x3_19_c128_eight_strips``) it reaches 41.9% (124,012
        cycles), reloading the weights of both output-channel tiles for every
        tile. With resident weights in seven strips
        (``mapping_conv3x3_19_c128_resident``, the planner's choice) it
-       reaches 62.3% (83,397 cycles against 69,120 MAC cycles, 75.2% ideal),
+       reaches 62.4% (83,369 cycles against 69,120 MAC cycles, 75.2% ideal),
        the best figure, below the target. In eight strips, in an earlier
        run, it reached 62.1% (83,733 cycles)
    * - ``perf_conv3x3_28_c256_maxpool``, INT8 3x3 conv, C = M = 256, 28 x 28
        output, 2 x 2 stride-2 max pool, output-channel and channel tiles
      - at least 70%
-     - 64.5% (700,572 cycles) in 7 strips of 4, on the RTL with disabled
+     - 64.6% (698,838 cycles) in 7 strips of 4, on the RTL with disabled
        PEs holding their register files clear. With every PE enabled
-       (``mapping_conv3x3_28_c256_maxpool_eight_strips``) it reaches 61.8%
-       (731,239 cycles against 516,096 MAC cycles, 87.5% ideal), below the
+       (``mapping_conv3x3_28_c256_maxpool_eight_strips``) it reaches 61.9%
+       (729,478 cycles against 516,096 MAC cycles, 87.5% ideal), below the
        target. Two channel tiles keep the weights out of the GLB, so every
        tile loads its own
    * - ``perf_stem_conv3x3_s2_c3_112``, 3x3 stride-2 conv, C = 3, M = 32,
        112 x 112 output
      - none
-     - 4.0% (266,647 cycles) in INT8. Three channels fill 3 of the 16
+     - 4.0% (266,137 cycles) in INT8. Three channels fill 3 of the 16
        channels of an iact entry and 32 output channels half the lanes of
        eight nodes
    * - ``perf_stem_conv3x3_s2_c3_112_e4m3``, the stem in E4M3, mapped by
        the planner
      - none
-     - 6.9% of 512 MACs per cycle (305,347 cycles), in 112 tiles of 2,016
+     - 6.9% of 512 MACs per cycle (305,004 cycles), in 112 tiles of 2,016
        MAC cycles (9.4% estimated)
    * - ``preempt_restore_eight``, psum save and restore of eight nodes
        (32 KiB)
      - none
-     - save at most 2,941 cycles (first AW to last B), restore at most
-       2,414 cycles (first AR to last R beat), over three preemptions
+     - save at most 2,369 cycles (first AW to last B), restore at most
+       2,380 cycles (first AR to last R beat), over three preemptions
 
 The known issues of the release that concern performance show in the
 measured cases as follows:
@@ -248,7 +248,7 @@ measured cases as follows:
 * The input load of ``perf_depthwise3x3_28`` is walked two 16-byte slices
   a cycle as merged pairs, and the slice-rate test of ``unit-dma`` reads
   the same pattern at 0.892, 0.883 and 0.896 R beats a cycle on seeds 1 to
-  3 (0.46 with single slices). The layer still takes 9,643 cycles end to
+  3 (0.46 with single slices). The layer still takes 9,306 cycles end to
   end against the 7,181 cycles of its DRAM traffic. We have not measured
   where the remaining cycles go. Slice stores other than 16-byte slices
   with an even slice count form full bursts at one GLB row a cycle.
@@ -274,20 +274,20 @@ measured cases as follows:
   rate. Where its planes do use separate banks, every node loads the
   weights of its block with its parameters, so the prologue of a short row
   split grows. The small row-split cases take up to 3% more cycles than
-  with both planes on one bank (``int4_conv3x3_padded_row_split``, 14,672
-  cycles against 14,322).
+  with both planes on one bank (``int4_conv3x3_padded_row_split``, 14,647
+  cycles against 14,322 in an earlier run).
 * The pooling pass runs after the last output of a tile and before the
   tile ends, on every node at once, so its cycles add to every tile. It
-  adds 7,166 cycles to the 28 tiles of ``perf_conv3x3_56_maxpool``. It
+  adds 7,479 cycles to the 28 tiles of ``perf_conv3x3_56_maxpool``. It
   halves its work by pooling only the unit of a pixel that holds the eight
   channels of the node.
 * A layer that pools across row tiles resumes by computing the row tile
-  before its recorded one again, which costs one tile (2,892 cycles in
+  before its recorded one again, which costs one tile (2,891 cycles in
   ``preempt_latency_pool_rows``) at every resume at a row tile other
   than 0.
 * With 4 or 8 channels per group a node reads 16 input channels for its 8
   output channels, so half or more of its MACs meet zero weights
-  (``conv3x3_groups32`` at 3.0% and ``conv3x3_groups16`` at 6.0% end to
+  (``conv3x3_groups32`` at 2.7% and ``conv3x3_groups16`` at 5.4% end to
   end).
 * Row stationary runs a kernel taller than its group in passes with zero
   weights in the rows past R. A trimmed last band or strip computes its
@@ -302,8 +302,8 @@ measured cases as follows:
   whose weights do not fit the GLB still reloads them for every strip and
   band. The static load of resident weights holds back the first tile, so
   the mapper keeps them resident only where per-tile reloads would show
-  (``conv5x5_row_stationary_folded`` forced resident takes 45,588 cycles
-  against 42,415 with reloads, ``make top``).
+  (``conv5x5_row_stationary_folded`` takes 42,418 cycles with reloads in
+  ``make top``, and took 45,588 forced resident in an earlier run).
 
 Network modes
 -------------
