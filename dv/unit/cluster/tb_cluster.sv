@@ -1055,16 +1055,9 @@ module tb_cluster
     abort_tile(scenario_name);
   endtask
 
-  // The node keeps the tile open after the cluster's done, as it does for a
-  // post-processor that waits for more words than the drain delivers. The
-  // watchdog must fault the tile the limit-th cycle after the last drained
-  // word, and must not fault it when the node ends the tile before then.
-  task automatic run_watchdog_open(input int limit, input bit ends_early);
-    int     waited;
-    longint quiet;
-    scenario_name = ends_early ? $sformatf("node ends the tile under watchdog limit %0d", limit) :
-        $sformatf("node holds the tile open, watchdog limit %0d", limit);
-    map_multicast(16'hFFFF, 2);
+  // Runs the mapped tile to its done while the node holds it open.
+  task automatic run_held_tile(input int limit);
+    int waited;
     configure();
     compute_expected(1'b1, 1'b1);
     hold_open = 1'b1;
@@ -1078,6 +1071,19 @@ module tb_cluster
     check(received.size() == expected_words.size(), $sformatf(
           "%s: %0d words drained, %0d expected", scenario_name, received.size(), expected_words.size()));
     check(fault_count == 0, $sformatf("%s: fault before the cluster's done", scenario_name));
+  endtask
+
+  // The node keeps the tile open after the cluster's done, as it does for a
+  // post-processor that waits for more words than the drain delivers. The
+  // watchdog must fault the tile the limit-th cycle after the last drained
+  // word, and must not fault it when the node ends the tile before then.
+  task automatic run_watchdog_open(input int limit, input bit ends_early);
+    int     waited;
+    longint quiet;
+    scenario_name = ends_early ? $sformatf("node ends the tile under watchdog limit %0d", limit) :
+        $sformatf("node holds the tile open, watchdog limit %0d", limit);
+    map_multicast(16'hFFFF, 2);
+    run_held_tile(limit);
     if (ends_early) begin
       repeat (limit / 2) @(negedge clk);
       node_tile_open = 1'b0;
@@ -1113,19 +1119,7 @@ module tb_cluster
     scenario_name = $sformatf("node units move words, watchdog limit %0d", limit);
     if (REDUCED) map_drain_run(16'd1);
     else map_multicast(16'hFFFF, 2);
-    configure();
-    compute_expected(1'b1, 1'b1);
-    hold_open = 1'b1;
-    start_tile(1'b1, 1'b1, limit);
-    waited = 0;
-    while (done_count == 0 && waited < TILE_TIMEOUT) begin
-      @(negedge clk);
-      waited++;
-    end
-    check(done_count == 1, $sformatf("%s: cluster done seen %0d times", scenario_name, done_count));
-    check(received.size() == expected_words.size(), $sformatf(
-          "%s: %0d words drained, %0d expected", scenario_name, received.size(), expected_words.size()));
-    check(fault_count == 0, $sformatf("%s: fault before the cluster's done", scenario_name));
+    run_held_tile(limit);
 
     // pulses for ten limits
     last_pulse_cycle = cycle;
